@@ -1,0 +1,97 @@
+Design review
+=============
+
+The architecture was reviewed before design work began, by reviewers who had
+only the requirements and the plan. They worked concrete cases through the
+plan and reported the faults below, each with a failing case. The plan was
+fixed before the RTL was written. The last column names the test or run that
+covers each finding and its result in the current tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - A witness-cache lookup reads line 700 as pending one cycle before its
+       primary tag returns. The primary dispatches and is freed with no
+       waiter on record, and the lookup then links to the freed tag, so it
+       reads another entry's element or never becomes ready. ksv_coef has
+       the same race on a fill register.
+     - high
+     - Returns, frees and earlier lookups are writers inside the lookup
+       bypass. A link is counted when the state is read. A primary or fill
+       register is freed only when no waiter and no lookup in flight holds
+       it.
+     - pending
+   * - DR2
+     - Row 45 parks on a cold table miss, row 55 becomes primary for column
+       c, and row 45 links to it after its fill returns. Row 52 has an
+       out-of-range column, so the primary's return is dropped as killed and
+       row 45 never completes.
+     - high
+     - Every return writes its element and updates the line. Each tag is
+       dispatched or discarded by its own row, and a primary is freed only
+       after its own entry and every waiter are done. An error reports the
+       lowest row among the primary and its waiters.
+     - pending
+   * - DR3
+     - Job 1 (255-bit modulus) ends on an error in row 500 and leaves rows
+       500 to 627 open. Job 2 (64-bit modulus) opens row 116 in slot 116 and
+       adds to job 1's partial sum.
+     - high
+     - Opening a slot clears all of its state.
+     - pending
+   * - DR4
+     - With the check enabled, an error at row 0 means no row is released,
+       and a checker that waits for row N - 1 never finishes. N = 0 hangs
+       the same way.
+     - high
+     - The checker is done when it has checked every row below
+       min(kill_row, N), and it joins the idle condition.
+     - pending
+   * - DR5
+     - On banded rows a cache of 2,048 one-element lines hits about 89.5%,
+       below the 90% target, because merges count as misses.
+     - high
+     - 1,024 lines of 64 bytes filled by one beat, with a 32-byte read when
+       the second element lies past the witness end.
+     - pending
+   * - DR6
+     - 512 table values at random indices of a 2^20-entry table miss 21% in a
+       direct-mapped cache, and eight fill registers cap the mixed workload
+       near 0.65 nonzeros per cycle. A stride of 1,024 maps every value to
+       one line.
+     - high
+     - 4 ways of 256 sets with an XOR-folded set index and pseudo-LRU, 16
+       fill registers and a 64-entry miss buffer.
+     - pending
+   * - DR7
+     - A return write and a hit copy land in one witness RAM bank in the same
+       cycle with RREADY tied high, so one write is lost. The two dispatch
+       reads collide the same way.
+     - high
+     - A hit takes no tag and goes through a hit FIFO of its path. The
+       witness and context RAMs have two 1R1W copies, one per dispatcher,
+       which every write updates.
+     - pending
+   * - DR8
+     - A standard-domain job of one-entry rows with the check enabled needs
+       MontMul(Az, Bz) and MontMul(Cz, 1) per row, 4 cycles of the checker's
+       multiplier for a row every 3 cycles.
+     - medium
+     - The checker's accumulator is preloaded with p - Cz, so one product
+       per row gives zero exactly when the row is satisfied.
+     - pending
+   * - DR9
+     - The first row needs a pointer, entry, table and witness read in series
+       (about 880 cycles), and 512 cold table misses cost about 8,000 cycles
+       with 8 fill registers.
+     - medium
+     - 16 fill registers and a 64-entry miss buffer, and the budget counts
+       both.
+     - pending
