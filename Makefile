@@ -19,14 +19,14 @@ lint-verilator:
 	@for build in $(BUILDS); do \
 	  lite=$$([ $$build = lite ] && echo 1 || echo 0); \
 	  echo "verilator lint: $$build"; \
-	  verilator --lint-only -Wall --top-module ksv_top_syn -GLite=$$lite -f rtl/ksv_$$build.f; \
+	  verilator --lint-only -Wall --top-module ksv_top_syn -GLite=$$lite rtl/ksv_lint.vlt -f rtl/ksv_$$build.f; \
 	done
 
 lint-slang:
 	@for build in $(BUILDS); do \
 	  lite=$$([ $$build = lite ] && echo 1 || echo 0); \
 	  echo "slang: $$build"; \
-	  slang --top ksv_top_syn -G Lite=$$lite -f rtl/ksv_$$build.f --error-limit 20 -Weverything -Wno-implicit-port-type-mismatch -q; \
+	  slang --top ksv_top_syn -G Lite=$$lite -f rtl/ksv_$$build.f --error-limit 20 -Werror -q; \
 	done
 
 # TESTS

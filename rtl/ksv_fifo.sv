@@ -72,10 +72,13 @@ module ksv_fifo #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  property p_no_overflow;
-    @(posedge clk_i) disable iff (!rst_ni) in_valid_i && !in_ready_o |-> !push;
+  // Occupancy must agree with the pointers
+  property p_count_matches_pointers;
+    @(posedge clk_i) disable iff (!rst_ni)
+      (count_q == '0 || count_q == CountBits'(Depth)) ? (wr_ptr_q == rd_ptr_q)
+                                                      : (wr_ptr_q != rd_ptr_q);
   endproperty
-  assert property (p_no_overflow);
+  assert property (p_count_matches_pointers);
 
   property p_count_bound;
     @(posedge clk_i) disable iff (!rst_ni) count_q <= CountBits'(Depth);

@@ -1,6 +1,10 @@
 // Shared configuration, message and bus types of the SpMV engine.
 package ksv_pkg;
 
+  // Package constants serve several units and the testbench, so some are
+  // unused in any one build.
+  /* verilator lint_off UNUSEDPARAM */
+
   // CONFIGURATION
   typedef struct packed {
     int unsigned NumTags;
@@ -265,5 +269,7 @@ package ksv_pkg;
   typedef struct packed {
     logic tready;
   } axis_rsp_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
