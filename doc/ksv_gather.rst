@@ -1,0 +1,305 @@
+ksv_gather
+==========
+
+``ksv_gather`` takes decoded entries from ``ksv_coef``, fetches the witness
+element of each over port 1, or takes it from the witness cache, and sends
+each coefficient and element pair to ``ksv_small`` or ``ksv_mont``. The
+witness cache is present when ``Cfg.WitnessCache`` is set. Without it every
+entry reads its own element.
+
+Structure
+---------
+
+.. code-block:: text
+
+    centry --> input slice --> lookup --+--> hit queue ---------+
+                                 |      +--> tag + context --+  |
+                                 |      +--> AR queue --> AR |  |
+                                 |                           v  v
+    R --> return register --> witness RAMs, ready queue --> dispatcher --> ksv_small
+                          \-> line flops, data RAM          dispatcher --> ksv_mont
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``ksv_gather``
+     - input slice, AXI request, error reduction, events, idle
+   * - ``ksv_gather_lookup``
+     - range and kill checks, line state, line RAM and data RAM, tag
+       requests, read address
+   * - ``ksv_gather_tags``
+     - tag pool, candidate tag, per-tag flags, waiter counts, release rule
+   * - ``ksv_gather_issue``
+     - 4-entry AR queue and the AR channel
+   * - ``ksv_gather_return``
+     - R beat register, routing of the returned tag and data
+   * - ``ksv_gather_dispatch``
+     - one per path: ready, merge and hit queues, context and witness RAM
+       copies, arbiter, credits, dispatch and output registers
+
+Normal operation
+----------------
+
+An entry passes the input slice and enters the lookup stage, where its
+column is compared with the witness length and its row with ``kill_row``.
+An entry at or above the kill row is dropped. An entry with a column at or
+above the witness length is reported with ``StatusColumnRange`` and its row,
+and dropped. Neither takes a tag.
+
+Otherwise the entry takes the candidate tag, which the tag pool reserves one
+cycle ahead, and writes its context (row, matrix, column bit 0,
+coefficient) into the context RAM of its path. A read is queued with
+``ARID`` equal to the tag, ``ARLEN`` 0 and ``ARBURST`` INCR. ``ARCACHE`` and
+``ARPROT`` are 0. The lookup stalls when no tag is free or the AR queue is
+full.
+
+``RREADY`` is always high. A returned beat is registered and then written
+into both witness RAM copies at its tag, and the tag joins the ready queue
+of its path. The dispatcher takes one source per cycle (ksv_mont one per two
+cycles), reads the context and the witness element and sends the pair from
+an output register. The tag is then released.
+
+.. list-table::
+   :header-rows: 1
+
+   * - read
+     - ``ARADDR``
+     - ``ARSIZE``
+     - element
+   * - without cache, pending line of another tag
+     - ``witness_base + 32 * column``
+     - 5
+     - half of the beat selected by ``column[0]``
+   * - cache miss
+     - ``witness_base + 64 * (column >> 1)``
+     - 6
+     - both halves
+   * - cache miss, other element at or past the witness end
+     - ``witness_base + 32 * column``
+     - 5
+     - half selected by ``column[0]``
+
+Witness cache
+-------------
+
+The cache has 1,024 direct-mapped lines of one 64-byte beat, indexed by
+column bits 10:1, with line tag bits 31:11. A line is invalid, pending on
+its primary tag, or valid.
+
+- A hit (valid line, same line tag) takes no tag. The entry goes with its
+  element through the 4-entry hit queue of its path. The lookup stalls only
+  when that queue is full.
+- A miss (invalid line, or valid with another line tag) takes a tag, marks
+  the line pending with the tag as primary and reads the beat.
+- An access of either element of a pending line with the same line tag
+  takes a tag, issues no read and links to the primary. The waiter and its
+  primary go into the merge queue of the waiter's path. The head of that
+  queue is eligible once the primary's read has returned, and the waiter
+  reads the primary's witness word at its own half.
+- An access to a pending line with another line tag reads its own element
+  with 32 bytes and leaves the line alone.
+
+A return of a primary writes the beat into the data RAM and marks the line
+valid, or invalid after an error. It does this whatever the row of the
+entries involved, because a waiter from a lower row can be linked.
+
+The line valid and pending bits are flops and are cleared by
+``job_start_i``. The line tag and primary are in a 1R1W RAM that only a
+miss writes. A lookup samples the flops in the cycle it reads the line RAM
+and data RAM. A one-entry bypass register carries the allocation made by the
+previous lookup in that cycle, which is the only write the snapshot can miss.
+A return in that cycle is ordered after the lookup, which then links and
+counts as a merge.
+
+A link is counted in the primary's waiter count in the first cycle the
+lookup holds the pending state, even when it then waits for a tag. From then
+on the entry is not dropped by a kill. It takes its tag and is discarded at
+the dispatcher. A primary is released only when its own entry has been
+dispatched or discarded, its waiter count is zero and no lookup counts a
+link to it in that cycle. Each waiter decrements the count when it is
+dispatched or discarded.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - storage
+     - size
+     - kind
+   * - witness RAM, one copy per dispatcher
+     - 256 x 512 (256 x 256 without cache)
+     - ``ksv_ram_1r1w``
+   * - context RAM, small path
+     - 256 x 66
+     - ``ksv_ram_1r1w``
+   * - context RAM, Montgomery path
+     - 256 x 291
+     - ``ksv_ram_1r1w``
+   * - cache data
+     - 1,024 x 512
+     - ``ksv_ram_1r1w``
+   * - line tag and primary
+     - 1,024 x 29
+     - ``ksv_ram_1r1w``
+   * - line valid and pending
+     - 2 x 1,024
+     - flops
+   * - ready queue, per path
+     - 256 x 8
+     - flops
+   * - merge queue, per path
+     - 256 x 16
+     - flops
+   * - per-tag state
+     - 256 x 28
+     - flops
+
+Every return writes both witness copies, because a waiter on one path can
+read a primary of the other path. The context of a tag is read only by the
+dispatcher of its own path, so each context copy holds only the tags of its
+path and the small copy keeps 31 coefficient bits. Each RAM sees at most one
+read and one write per cycle. The witness word is a whole beat with the
+cache, because a waiter may need the other element of its primary's beat.
+
+Dispatch, credits and kill
+--------------------------
+
+Each dispatcher arbitrates round robin between its hit queue, its ready
+queue and the head of its merge queue. It pops only while the credit count
+exceeds the entries in its dispatch register, which have not taken their
+credit yet. The ksv_mont dispatcher pops at most every second cycle.
+
+In the dispatch register the entry's row is known. An entry whose read
+failed is discarded and reported with its own row and
+``StatusWitnessSlverr`` or ``StatusWitnessDecerr``. An entry at or above
+``kill_row_i`` is discarded silently and takes no credit. Any other entry
+takes a credit and is sent in the next cycle. Credits start at
+``SmallIntakeDepth`` and ``MontIntakeDepth`` and return on each
+``small_credit_i`` and ``mont_credit_i`` pulse. A hit is sent with tag 0 in
+its metadata.
+
+Up to three reports can meet in one cycle (a range error and one per
+dispatcher). Only the one with the lowest row is sent on ``err_o``, one cycle
+later, because the job control keeps only the lowest row.
+
+Events and idle
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - pulses on
+   * - ``perf_wit_read_o``
+     - each port 1 AR handshake, one cycle later
+   * - ``perf_cache_lookup_o``
+     - each entry that completes a lookup (hit, miss, merge or 32-byte read)
+   * - ``perf_cache_hit_o``
+     - each hit
+   * - ``perf_cache_merge_o``
+     - each link to a pending line
+
+``idle_o`` is registered and high when no tag is held, the input slice,
+lookup stage, AR queue and return register are empty, both dispatchers hold
+nothing, every credit is home and no report is waiting.
+
+Assertions
+----------
+
+- A tag is allocated only as the candidate, returns once while held and is
+  dispatched or discarded once.
+- An ARID is never reused while in flight, and every return has a read in
+  flight.
+- A waiter's primary is held with a nonzero waiter count at the waiter's
+  dispatch, and a link is counted only on a held primary.
+- The ready and merge queues never overflow, and a pushed hit is accepted.
+- Credits never go below zero or above their start value.
+- A return and a miss never write the same line in one cycle, a return finds
+  its line pending, and a miss never allocates a pending line.
+- The ksv_mont output never pulses in two consecutive cycles.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/ksv_gather`` runs in both builds. It has an
+AXI memory with random latency, any return order and injected SLVERR and
+DECERR, a credit model with random delay and a kill model that follows
+reports by two cycles. The memory image is a hash of the address and a job
+salt. Every dispatched pair (row, matrix, coefficient, element) must match an
+entry sent, and every entry below the final kill row must leave exactly
+once. Reported rows must name an out-of-range entry or an entry on a failed
+beat. With no kill, the lookup, hit, merge and read counts must add up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - ``random``
+     - colliding columns, line tag conflicts, columns at the witness end,
+       reordered rows, three jobs with different bases and lengths
+   * - ``errors``
+     - SLVERR and DECERR, out-of-range columns, kill in mid-job
+   * - ``latency``
+     - 50 to 300 cycles of latency, fast credits
+   * - ``credits``
+     - credits returned up to 200 cycles late, full hit queues
+   * - ``long_row``
+     - one row of 700 entries, tags recycled
+   * - ``duplicate``
+     - a column repeated two to four times within a row
+   * - ``dr2``
+     - waiter from a lower row on a slow primary, kill between them,
+       and the primary's read failing
+   * - ``window``
+     - accesses in each cycle around a primary's return (cache build only)
+   * - ``starve``
+     - every tag busy while a waiter for a pending line waits for a tag
+       past its primary's return
+   * - ``rate_small``, ``rate_mont``
+     - back-to-back entries of one path, with a minimum rate
+
+The rate tests send entries on 64 columns with no input or AR stalls, a
+read latency of 20 cycles and credits returned within 8 cycles. The rate is
+counted from the first entry taken to the last pair sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - pairs
+     - cycles, cache build
+     - cycles, lite build
+     - minimum
+   * - ``rate_small``
+     - 4,000
+     - 4,031
+     - 4,028
+     - 0.95 per cycle
+   * - ``rate_mont``
+     - 2,000
+     - 4,027
+     - 4,027
+     - 0.475 per cycle
+
+We applied six one-line faults to copies of the RTL and ran the cache-build
+tests against each: no lookup bypass, a link counted only with the tag, a
+release that ignores the waiter count, line state read at the decision
+instead of with the RAMs, a fixed witness half, and no kill check at the
+dispatcher. Every fault fails at least one test. The late-count fault was
+caught only after ``starve`` was added.
+
+Known limits
+------------
+
+- The merge queue is in order, so a waiter whose primary is slow holds back
+  later waiters of the same path. Merges are rare at the targets.
+- The design has not been synthesized. The 256-bit candidate search, the
+  1,024-to-1 line flop read and the per-tag waiter counters are the paths to
+  watch.
+- The unit testbench checks the rate of each path alone, not the rate
+  targets of the whole engine, which are left to the top-level tests.

@@ -1,0 +1,755 @@
+// Unit testbench of ksv_gather with an AXI memory, an accumulator credit model and a scoreboard.
+module ksv_gather_tb;
+  import ksv_pkg::*;
+
+`ifdef GATHER_LITE
+  localparam ksv_cfg_t Cfg = KsvLiteCfg;
+`else
+  localparam ksv_cfg_t Cfg = KsvFullCfg;
+`endif
+  localparam int unsigned NumTags = Cfg.NumTags;
+  localparam int unsigned NumLines = Cfg.WitnessCacheLines / 2;
+  localparam longint Watchdog = 2000000;
+
+  typedef struct {
+    ksv_centry_t entry;
+    longint      not_before;
+  } item_t;
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst_n;
+  longint cycle = 0;
+
+  initial forever #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // DUT
+  ksv_job_t      job;
+  logic          job_start;
+  row_t          kill_row;
+  ksv_centry_t   centry;
+  logic          centry_valid;
+  logic          centry_ready;
+  axi_rd_req_t   axi_req;
+  axi_rd_rsp_t   axi_rsp;
+  logic          small_valid;
+  small_coef_t   small_coef;
+  elem_t         small_elem;
+  ksv_mul_meta_t small_meta;
+  logic          mont_valid;
+  elem_t         mont_coef;
+  elem_t         mont_elem;
+  ksv_mul_meta_t mont_meta;
+  logic          small_credit;
+  logic          mont_credit;
+  ksv_err_t      err;
+  logic          idle;
+  logic          perf_wit_read;
+  logic          perf_cache_lookup;
+  logic          perf_cache_hit;
+  logic          perf_cache_merge;
+
+  ksv_gather #(
+    .Cfg      (Cfg),
+    .axi_req_t(axi_rd_req_t),
+    .axi_rsp_t(axi_rd_rsp_t)
+  ) u_dut (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .job_i              (job),
+    .job_start_i        (job_start),
+    .kill_row_i         (kill_row),
+    .centry_i           (centry),
+    .centry_valid_i     (centry_valid),
+    .centry_ready_o     (centry_ready),
+    .axi_req_o          (axi_req),
+    .axi_rsp_i          (axi_rsp),
+    .small_valid_o      (small_valid),
+    .small_coef_o       (small_coef),
+    .small_elem_o       (small_elem),
+    .small_meta_o       (small_meta),
+    .mont_valid_o       (mont_valid),
+    .mont_coef_o        (mont_coef),
+    .mont_elem_o        (mont_elem),
+    .mont_meta_o        (mont_meta),
+    .small_credit_i     (small_credit),
+    .mont_credit_i      (mont_credit),
+    .err_o              (err),
+    .idle_o             (idle),
+    .perf_wit_read_o    (perf_wit_read),
+    .perf_cache_lookup_o(perf_cache_lookup),
+    .perf_cache_hit_o   (perf_cache_hit),
+    .perf_cache_merge_o (perf_cache_merge)
+  );
+
+  // KNOBS
+  string       mode;
+  int unsigned num_entries;
+  int unsigned num_jobs;
+  int unsigned lat_min;
+  int unsigned lat_max;
+  int unsigned err_permille;
+  int unsigned range_permille;
+  int unsigned table_permille;
+  int unsigned stall_permille;
+  int unsigned ar_stall_permille;
+  int unsigned credit_max;
+  int unsigned window;
+  int unsigned min_rate;
+  bit          in_order;
+
+  int          failures = 0;
+
+  function automatic void fail(string what);
+    $display("ERROR at cycle %0d: %s", cycle, what);
+    failures++;
+    if (failures > 10) begin
+      $display("TEST FAILED");
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // MEMORY IMAGE
+  // Each 32-byte element is a hash of its address and the job salt.
+  logic [63:0] salt;
+
+  function automatic logic [63:0] mix(logic [63:0] x);
+    logic [63:0] z;
+    z = x + 64'h9E37_79B9_7F4A_7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic elem_t image(addr_t addr);
+    elem_t value;
+    for (int w = 0; w < 4; w++) begin
+      value[64*w+:64] = mix((addr >> 5) * 4 + 64'(w) ^ salt);
+    end
+    return value;
+  endfunction
+
+  function automatic elem_t element(col_t column);
+    return image(job.desc.witness_base + 64'(column) * 32);
+  endfunction
+
+  // SCOREBOARD
+  int   expected        [string];
+  bit   range_rows      [row_t];
+  bit   errored_beat    [longint];
+  bit   beat_rows       [string];
+  int   sent_in_range;
+  int   sent_total;
+  row_t kill_hist;
+  int   reports_range;
+  int   reports_witness;
+  bit   witness_rows    [row_t];
+
+  function automatic string pair_key(row_t row, matrix_e matrix, logic is_table, elem_t coef,
+                                     elem_t elem);
+    return $sformatf("%0d/%0d/%0d/%h/%h", row, matrix, is_table, coef, elem);
+  endfunction
+
+  function automatic longint beat_of(col_t column);
+    return longint'((job.desc.witness_base + 64'(column) * 32) >> 6);
+  endfunction
+
+  // RATE
+  longint first_accept;
+  longint last_dispatch;
+
+  // ENTRY SOURCE
+  item_t source_q[$];
+  longint script_start;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      centry_valid <= 1'b0;
+      centry       <= '0;
+    end else begin
+      if (!centry_valid || centry_ready) begin
+        bit offer;
+        offer = $urandom_range(999) >= stall_permille;
+        centry_valid <= 1'b0;
+        if (offer && source_q.size() != 0 && cycle >= script_start + source_q[0].not_before) begin
+          item_t item;
+          item = source_q.pop_front();
+          centry       <= item.entry;
+          centry_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // AXI MEMORY
+  bit           out_valid       [NumTags];
+  addr_t        out_addr        [NumTags];
+  logic   [2:0] out_size        [NumTags];
+  longint       out_due         [NumTags];
+  longint       out_issued      [NumTags];
+  logic   [1:0] out_resp        [NumTags];
+  int           lat_override_q  [      $];
+  logic   [1:0] resp_override_q [      $];
+  int           ar_count;
+  int           perf_read_count;
+  int           outstanding;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi_rsp.ar_ready <= 1'b0;
+      axi_rsp.r_valid  <= 1'b0;
+      axi_rsp.r        <= '0;
+      for (int i = 0; i < NumTags; i++) begin
+        out_valid[i] = 1'b0;
+      end
+      outstanding = 0;
+    end else begin
+      int unsigned id;
+      addr_t       end_addr;
+      int          due_ids  [$];
+
+      due_ids.delete();
+      // Request channel
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        id = int'(axi_req.ar.id);
+        end_addr = job.desc.witness_base + 64'(job.desc.witness_len) * 32;
+        ar_count++;
+        if (id >= NumTags) fail($sformatf("ARID %0d out of range", id));
+        else if (out_valid[id]) fail($sformatf("ARID %0d reused while in flight", id));
+        if (axi_req.ar.len != 8'd0) fail("ARLEN not 0");
+        if (axi_req.ar.burst != AxiBurstIncr) fail("ARBURST not INCR");
+        if (axi_req.ar.size != 3'd5 && axi_req.ar.size != 3'd6) fail("ARSIZE not 5 or 6");
+        if (Cfg.WitnessCache == 1'b0 && axi_req.ar.size != 3'd5) fail("64-byte read without cache");
+        if (axi_req.ar.size == 3'd6 && axi_req.ar.addr[5:0] != 6'd0) fail("ARSIZE 6 unaligned");
+        if (axi_req.ar.addr[4:0] != 5'd0) fail("ARADDR unaligned");
+        if (axi_req.ar.addr < job.desc.witness_base ||
+            axi_req.ar.addr + (64'd1 << axi_req.ar.size) > end_addr) begin
+          fail($sformatf("read at %h outside the witness", axi_req.ar.addr));
+        end
+        if (id < NumTags) begin
+          int lat;
+          lat = int'($urandom_range(lat_max, lat_min));
+          if (lat_override_q.size() != 0) lat = lat_override_q.pop_front();
+          out_valid[id]  = 1'b1;
+          out_addr[id]   = axi_req.ar.addr;
+          out_size[id]   = axi_req.ar.size;
+          out_due[id]    = cycle + longint'(lat);
+          out_issued[id] = cycle;
+          out_resp[id]   = AxiRespOkay;
+          if (resp_override_q.size() != 0) begin
+            out_resp[id] = resp_override_q.pop_front();
+          end else if ($urandom_range(999) < err_permille) begin
+            out_resp[id] = $urandom_range(1) ? AxiRespSlverr : AxiRespDecerr;
+          end
+          outstanding++;
+        end
+      end
+      axi_rsp.ar_ready <= ($urandom_range(999) >= ar_stall_permille);
+
+      // Return channel, any order among the due reads
+      if (!axi_req.r_ready) fail("RREADY low");
+      axi_rsp.r_valid <= 1'b0;
+      for (int i = 0; i < NumTags; i++) begin
+        if (out_valid[i] && out_due[i] <= cycle) due_ids.push_back(i);
+      end
+      if (due_ids.size() != 0) begin
+        int pick;
+        addr_t beat;
+        axi_r_t r;
+        pick = 0;
+        if (in_order) begin
+          for (int k = 1; k < due_ids.size(); k++) begin
+            if (out_issued[due_ids[k]] < out_issued[due_ids[pick]]) pick = k;
+          end
+        end else begin
+          pick = int'($urandom_range(due_ids.size() - 1));
+        end
+        id = due_ids[pick];
+        beat = {out_addr[id][AddrBits-1:6], 6'd0};
+        r.id = AxiIdBits'(id);
+        r.last = 1'b1;
+        r.resp = out_resp[id];
+        r.data = {image(beat + 32), image(beat)};
+        if (out_size[id] == 3'd5) begin
+          // Lanes outside a narrow transfer carry no data
+          if (out_addr[id][5]) r.data[ElemBits-1:0] = {8{$urandom()}};
+          else r.data[AxiDataBits-1:ElemBits] = {8{$urandom()}};
+        end
+        if (out_resp[id][1]) begin
+          r.data = {16{$urandom()}};
+          errored_beat[longint'(beat>>6)] = 1'b1;
+        end
+        axi_rsp.r       <= r;
+        axi_rsp.r_valid <= 1'b1;
+        out_valid[id] = 1'b0;
+        outstanding--;
+      end
+    end
+  end
+
+  // ACCUMULATOR CREDITS
+  longint small_due_q[$];
+  longint mont_due_q [$];
+  int     small_held;
+  int     mont_held;
+  longint last_mont;
+  int     dispatched;
+
+  function automatic longint credit_due(ref longint due_q[$]);
+    longint due;
+    due = cycle + longint'($urandom_range(credit_max, 1));
+    if (due_q.size() != 0 && due <= due_q[$]) due = due_q[$] + 1;
+    return due;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      small_credit <= 1'b0;
+      mont_credit  <= 1'b0;
+      small_held = 0;
+      mont_held  = 0;
+      last_mont  = -10;
+    end else begin
+      small_credit <= 1'b0;
+      mont_credit  <= 1'b0;
+      if (small_valid) begin
+        small_held++;
+        small_due_q.push_back(credit_due(small_due_q));
+      end
+      if (mont_valid) begin
+        mont_held++;
+        if (cycle - last_mont < 2) fail("ksv_mont fed in consecutive cycles");
+        last_mont = cycle;
+        mont_due_q.push_back(credit_due(mont_due_q));
+      end
+      if (small_held > int'(SmallIntakeDepth)) fail("ksv_small intake overrun");
+      if (mont_held > int'(MontIntakeDepth)) fail("ksv_mont intake overrun");
+      if (small_due_q.size() != 0 && small_due_q[0] <= cycle) begin
+        void'(small_due_q.pop_front());
+        small_credit <= 1'b1;
+        small_held--;
+      end
+      if (mont_due_q.size() != 0 && mont_due_q[0] <= cycle) begin
+        void'(mont_due_q.pop_front());
+        mont_credit <= 1'b1;
+        mont_held--;
+      end
+    end
+  end
+
+  // DISPATCH MONITOR
+  function automatic void check_pair(string path, logic is_table, ksv_mul_meta_t meta, elem_t coef,
+                                     elem_t elem);
+    string key;
+    key = pair_key(meta.row, meta.matrix, is_table, coef, elem);
+    dispatched++;
+    last_dispatch = cycle;
+    if (meta.row >= kill_hist) begin
+      fail($sformatf("%s dispatched row %0d at or above kill row %0d", path, meta.row, kill_hist));
+    end
+    if (!expected.exists(key) || expected[key] == 0) begin
+      fail($sformatf(
+           "%s pair row %0d matrix %0d elem %h matches no entry", path, meta.row, meta.matrix, elem
+           ));
+    end else begin
+      expected[key]--;
+    end
+  endfunction
+
+  int lookups;
+  int hits;
+  int merges;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (small_valid) begin
+        check_pair("ksv_small", 1'b0, small_meta, ElemBits'(signed'(small_coef)), small_elem);
+      end
+      if (mont_valid) begin
+        check_pair("ksv_mont", 1'b1, mont_meta, mont_coef, mont_elem);
+      end
+      if (perf_wit_read) perf_read_count++;
+      if (perf_cache_lookup) lookups++;
+      if (perf_cache_hit) hits++;
+      if (perf_cache_merge) merges++;
+      if (Cfg.WitnessCache == 1'b0 && (perf_cache_lookup || perf_cache_hit || perf_cache_merge)) begin
+        fail("cache event without the cache");
+      end
+    end
+  end
+
+  // JOB CONTROL MODEL
+  // Reports lower the kill row two cycles later, the slowest the job control may be.
+  logic report_q1;
+  row_t report_row_q1;
+  logic report_q2;
+  row_t report_row_q2;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_q1 <= 1'b0;
+      report_q2 <= 1'b0;
+      kill_row  <= '0;
+    end else if (job_start) begin
+      kill_row  <= job.desc.num_rows;
+      kill_hist <= job.desc.num_rows;
+      report_q1 <= 1'b0;
+      report_q2 <= 1'b0;
+    end else begin
+      kill_hist     <= kill_row;
+      report_q1     <= err.valid;
+      report_row_q1 <= err.row;
+      report_q2     <= report_q1;
+      report_row_q2 <= report_row_q1;
+      if (report_q2 && report_row_q2 < kill_row) kill_row <= report_row_q2;
+      if (err.valid) begin
+        case (err.code)
+          StatusColumnRange: begin
+            reports_range++;
+            if (!range_rows.exists(err.row)) begin
+              fail($sformatf("column range report for row %0d without such an entry", err.row));
+            end
+          end
+          StatusWitnessSlverr, StatusWitnessDecerr: begin
+            reports_witness++;
+            witness_rows[err.row] = 1'b1;
+          end
+          default: fail($sformatf("unexpected status %0d", err.code));
+        endcase
+      end
+    end
+  end
+
+  // STIMULUS
+  function automatic elem_t small_value();
+    logic signed [SmallBits-1:0] value;
+    value = SmallBits'($urandom());
+    return ElemBits'(value);
+  endfunction
+
+  function automatic elem_t table_value();
+    return {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
+  endfunction
+
+  function automatic void add_entry(row_t row, col_t column, logic is_table, longint not_before);
+    item_t item;
+    item.entry.row      = row;
+    item.entry.matrix   = matrix_e'($urandom_range(2));
+    item.entry.column   = column;
+    item.entry.is_table = is_table;
+    item.entry.coef     = is_table ? table_value() : small_value();
+    item.not_before     = not_before;
+    source_q.push_back(item);
+  endfunction
+
+  // The expected multiset is filled when an entry is accepted, so the
+  // memory image of the running job is the one used.
+  always @(posedge clk) begin
+    if (rst_n && centry_valid && centry_ready) begin
+      if (sent_total == 0) first_accept = cycle;
+      sent_total++;
+      if (64'(centry.column) >= 64'(job.desc.witness_len)) begin
+        range_rows[centry.row] = 1'b1;
+      end else begin
+        string key;
+        sent_in_range++;
+        key = pair_key(centry.row, centry.matrix, centry.is_table, centry.coef,
+                       element(centry.column));
+        if (expected.exists(key)) expected[key]++;
+        else expected[key] = 1;
+        beat_rows[$sformatf("%0d/%0d", beat_of(centry.column), centry.row)] = 1'b1;
+      end
+    end
+  end
+
+  function automatic col_t pick_column(col_t base_column);
+    int unsigned len;
+    int unsigned choice;
+    len = int'(job.desc.witness_len);
+    choice = $urandom_range(99);
+    if ($urandom_range(999) < range_permille) return col_t'(len + $urandom_range(3));
+    if (choice < 55) return col_t'((base_column + $urandom_range(window - 1)) % len);
+    if (choice < 75) begin
+      // Same cache line index, another line tag
+      int unsigned offset;
+      int unsigned alias_count;
+      offset      = $urandom_range(window - 1);
+      alias_count = $urandom_range(3);
+      return col_t'((base_column + offset + 2 * NumLines * alias_count) % len);
+    end
+    if (choice < 85) return col_t'(len - 1 - $urandom_range(2));
+    return col_t'($urandom_range(len - 1));
+  endfunction
+
+  // Entries leave the coefficient stage out of order, so neighbours are
+  // swapped at random and a lower row can follow a higher one.
+  task automatic shuffle_recent(int span);
+    int n;
+    n = source_q.size();
+    for (int i = n - span; i < n - 1; i++) begin
+      if (i >= 0 && $urandom_range(3) == 0) begin
+        item_t tmp;
+        int j;
+        j = i + 1 + int'($urandom_range(n - i - 2 < 3 ? n - i - 2 : 3));
+        tmp = source_q[i];
+        source_q[i] = source_q[j];
+        source_q[j] = tmp;
+      end
+    end
+  endtask
+
+  task automatic build_random(int count);
+    row_t row;
+    col_t base_column;
+    row = 0;
+    base_column = 0;
+    for (int i = 0; i < count; i++) begin
+      if ($urandom_range(3) == 0) row++;
+      if ($urandom_range(15) == 0) base_column = col_t'($urandom_range(job.desc.witness_len - 1));
+      add_entry(row, pick_column(base_column), $urandom_range(999) < table_permille, 0);
+    end
+    shuffle_recent(count);
+  endtask
+
+  task automatic build_long_row(int count);
+    // One row far longer than the tag pool, every column distinct
+    for (int i = 0; i < count; i++) begin
+      add_entry(0, col_t'(i * 3 % int'(job.desc.witness_len)), $urandom_range(3) == 0, 0);
+    end
+    for (int i = 0; i < 20; i++) begin
+      add_entry(1, col_t'(i), 1'b0, 0);
+    end
+  endtask
+
+  task automatic build_duplicates(int count);
+    row_t row;
+    row = 0;
+    for (int i = 0; i < count; i++) begin
+      col_t column;
+      int   copies;
+      column = col_t'($urandom_range(job.desc.witness_len - 1));
+      copies = int'($urandom_range(4, 2));
+      for (int k = 0; k < copies; k++) begin
+        add_entry(row, column, $urandom_range(1), 0);
+      end
+      if ($urandom_range(1) == 0) add_entry(row, column ^ 1, $urandom_range(1), 0);
+      row++;
+    end
+  endtask
+
+  // The primary of row 55 waits for its data while row 45 links to it and
+  // row 52 reports an out-of-range column. Row 45 must still be dispatched.
+  task automatic build_dr2(bit fail_primary, col_t column);
+    int base_time;
+    base_time = int'(cycle - script_start) + 10;
+    lat_override_q.push_back(300);
+    resp_override_q.push_back(fail_primary ? AxiRespSlverr : AxiRespOkay);
+    add_entry(55, column, 1'b0, longint'(base_time));
+    add_entry(45, column, 1'b1, longint'(base_time + 20));
+    add_entry(45, column ^ 1, 1'b0, longint'(base_time + 21));
+    add_entry(52, col_t'(job.desc.witness_len + 7), 1'b0, longint'(base_time + 40));
+    add_entry(60, column, 1'b0, longint'(base_time + 60));
+    add_entry(44, column + 2 * NumLines, 1'b0, longint'(base_time + 61));
+  endtask
+
+  // A second access to the line of a primary arrives in each cycle around
+  // the return of the primary's read, which has a fixed latency.
+  task automatic build_window(int offsets);
+    int base_time;
+    base_time = int'(cycle - script_start) + 10;
+    for (int k = 0; k < offsets; k++) begin
+      col_t column;
+      int   start;
+      column = col_t'(2 * (k * 7 + 3));
+      start  = base_time + k * 80;
+      add_entry(row_t'(k), column, 1'b0, longint'(start));
+      add_entry(row_t'(k), column ^ 1, k % 2 == 1, longint'(start + 20 + k % 20));
+      add_entry(row_t'(k + 1), column, 1'b1, longint'(start + 21 + k % 20));
+      add_entry(row_t'(k + 2), column + 2 * NumLines, 1'b0, longint'(start + 22 + k % 20));
+    end
+  endtask
+
+  // Every tag is held by a slow read when a second access to a pending line
+  // arrives, so the lookup waits for a tag while the primary returns and is
+  // dispatched. The link counted at the lookup keeps the primary allocated.
+  task automatic build_starve();
+    int base_time;
+    base_time = int'(cycle - script_start) + 10;
+    lat_override_q.push_back(400);
+    add_entry(0, 0, 1'b0, longint'(base_time));
+    for (int i = 1; i < int'(NumTags); i++) begin
+      lat_override_q.push_back(600);
+      add_entry(row_t'(i), col_t'(2 * i), $urandom_range(1), longint'(base_time + 1));
+    end
+    add_entry(300, 1, 1'b0, longint'(base_time + 2));
+    add_entry(301, 0, 1'b1, longint'(base_time + 2));
+  endtask
+
+  // Back-to-back entries on a small set of columns, one path only
+  task automatic build_rate(int count);
+    for (int i = 0; i < count; i++) begin
+      add_entry(row_t'(i / 4), col_t'($urandom_range(window - 1)), $urandom_range(999
+                ) < table_permille, 0);
+    end
+  endtask
+
+  // JOB SEQUENCE
+  task automatic start_job(int index);
+    job = '0;
+    job.desc.witness_base = {16'd0, 32'($urandom()), 10'($urandom()), 6'd0};
+    job.desc.witness_len = wit_len_t'(mode == "long_row" ? 4096 : 3000 + $urandom_range(2000));
+    if (index % 2 == 1) job.desc.witness_len[0] = 1'b1;
+    job.desc.num_rows = 32'd1 << 20;
+    salt              = {$urandom(), $urandom()};
+    @(posedge clk);
+    job_start <= 1'b1;
+    @(posedge clk);
+    job_start <= 1'b0;
+    script_start = cycle;
+  endtask
+
+  task automatic drain_and_check(int index);
+    int   quiet;
+    row_t lowest_range;
+    quiet = 0;
+    while (quiet < 4) begin
+      @(posedge clk);
+      if (idle && source_q.size() == 0 && !centry_valid && outstanding == 0 &&
+          small_due_q.size() == 0 && mont_due_q.size() == 0) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+    repeat (4) @(posedge clk);
+
+    // Entries per cycle from the first entry taken to the last pair sent
+    if (min_rate != 0) begin
+      longint span;
+      span = last_dispatch - first_accept + 1;
+      if (longint'(dispatched) * 1000 < longint'(min_rate) * span) begin
+        fail($sformatf("%0d pairs in %0d cycles, below %0d per thousand", dispatched, span, min_rate
+             ));
+      end
+      $display("rate: %0d pairs in %0d cycles", dispatched, span);
+    end
+
+    // Every entry below the final kill row left exactly once
+    foreach (expected[key]) begin
+      row_t row;
+      if (expected[key] != 0) begin
+        void'($sscanf(key, "%d/", row));
+        if (row < kill_row) fail($sformatf("entry of row %0d never dispatched (%s)", row, key));
+      end
+    end
+
+    // Reports name rows that really failed
+    lowest_range = job.desc.num_rows;
+    foreach (range_rows[row]) if (row < lowest_range) lowest_range = row;
+    if (kill_row > lowest_range) fail("out-of-range column not reported");
+    foreach (witness_rows[row]) begin
+      bit found;
+      found = 1'b0;
+      foreach (errored_beat[beat]) begin
+        if (beat_rows.exists($sformatf("%0d/%0d", beat, row))) found = 1'b1;
+      end
+      if (!found)
+        fail($sformatf("witness error reported for row %0d that read no failed beat", row));
+    end
+    if (errored_beat.size() == 0 && reports_witness != 0) fail("witness error without an error");
+    if (perf_read_count != ar_count) fail("perf_wit_read does not count AR handshakes");
+    if (kill_row == job.desc.num_rows) begin
+      if (Cfg.WitnessCache) begin
+        if (lookups != sent_in_range)
+          fail($sformatf("%0d lookups for %0d entries", lookups, sent_in_range));
+        if (hits + merges + ar_count != lookups) fail("hits, merges and reads do not add up");
+      end else if (ar_count != sent_in_range) begin
+        fail($sformatf("%0d reads for %0d entries", ar_count, sent_in_range));
+      end
+    end
+    $display(
+        "job %0d: %0d entries, %0d dispatched, %0d reads, %0d hits, %0d merges, kill row %0d, %0d cycles",
+        index, sent_total, dispatched, ar_count, hits, merges, kill_row, cycle - script_start);
+
+    expected.delete();
+    range_rows.delete();
+    errored_beat.delete();
+    beat_rows.delete();
+    witness_rows.delete();
+    sent_in_range   = 0;
+    sent_total      = 0;
+    dispatched      = 0;
+    ar_count        = 0;
+    perf_read_count = 0;
+    lookups         = 0;
+    hits            = 0;
+    merges          = 0;
+    reports_range   = 0;
+    reports_witness = 0;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (!$value$plusargs("entries=%d", num_entries)) num_entries = 2000;
+    if (!$value$plusargs("jobs=%d", num_jobs)) num_jobs = 2;
+    if (!$value$plusargs("lat_min=%d", lat_min)) lat_min = 1;
+    if (!$value$plusargs("lat_max=%d", lat_max)) lat_max = 60;
+    if (!$value$plusargs("err=%d", err_permille)) err_permille = 0;
+    if (!$value$plusargs("range=%d", range_permille)) range_permille = 0;
+    if (!$value$plusargs("table=%d", table_permille)) table_permille = 300;
+    if (!$value$plusargs("stall=%d", stall_permille)) stall_permille = 100;
+    if (!$value$plusargs("ar_stall=%d", ar_stall_permille)) ar_stall_permille = 100;
+    if (!$value$plusargs("credit_max=%d", credit_max)) credit_max = 30;
+    if (!$value$plusargs("window=%d", window)) window = 64;
+    if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 0;
+    in_order     = $test$plusargs("in_order");
+
+    job          = '0;
+    job_start    = 1'b0;
+    rst_n        = 1'b0;
+    script_start = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    for (int index = 0; index < int'(num_jobs); index++) begin
+      start_job(index);
+      case (mode)
+        "random":    build_random(int'(num_entries));
+        "long_row":  build_long_row(int'(num_entries));
+        "duplicate": build_duplicates(int'(num_entries));
+        "dr2":       build_dr2(index % 2 == 1, col_t'(2 * (index * 13 + 5)));
+        "window":    build_window(int'(num_entries));
+        "starve":    build_starve();
+        "rate":      build_rate(int'(num_entries));
+        default:     fail($sformatf("unknown mode %s", mode));
+      endcase
+      drain_and_check(index);
+      if (mode == "dr2") begin
+        if (index % 2 == 0 && kill_row != 52) fail($sformatf("kill row %0d, not 52", kill_row));
+        if (index % 2 == 1 && kill_row != (Cfg.WitnessCache ? 45 : 52)) begin
+          fail($sformatf("failed primary gave kill row %0d", kill_row));
+        end
+      end
+    end
+
+    if (failures == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", failures);
+    end
+    $finish;
+  end
+
+endmodule

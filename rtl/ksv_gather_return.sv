@@ -1,0 +1,106 @@
+// Gather witness read return: registers the R beat and routes its tag and data.
+module ksv_gather_return
+  import ksv_pkg::*;
+#(
+  parameter  bit          Cache      = 1'b1,
+  parameter  int unsigned NumTags    = 256,
+  parameter  int unsigned LineBits   = 10,
+  localparam int unsigned TagIdxBits = $clog2(NumTags),
+  localparam int unsigned WitBits    = Cache ? AxiDataBits : ElemBits
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input axi_r_t r_i,
+  input logic   r_valid_i,
+
+  // Tag state
+  output logic                  ret_o,
+  output logic [TagIdxBits-1:0] ret_tag_o,
+  output logic                  ret_failed_o,
+  output logic                  ret_decerr_o,
+  input  logic                  ret_table_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Used only without the cache, where one element of the beat is kept.
+  input  logic                  ret_half_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic                  ret_primary_i,
+  input  logic [  LineBits-1:0] ret_line_i,
+
+  // Witness RAM copies
+  output logic [WitBits-1:0] wit_data_o,
+
+  // Ready queues, index 0 to ksv_small and 1 to ksv_mont
+  output logic [1:0] ready_push_o,
+
+  // Cache line update
+  output logic                   line_ret_o,
+  output logic                   line_ret_ok_o,
+  output logic [   LineBits-1:0] line_ret_line_o,
+  output logic [AxiDataBits-1:0] line_ret_data_o,
+
+  output logic idle_o
+);
+
+  logic                   valid_q;
+  logic [  AxiIdBits-1:0] id_q;
+  logic [AxiDataBits-1:0] data_q;
+  logic [            1:0] resp_q;
+
+  // R BEAT REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      id_q    <= '0;
+      resp_q  <= AxiRespOkay;
+    end else begin
+      valid_q <= r_valid_i;
+      if (r_valid_i) begin
+        id_q   <= r_i.id;
+        resp_q <= r_i.resp;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i) begin
+      data_q <= r_i.data;
+    end
+  end
+
+  // ROUTING
+  assign ret_o        = valid_q;
+  assign ret_tag_o    = id_q[TagIdxBits-1:0];
+  assign ret_failed_o = resp_q[1];
+  assign ret_decerr_o = (resp_q == AxiRespDecerr);
+
+  if (Cache) begin : gen_beat
+    assign wit_data_o = data_q;
+  end else begin : gen_element
+    assign wit_data_o = ret_half_i ? data_q[AxiDataBits-1:ElemBits] : data_q[ElemBits-1:0];
+  end
+
+  assign ready_push_o[0] = valid_q && !ret_table_i;
+  assign ready_push_o[1] = valid_q && ret_table_i;
+
+  assign line_ret_o      = Cache && valid_q && ret_primary_i;
+  assign line_ret_ok_o   = !resp_q[1];
+  assign line_ret_line_o = ret_line_i;
+  assign line_ret_data_o = data_q;
+
+  assign idle_o          = !valid_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  property p_single_beat;
+    @(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> r_i.last;
+  endproperty
+  assert property (p_single_beat);
+
+  property p_id_in_range;
+    @(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> 32'(r_i.id) < NumTags;
+  endproperty
+  assert property (p_id_in_range);
+`endif
+
+endmodule
