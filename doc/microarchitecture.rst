@@ -117,8 +117,9 @@ Gather and multipliers
   most every second cycle. Neither stalls, and both have a fixed latency
   (``ksv_small`` at most 24 cycles, ``ksv_mont`` at most 64). The metadata
   (row, matrix, tag) comes out with the product.
-- ``ksv_mont`` computes ``a * b * 2^-256 + addend mod p`` for ``a < p`` and
-  ``addend < p``. ``ksv_gather`` passes the table element as ``a`` and the
+- ``ksv_mont`` computes ``(a * b + addend) * 2^-256 mod p`` for ``a < p``
+  and ``addend < p``, with any ``b`` below 2^256. The two operands are not
+  interchangeable. ``ksv_gather`` passes the table element as ``a`` and the
   witness element as ``b``, with a zero addend.
 - ``ksv_small`` computes ``s * w mod p`` for a signed 31-bit ``s`` and
   ``w < p``. A zero result is always 0, never p.
