@@ -1,0 +1,142 @@
+ksv_out design notes
+====================
+
+``ksv_out`` takes released rows from ``ksv_acc`` and sends Az, Bz and Cz on
+three AXI4-Stream managers. In the full build it also runs the
+satisfiability checker on every row of a job with ``check_en`` set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - file
+     - contents
+   * - ``ksv_out.sv``
+     - shared admission, TLAST, idle and the stall event
+   * - ``ksv_out_stream.sv``
+     - one stream: RAM buffer, read issue and output slice
+   * - ``ksv_out_check.sv``
+     - the checker with its own ``ksv_mont``
+
+Admission
+---------
+
+A row is written into all three stream buffers in the cycle of its
+handshake. ``row_ready_o`` is high only when every stream holds fewer than
+``Cfg.OutDepth`` rows and, for a checked job, the checker input RAM has a
+free entry. It is computed from flops only. TLAST is set when the row
+equals ``num_rows - 1``, which is registered at ``job_start_i``. Because
+``ksv_acc`` never releases a row at or above ``kill_row``, a job that ends
+early sends no TLAST, and nothing else is needed for that rule.
+
+Streams
+-------
+
+Each stream keeps its rows (256-bit data, 32-bit row, TLAST, 289 bits) in a
+``ksv_ram_1r1w`` of ``Cfg.OutDepth`` entries. A read is issued when the RAM
+is not empty and the two-entry ``ksv_reg_slice`` behind it will have room,
+counting the row that leaves in this cycle. TDATA, TUSER, TLAST and TVALID
+come straight from the slice flops, so TVALID never depends on TREADY in
+the same cycle and the outputs hold while TREADY is low. The row count of
+a stream covers the RAM, the read in flight and the slice. A stream can
+therefore run exactly ``Cfg.OutDepth`` rows ahead of another, and a stream
+that is held stops admission once it holds that many rows.
+
+A row reaches TVALID three cycles after its admission, and each stream
+sends one row per cycle while TREADY is high. ``perf_out_stall_o`` is high
+in every cycle in which a stream has TVALID high and TREADY low.
+``idle_o`` is high when all three streams hold no row and the checker holds
+no row.
+
+Checker
+-------
+
+The checker is generated only when ``Cfg.SatChecker`` is set. Otherwise
+``check_o`` is 0 and the checker never holds back admission.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - stage
+     - action
+   * - input RAM
+     - 16 rows (800 bits each), written at admission. A read is issued at
+       most every second cycle, and only while fewer than 40 rows are
+       between the read and the compare.
+   * - stage 1
+     - the RAM output is held. ``p - Cz`` is computed in 64-bit pieces,
+       for both values of the incoming borrow
+   * - stage 2
+     - the borrow chain selects the pieces. ``ksv_mont`` takes Az, Bz and
+       the addend, and the row and its expected value are written to the
+       retire RAM
+   * - retire RAM
+     - 40 entries of row and expected value, read when the product leaves
+       the multiplier
+   * - compare
+     - the product is compared with the expected value. The first failure
+       of the job is kept in ``check_o``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 20 35
+
+   * - domain
+     - addend
+     - expected
+     - a satisfied row gives
+   * - Montgomery
+     - 0
+     - Cz
+     - Az * Bz * R^-1 = Cz
+   * - standard
+     - p - Cz, or 0 for Cz = 0
+     - 0
+     - (Az * Bz - Cz) * R^-1 = 0
+
+The multiplier takes one pair every two cycles and never stalls, so the
+checker runs at one row per two cycles. Rows are checked in release order,
+and the first failure found is the lowest failing row. ``check_o`` is
+cleared at ``job_start_i``. The checker is idle when its input RAM is empty
+and no row is between the read and the compare, so a job that is killed, or
+has N = 0, ends as soon as the released rows are checked. The multiplier
+carries the retire RAM pointer as its metadata, and an assertion checks
+that products come back in order.
+
+The retire depth covers the 64-cycle latency limit of ``ksv_mont`` at one
+row per two cycles. The current multiplier has a latency of 36 cycles, so
+about 20 rows are in flight at the full rate.
+
+Verification
+------------
+
+``dv/unit/ksv_out`` drives rows and three sinks from the testbench. Expected
+values come from wide-integer arithmetic in the testbench: the rows are
+built from random a and b below p, with Cz = a * b mod p (or its Montgomery
+form) and chosen rows given a wrong Cz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - case
+     - checks
+   * - ``random``
+     - order, TDATA, TUSER and TLAST under random valid and ready, the stall
+       event count, both domains
+   * - ``hold``
+     - one stream held stops all three after 32 rows, a stream runs exactly
+       32 rows ahead
+   * - ``check_mont``, ``check_std``, ``check_small``
+     - passing and failing rows, failure on the first and on the last row,
+       checker off, a 255-bit and a 64-bit modulus
+   * - ``killed``
+     - 120 of 500 rows released, no rows, N = 0: no TLAST, the checker
+       finishes
+   * - ``rate``, ``rate_check``
+     - one row per cycle without the checker, one per two cycles with it
+
+Every cycle the testbench also checks that TVALID does not change when
+TREADY changes within the cycle, that a stalled transfer holds, and that
+``idle_o`` is low while any row is still in a stream.

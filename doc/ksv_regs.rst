@@ -1,0 +1,176 @@
+ksv_regs design notes
+=====================
+
+``ksv_regs`` is the APB4 subordinate of the block. It holds the staging
+descriptor, the four modulus contexts, the job and completion queues, the
+interrupt causes and the performance counters, and it sequences jobs. The
+register map is in ``regs/ksv_regs.csv``. The RTL is written by hand from
+that table, and the offsets and field positions it uses are typed into
+``rtl/ksv_regs_pkg.sv``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - file
+     - contents
+   * - ``ksv_regs.sv``
+     - APB decode, staging descriptor, contexts, job queue, completion
+       queue, interrupts and read data
+   * - ``ksv_regs_seq.sv``
+     - job start, kill row, end detection and the completion record
+   * - ``ksv_regs_perf.sv``
+     - the nine 64-bit counters and their HI shadows
+   * - ``ksv_regs_pkg.sv``
+     - offsets, field positions and the completion record type
+
+APB access
+----------
+
+We decode the address and act in the setup cycle (``PSEL`` high,
+``PENABLE`` low). Writes, pushes, pops and the LO shadow capture all happen
+there, and ``PRDATA`` and ``PSLVERR`` are registered for the access phase.
+``PREADY`` is tied high. The host must therefore hold ``PADDR``, ``PWRITE``,
+``PWDATA`` and ``PSTRB`` from the setup cycle on, as APB4 requires, and an
+assertion checks it. A read returns the register value of the setup cycle.
+
+- ``PADDR[1:0]`` are ignored, so the word is selected by ``PADDR[11:2]``.
+- An address that holds no register gives PSLVERR on a read and a write,
+  whatever ``PSTRB`` is. So does a write to an RO register.
+- The refusals that depend on state (push to a full job queue, pop of an
+  empty completion queue, write to a named context) are only raised when
+  ``PSTRB`` is not 0. A write with ``PSTRB`` = 0 is a no-op without an
+  error.
+- ``JOB_PUSH`` and ``CMP_POP`` act on any write with a nonzero ``PSTRB``.
+  ``CTRL``, ``IRQ_STATUS`` and ``IRQ_ENABLE`` keep their fields in byte 0,
+  so they need ``PSTRB[0]``.
+- A W1C clear and a new cause in the same cycle leave the cause set.
+
+Job queue and contexts
+----------------------
+
+The job queue keeps its 618-bit descriptors in a ``ksv_ram_1r1w`` of
+``Cfg.JobDepth`` entries, because the array is over 4,096 bits. Each slot
+also has a valid bit and the context number in flops. A context is named
+when a valid slot or the running job names it, and a write to a named
+context is refused. ``CTRL.FLUSH`` clears every valid bit, so a flushed job
+stops naming its context at once. The job being started is already out of
+the queue and is not flushed.
+
+The completion queue is a ``ksv_fifo`` of ``Cfg.JobDepth`` records (86 bits
+each). ``CMP_INFO``, ``CMP_ROW`` and ``CMP_CHECK_ROW`` read 0 while it is
+empty.
+
+Job sequencing
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - state
+     - action
+   * - Idle
+     - A job is taken when ``CTRL.ENABLE`` is set, the job queue is not
+       empty and the completion queue is not full. The head descriptor is
+       read from the RAM and the slot is freed.
+   * - Fetch
+     - The descriptor and its context are loaded into the job register.
+       ``kill_row`` is set to ``num_rows``, the error record and the
+       counters are cleared.
+   * - Setup
+     - ``job_o`` holds the new job for one cycle before the start pulse.
+   * - Start
+     - ``job_start_o`` is high for one cycle.
+   * - Run
+     - Error reports update ``kill_row``. The end condition is checked.
+   * - Done
+     - The completion record is pushed and the interrupt causes are set.
+
+The end condition is ``head >= kill_row`` with all five idle inputs high in
+two consecutive samples. The idle inputs and ``acc_head_i`` are sampled into
+flops, and the check only uses samples taken after the start cycle, so a job
+with N = 0 ends four cycles after its start pulse. The completion queue
+cannot overflow, because a job starts only with a free record and nothing
+else writes records.
+
+An abort written during Run gives a one-cycle ``abort_o`` from a flop. An
+abort written during Fetch, Setup or Start is held and sent in the first Run
+cycle, because ``ksv_acc`` clears its state on ``job_start``. An abort with
+no job, or in the Done cycle, is dropped. A write of ``ENABLE`` and
+``ABORT`` together does not abort the job that this write lets start.
+
+Kill row
+--------
+
+The four error inputs are registered, and in the next cycle all pairs are
+compared at once. The winner is the valid report with the lowest row that
+is also strictly below the current ``kill_row``. Equal rows in one cycle go
+to the lower unit index (struct, coef, gather, acc). ``kill_row_o`` is the
+flop itself and changes two rising edges after the report cycle. A report at
+or above ``num_rows`` is ignored. The record takes the cause of the winning
+report. Its ``CHECK_EN`` is the job's ``check_en`` and ``Cfg.SatChecker``,
+and ``CHECK_ROW`` is 0 unless ``CHECK_FAIL`` is set.
+
+Performance counters
+--------------------
+
+The counters are cleared in the Fetch cycle and count in the Start, Run and
+Done cycles, so ``CYCLES`` is the number of cycles from the start pulse to
+the record write, both included. In the lite build the three witness-cache
+counters are held at 0. A read of a LO word copies the HI half of the same
+cycle into the counter's shadow. The next HI read of that counter returns
+the shadow and clears it, and a HI read without a preceding LO read returns
+the live value.
+
+Verification
+------------
+
+``dv/unit/ksv_regs`` runs the generated sweep against the RTL in both
+builds, then directed cases written from the interface specification with
+the other units mocked by the testbench:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - case
+     - checks
+   * - ``sweep``
+     - reset values of every register, PSLVERR and data 0 on every hole,
+       hole writes refused and changing nothing
+   * - ``access``
+     - byte strobes, ``PSTRB`` = 0, unused bits, RO refusals, WO reads
+   * - ``push_full``
+     - eight pushes, a refused ninth, descriptors and contexts at start
+   * - ``context``
+     - refusal while queued and while running, release after the record
+       and after a flush
+   * - ``abort``
+     - abort with no job, abort while running and while starting
+   * - ``flush``
+     - queued jobs removed, the running job finishes, queue usable again
+   * - ``cmp_full``
+     - no start with eight records pending, one start per pop
+   * - ``zero_rows``
+     - N = 0 completes within 12 cycles with status OK
+   * - ``irq``
+     - each cause, masking, W1C, ``PSTRB`` = 0 on W1C, lite build
+   * - ``kill``
+     - minimum of simultaneous reports, same-row priority, ignored higher
+       and out-of-range reports, error at row 0
+   * - ``enable``
+     - ``ENABLE`` cleared during a job
+   * - ``perf``
+     - event counts, hold after the job, LO/HI shadow across a carry
+       (forced counter value)
+   * - ``random_queue``
+     - 300 random pushes, flushes, context writes and status reads with
+       ``ENABLE`` clear, checked against a queue model, with drains that
+       check the records in push order
+   * - ``reset``
+     - reset with jobs queued and running, then the generated reset-value
+       check and a normal job
+
+The mocks release rows in order and go idle, so the cases do not cover the
+real units' timing. That is left to the top-level tests.

@@ -1,0 +1,936 @@
+// Unit testbench of ksv_regs: generated register sweep and directed sequencing checks.
+module tb_ksv_regs;
+  import ksv_pkg::*;
+  import ksv_reg_defs_pkg::*;
+  import ksv_reg_sweep_pkg::*;
+  import tb_apb_host_pkg::*;
+
+`ifdef KSV_LITE
+  localparam ksv_cfg_t Cfg  = KsvLiteCfg;
+  localparam bit       Lite = 1'b1;
+`else
+  localparam ksv_cfg_t Cfg  = KsvFullCfg;
+  localparam bit       Lite = 1'b0;
+`endif
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned JobDepth       = 8;
+  localparam int unsigned CmpDepth       = 8;
+
+  // CLOCK, RESET, DUT
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  tb_apb_if apb (.clk_i(clk));
+
+  ksv_job_t   job;
+  logic       job_start;
+  row_t       kill_row;
+  logic       abort;
+  ksv_err_t   err [4];
+  logic [4:0] idle;
+  row_t       head;
+  ksv_check_t check;
+  logic [7:0] perf;
+  logic       irq;
+
+  ksv_regs #(
+    .Cfg (Cfg)
+  ) u_dut (
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .apb_req_i           (apb.req),
+    .apb_rsp_o           (apb.rsp),
+    .irq_o               (irq),
+    .job_o               (job),
+    .job_start_o         (job_start),
+    .kill_row_o          (kill_row),
+    .abort_o             (abort),
+    .struct_err_i        (err[0]),
+    .coef_err_i          (err[1]),
+    .gather_err_i        (err[2]),
+    .acc_err_i           (err[3]),
+    .struct_idle_i       (idle[0]),
+    .coef_idle_i         (idle[1]),
+    .gather_idle_i       (idle[2]),
+    .acc_idle_i          (idle[3]),
+    .out_idle_i          (idle[4]),
+    .acc_head_i          (head),
+    .check_i             (check),
+    .perf_nonzero_i      (perf[0]),
+    .perf_wit_read_i     (perf[1]),
+    .perf_cache_lookup_i (perf[2]),
+    .perf_cache_hit_i    (perf[3]),
+    .perf_cache_merge_i  (perf[4]),
+    .perf_coef_lookup_i  (perf[5]),
+    .perf_coef_miss_i    (perf[6]),
+    .perf_out_stall_i    (perf[7])
+  );
+
+  // CHECKING
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void expect_true(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("ERROR @%0d: %s", cycle, what);
+    end
+  endfunction
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("ERROR: watchdog expired after %0d cycles", WatchdogCycles);
+    $display("TEST FAILED");
+    $fatal(1, "watchdog");
+  end
+
+  // APB HELPERS
+  tb_apb_host host;
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data);
+    logic e;
+    host.read(addr, data, e);
+    expect_true(e === 1'b0, $sformatf("read of 'h%03h returned PSLVERR", addr));
+  endtask
+
+  task automatic rd_expect(input logic [11:0] addr, input logic [31:0] want, input string what);
+    logic [31:0] data;
+    rd(addr, data);
+    expect_true(data === want, $sformatf("%s: 'h%03h reads 'h%08h, expected 'h%08h", what, addr,
+                                         data, want));
+  endtask
+
+  task automatic wr_strb(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                         input bit want_err, input string what);
+    logic e;
+    host.write(addr, data, strb, e);
+    expect_true(e === want_err, $sformatf("%s: write of 'h%03h gave PSLVERR %b, expected %b", what,
+                                          addr, e, want_err));
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data);
+    wr_strb(addr, data, 4'hF, 1'b0, "write");
+  endtask
+
+  function automatic logic [31:0] field(logic [31:0] value, int unsigned lsb, int unsigned width);
+    return (value >> lsb) & ((64'd1 << width) - 1);
+  endfunction
+
+  // UNIT MOCKS
+  // The mocked units go busy at job_start, release rows one per cycle up to
+  // kill_row and go idle after at least busy_cycles. On abort the mocked
+  // ksv_acc reports StatusAbort at its head and releases nothing more.
+  int unsigned mock_busy_cycles = 20;
+  int unsigned mock_left;
+  bit          mock_active = 1'b0;
+  bit          mock_aborted;
+  int unsigned abort_pulses = 0;
+  ksv_job_t    started [$];
+  longint unsigned start_cycle;
+  ksv_job_t    job_at_start;
+
+  ksv_err_t    test_err [4];
+  logic [7:0]  event_level;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      err[3] = test_err[3];
+      if (abort) begin
+        abort_pulses++;
+        expect_true(mock_active, "abort_o pulsed with no job running");
+      end
+      if (job_start) begin
+        expect_true(!mock_active, "job_start_o while the previous job runs");
+        expect_true(kill_row == job.desc.num_rows, "kill_row_o is not num_rows at job_start_o");
+        started.push_back(job);
+        job_at_start = job;
+        start_cycle  = cycle;
+        mock_active  = 1'b1;
+        mock_aborted = 1'b0;
+        mock_left    = mock_busy_cycles;
+        head         = '0;
+        idle         = (mock_busy_cycles == 0) ? '1 : '0;
+      end else if (mock_active) begin
+        expect_true(job == job_at_start, "job_o changed during the job");
+        if (abort && !mock_aborted) begin
+          mock_aborted = 1'b1;
+          err[3]       = '{valid: 1'b1, row: head, code: StatusAbort};
+          mock_left    = (mock_left > 3) ? 3 : mock_left;
+        end
+        if (!mock_aborted && head < kill_row) begin
+          head = head + 1;
+        end
+        if (mock_left != 0) begin
+          mock_left--;
+        end else if (mock_aborted || head >= kill_row) begin
+          idle        = '1;
+          mock_active = 1'b0;
+        end
+      end
+      err[0] = test_err[0];
+      err[1] = test_err[1];
+      err[2] = test_err[2];
+      perf   = mock_active ? event_level : 8'h00;
+    end else begin
+      mock_active = 1'b0;
+      idle        = '1;
+      head        = '0;
+    end
+  end
+
+  // Raise reports for exactly one cycle
+  task automatic report(input ksv_err_t s, input ksv_err_t c, input ksv_err_t g,
+                        input ksv_err_t a);
+    @(posedge clk);
+    test_err[0] = s;
+    test_err[1] = c;
+    test_err[2] = g;
+    test_err[3] = a;
+    @(posedge clk);
+    for (int i = 0; i < 4; i++) begin
+      test_err[i] = '0;
+    end
+  endtask
+
+  function automatic ksv_err_t rep(row_t row, status_e code);
+    return '{valid: 1'b1, row: row, code: code};
+  endfunction
+
+  // JOB HELPERS
+  function automatic ksv_desc_t make_desc(int unsigned id, int unsigned ctx, row_t rows);
+    ksv_desc_t d;
+    for (int m = 0; m < 3; m++) begin
+      d.matrix[m].ptr_base   = {$urandom, $urandom} & ~64'h7;
+      d.matrix[m].entry_base = {$urandom, $urandom} & ~64'h7;
+    end
+    d.witness_base = {$urandom, $urandom} & ~64'h3F;
+    d.witness_len  = {1'($urandom), 32'($urandom)};
+    d.num_rows     = rows;
+    d.table_base   = {$urandom, $urandom} & ~64'h1F;
+    d.table_len    = 21'($urandom);
+    d.context_idx  = 2'(ctx);
+    d.mont_domain  = 1'($urandom);
+    d.check_en     = 1'b0;
+    d.job_id       = 16'(id);
+    return d;
+  endfunction
+
+  task automatic stage(input ksv_desc_t d);
+    logic [11:0] ptr_lo [3];
+    logic [11:0] ent_lo [3];
+    ptr_lo = '{A_PTR_LO_OFFSET, B_PTR_LO_OFFSET, C_PTR_LO_OFFSET};
+    ent_lo = '{A_ENT_LO_OFFSET, B_ENT_LO_OFFSET, C_ENT_LO_OFFSET};
+    for (int m = 0; m < 3; m++) begin
+      wr(ptr_lo[m], d.matrix[m].ptr_base[31:0]);
+      wr(ptr_lo[m] + 4, d.matrix[m].ptr_base[63:32]);
+      wr(ent_lo[m], d.matrix[m].entry_base[31:0]);
+      wr(ent_lo[m] + 4, d.matrix[m].entry_base[63:32]);
+    end
+    wr(WIT_BASE_LO_OFFSET, d.witness_base[31:0]);
+    wr(WIT_BASE_HI_OFFSET, d.witness_base[63:32]);
+    wr(WIT_LEN_LO_OFFSET, d.witness_len[31:0]);
+    wr(WIT_LEN_HI_OFFSET, 32'(d.witness_len[32]));
+    wr(NUM_ROWS_OFFSET, d.num_rows);
+    wr(TAB_BASE_LO_OFFSET, d.table_base[31:0]);
+    wr(TAB_BASE_HI_OFFSET, d.table_base[63:32]);
+    wr(TAB_LEN_OFFSET, 32'(d.table_len));
+    wr(JOB_CFG_OFFSET, (32'(d.job_id) << JOB_CFG_JOB_ID_LSB) |
+                       (32'(d.check_en) << JOB_CFG_CHECK_EN_LSB) |
+                       (32'(d.mont_domain) << JOB_CFG_MONT_DOMAIN_LSB) |
+                       (32'(d.context_idx) << JOB_CFG_CONTEXT_LSB));
+  endtask
+
+  ksv_desc_t pushed [$];
+
+  task automatic push_job(input ksv_desc_t d, input bit want_err);
+    stage(d);
+    wr_strb(JOB_PUSH_OFFSET, 32'h1, 4'hF, want_err, "JOB_PUSH");
+    if (!want_err) begin
+      pushed.push_back(d);
+    end
+  endtask
+
+  // Context values kept by the testbench, from its own writes
+  logic [31:0] ctx_model [4][13];
+
+  task automatic write_context(input int unsigned c, input bit want_err);
+    logic [31:0] v [13];
+    for (int w = 0; w < 13; w++) begin
+      v[w] = $urandom;
+    end
+    v[11] &= 32'h1;
+    v[12] &= 32'h1FF;
+    for (int w = 0; w < 13; w++) begin
+      wr_strb(CTX0_MOD_0_OFFSET + 12'(c * 'h40 + w * 4), v[w], 4'hF, want_err, "context write");
+      if (!want_err) begin
+        ctx_model[c][w] = v[w];
+      end
+    end
+  endtask
+
+  function automatic ksv_context_t model_context(int unsigned c);
+    ksv_context_t x;
+    for (int w = 0; w < 8; w++) begin
+      x.modulus[32*w+:32] = ctx_model[c][w];
+    end
+    x.mont_ninv  = {ctx_model[c][9], ctx_model[c][8]};
+    x.barrett_mu = {ctx_model[c][11][0], ctx_model[c][10]};
+    x.nbits      = ctx_model[c][12][8:0];
+    return x;
+  endfunction
+
+  task automatic set_enable(input bit on);
+    wr(CTRL_OFFSET, 32'(on) << CTRL_ENABLE_LSB);
+  endtask
+
+  task automatic wait_cycles(input int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Two rising edges after a report, sampled away from the edge
+  task automatic after_report();
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  task automatic wait_idle_engine(input int unsigned limit);
+    logic [31:0] s;
+    for (int i = 0; i < limit; i++) begin
+      rd(STATUS_OFFSET, s);
+      if (!s[STATUS_BUSY_LSB] && s[STATUS_JOBQ_EMPTY_LSB]) begin
+        return;
+      end
+    end
+    expect_true(1'b0, "engine did not go idle");
+  endtask
+
+  // Read and pop the head record, checking it against the expected fields
+  task automatic pop_record(input int unsigned id, input status_e code, input row_t row,
+                            input bit chk_en, input bit chk_fail, input row_t chk_row);
+    logic [31:0] info;
+    logic [31:0] value;
+    rd(CMP_INFO_OFFSET, info);
+    expect_true(info[CMP_INFO_VALID_LSB], "CMP_INFO.VALID clear where a record is expected");
+    expect_true(field(info, CMP_INFO_JOB_ID_LSB, CMP_INFO_JOB_ID_WIDTH) == id,
+                $sformatf("record job id %0d, expected %0d",
+                          field(info, CMP_INFO_JOB_ID_LSB, CMP_INFO_JOB_ID_WIDTH), id));
+    expect_true(field(info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH) == 32'(code),
+                $sformatf("record status %0d, expected %0d",
+                          field(info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH), code));
+    expect_true(info[CMP_INFO_CHECK_EN_LSB] == chk_en, "record CHECK_EN");
+    expect_true(info[CMP_INFO_CHECK_FAIL_LSB] == chk_fail, "record CHECK_FAIL");
+    rd(CMP_ROW_OFFSET, value);
+    expect_true(value == row, $sformatf("record row %0d, expected %0d", value, row));
+    rd(CMP_CHECK_ROW_OFFSET, value);
+    expect_true(value == chk_row, $sformatf("record check row %0d, expected %0d", value, chk_row));
+    wr(CMP_POP_OFFSET, 32'h1);
+  endtask
+
+  // Compare the started jobs with the pushed descriptors and the contexts
+  task automatic check_started();
+    expect_true(started.size() == pushed.size(),
+                $sformatf("%0d jobs started, %0d pushed", started.size(), pushed.size()));
+    while (started.size() != 0 && pushed.size() != 0) begin
+      ksv_job_t  j = started.pop_front();
+      ksv_desc_t d = pushed.pop_front();
+      expect_true(j.desc == d, $sformatf("descriptor of job %0d differs from the staged one",
+                                         d.job_id));
+      expect_true(j.ctx == model_context(d.context_idx),
+                  $sformatf("context of job %0d differs", d.job_id));
+    end
+  endtask
+
+  // TESTS
+  task automatic test_sweep();
+    ksv_reg_sweep sweep = new(host, Lite);
+    sweep.run();
+    checks += sweep.checks;
+    errors += sweep.errors;
+  endtask
+
+  task automatic test_access();
+    logic [31:0] v;
+    // Byte strobes on an RW register
+    wr(NUM_ROWS_OFFSET, 32'h1122_3344);
+    wr_strb(NUM_ROWS_OFFSET, 32'hAABB_CCDD, 4'b0101, 1'b0, "strobed write");
+    rd_expect(NUM_ROWS_OFFSET, 32'h11BB_33DD, "PSTRB selects bytes");
+    wr_strb(NUM_ROWS_OFFSET, 32'hFFFF_FFFF, 4'b0000, 1'b0, "write with PSTRB 0");
+    rd_expect(NUM_ROWS_OFFSET, 32'h11BB_33DD, "PSTRB 0 changes nothing");
+    // Unused bits read 0
+    wr(TAB_LEN_OFFSET, 32'hFFFF_FFFF);
+    rd_expect(TAB_LEN_OFFSET, 32'h001F_FFFF, "TAB_LEN keeps 21 bits");
+    wr(JOB_CFG_OFFSET, 32'hFFFF_FFFF);
+    rd_expect(JOB_CFG_OFFSET, 32'hFFFF_0033, "JOB_CFG keeps its fields");
+    wr(CTX2_NBITS_OFFSET, 32'hFFFF_FFFF);
+    rd_expect(CTX2_NBITS_OFFSET, 32'h0000_01FF, "NBITS keeps 9 bits");
+    // Writes to RO registers are refused and change nothing
+    wr_strb(ID_OFFSET, 32'h0, 4'hF, 1'b1, "write to ID");
+    rd_expect(ID_OFFSET, 32'h4B53_5601, "ID after a refused write");
+    wr_strb(STATUS_OFFSET, 32'h0, 4'hF, 1'b1, "write to STATUS");
+    wr_strb(PERF_CYCLES_LO_OFFSET, 32'h0, 4'hF, 1'b1, "write to PERF_CYCLES_LO");
+    wr_strb(CMP_INFO_OFFSET, 32'hFFFF_FFFF, 4'hF, 1'b1, "write to CMP_INFO");
+    rd_expect(CMP_INFO_OFFSET, 32'h0, "CMP_INFO after a refused write");
+    // WO registers read 0, PSTRB 0 pushes and pops nothing
+    rd_expect(JOB_PUSH_OFFSET, 32'h0, "JOB_PUSH reads 0");
+    rd_expect(CMP_POP_OFFSET, 32'h0, "CMP_POP reads 0");
+    wr_strb(JOB_PUSH_OFFSET, 32'h1, 4'h0, 1'b0, "JOB_PUSH with PSTRB 0");
+    rd(STATUS_OFFSET, v);
+    expect_true(field(v, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH) == 0,
+                "JOB_PUSH with PSTRB 0 pushed a job");
+    wr_strb(CMP_POP_OFFSET, 32'h1, 4'h0, 1'b0, "CMP_POP with PSTRB 0 on an empty queue");
+    wr_strb(CMP_POP_OFFSET, 32'h1, 4'hF, 1'b1, "CMP_POP on an empty queue");
+    // Pulse fields read 0
+    wr(CTRL_OFFSET, 32'h7);
+    rd_expect(CTRL_OFFSET, 32'h1, "CTRL reads ENABLE only");
+    wr(CTRL_OFFSET, 32'h0);
+    // Unaligned and top-of-space holes
+    wr_strb(12'hFFC, 32'h1, 4'hF, 1'b1, "write to 'hFFC");
+    wr_strb(12'h020, 32'h1, 4'hF, 1'b1, "write to 'h020");
+  endtask
+
+  task automatic test_push_full();
+    logic [31:0] v;
+    set_enable(1'b0);
+    for (int i = 0; i < JobDepth; i++) begin
+      push_job(make_desc(100 + i, i % 4, 5 + i), 1'b0);
+    end
+    rd(STATUS_OFFSET, v);
+    expect_true(v[STATUS_JOBQ_FULL_LSB] && !v[STATUS_JOBQ_EMPTY_LSB], "STATUS with 8 jobs");
+    expect_true(field(v, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH) == JobDepth,
+                "JOBQ_COUNT with 8 jobs");
+    push_job(make_desc(999, 1, 7), 1'b1);
+    rd(STATUS_OFFSET, v);
+    expect_true(field(v, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH) == JobDepth,
+                "refused push changed the queue");
+    expect_true(started.size() == 0, "a job started with ENABLE clear");
+    set_enable(1'b1);
+    wait_idle_engine(2000);
+    for (int i = 0; i < JobDepth; i++) begin
+      pop_record(100 + i, StatusOk, 0, 1'b0, 1'b0, 0);
+    end
+    rd_expect(CMP_INFO_OFFSET, 32'h0, "completion queue after 8 pops");
+    check_started();
+  endtask
+
+  task automatic test_context();
+    logic [31:0] v;
+    set_enable(1'b0);
+    for (int c = 0; c < 4; c++) begin
+      write_context(c, 1'b0);
+    end
+    push_job(make_desc(7, 2, 4), 1'b0);
+    rd(CTX2_MOD_3_OFFSET, v);
+    write_context(2, 1'b1);
+    rd_expect(CTX2_MOD_3_OFFSET, v, "refused context write changed the context");
+    wr_strb(CTX2_MOD_0_OFFSET, 32'h1, 4'h0, 1'b0, "context write with PSTRB 0");
+    write_context(1, 1'b0);
+    // Named while running
+    mock_busy_cycles = 300;
+    set_enable(1'b1);
+    wait (mock_active);
+    write_context(2, 1'b1);
+    write_context(3, 1'b0);
+    wait_idle_engine(2000);
+    check_started();
+    write_context(2, 1'b0);
+    pop_record(7, StatusOk, 0, 1'b0, 1'b0, 0);
+    // A flushed job no longer names its context
+    set_enable(1'b0);
+    push_job(make_desc(8, 3, 4), 1'b0);
+    write_context(3, 1'b1);
+    wr(CTRL_OFFSET, 32'h1 << CTRL_FLUSH_LSB);
+    pushed.delete();
+    write_context(3, 1'b0);
+    mock_busy_cycles = 20;
+  endtask
+
+  task automatic test_abort();
+    set_enable(1'b1);
+    // No job: nothing happens
+    wr(CTRL_OFFSET, (32'h1 << CTRL_ABORT_LSB) | 32'h1);
+    wait_cycles(20);
+    expect_true(abort_pulses == 0, "abort with no job pulsed abort_o");
+    rd_expect(CMP_INFO_OFFSET, 32'h0, "abort with no job wrote a record");
+    // Running job
+    mock_busy_cycles = 400;
+    push_job(make_desc(21, 0, 1000), 1'b0);
+    wait (mock_active);
+    wait_cycles(50);
+    wr(CTRL_OFFSET, (32'h1 << CTRL_ABORT_LSB) | 32'h1);
+    wait_idle_engine(2000);
+    expect_true(abort_pulses == 1, $sformatf("%0d abort pulses, expected 1", abort_pulses));
+    pop_record(21, StatusAbort, head, 1'b0, 1'b0, 0);
+    // A job pushed afterwards runs normally
+    push_job(make_desc(22, 0, 30), 1'b0);
+    wait_idle_engine(2000);
+    pop_record(22, StatusOk, 0, 1'b0, 1'b0, 0);
+    expect_true(abort_pulses == 1, "abort reached the next job");
+    // An abort written while the job is being launched still reaches it
+    push_job(make_desc(23, 0, 1000), 1'b0);
+    wr(CTRL_OFFSET, (32'h1 << CTRL_ABORT_LSB) | 32'h1);
+    wait_idle_engine(2000);
+    expect_true(abort_pulses == 2, $sformatf("%0d abort pulses, expected 2", abort_pulses));
+    pop_record(23, StatusAbort, head, 1'b0, 1'b0, 0);
+    check_started();
+    mock_busy_cycles = 20;
+  endtask
+
+  task automatic test_flush();
+    logic [31:0] v;
+    mock_busy_cycles = 300;
+    set_enable(1'b1);
+    push_job(make_desc(31, 0, 10), 1'b0);
+    wait (mock_active);
+    for (int i = 0; i < 3; i++) begin
+      push_job(make_desc(32 + i, 1, 10), 1'b0);
+    end
+    rd(STATUS_OFFSET, v);
+    expect_true(field(v, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH) == 3, "3 jobs queued");
+    wr(CTRL_OFFSET, (32'h1 << CTRL_FLUSH_LSB) | 32'h1);
+    rd(STATUS_OFFSET, v);
+    expect_true(v[STATUS_JOBQ_EMPTY_LSB] && v[STATUS_BUSY_LSB],
+                "after a flush the queue is empty and the job still runs");
+    void'(pushed.pop_back());
+    void'(pushed.pop_back());
+    void'(pushed.pop_back());
+    wait_idle_engine(2000);
+    wait_cycles(50);
+    pop_record(31, StatusOk, 0, 1'b0, 1'b0, 0);
+    rd_expect(CMP_INFO_OFFSET, 32'h0, "flushed jobs wrote records");
+    check_started();
+    // The queue works after a flush
+    mock_busy_cycles = 20;
+    push_job(make_desc(36, 2, 3), 1'b0);
+    wait_idle_engine(2000);
+    pop_record(36, StatusOk, 0, 1'b0, 1'b0, 0);
+    check_started();
+  endtask
+
+  task automatic test_cmp_full();
+    logic [31:0] v;
+    set_enable(1'b1);
+    for (int i = 0; i < CmpDepth; i++) begin
+      push_job(make_desc(40 + i, 0, 3), 1'b0);
+    end
+    wait_idle_engine(3000);
+    rd(STATUS_OFFSET, v);
+    expect_true(v[STATUS_CMPQ_FULL_LSB], "CMPQ_FULL after 8 records");
+    expect_true(field(v, STATUS_CMPQ_COUNT_LSB, STATUS_CMPQ_COUNT_WIDTH) == CmpDepth,
+                "CMPQ_COUNT after 8 records");
+    push_job(make_desc(48, 0, 3), 1'b0);
+    push_job(make_desc(49, 0, 3), 1'b0);
+    wait_cycles(200);
+    expect_true(started.size() == CmpDepth, "a job started with the completion queue full");
+    rd(STATUS_OFFSET, v);
+    expect_true(!v[STATUS_BUSY_LSB], "BUSY with the completion queue full");
+    pop_record(40, StatusOk, 0, 1'b0, 1'b0, 0);
+    wait_cycles(200);
+    expect_true(started.size() == CmpDepth + 1, "exactly one job started after one pop");
+    for (int i = 1; i < CmpDepth + 2; i++) begin
+      pop_record(40 + i, StatusOk, 0, 1'b0, 1'b0, 0);
+      wait_cycles(100);
+    end
+    check_started();
+  endtask
+
+  task automatic test_zero_rows();
+    longint unsigned t0;
+    logic [31:0] v;
+    set_enable(1'b0);
+    push_job(make_desc(50, 1, 0), 1'b0);
+    // Units stay idle for an empty job
+    mock_busy_cycles = 0;
+    set_enable(1'b1);
+    wait (job_start);
+    t0 = cycle;
+    wait_cycles(12);
+    rd(STATUS_OFFSET, v);
+    expect_true(!v[STATUS_BUSY_LSB] && !v[STATUS_CMPQ_EMPTY_LSB],
+                $sformatf("a job with N = 0 did not complete within %0d cycles", cycle - t0));
+    pop_record(50, StatusOk, 0, 1'b0, 1'b0, 0);
+    check_started();
+    mock_busy_cycles = 20;
+  endtask
+
+  task automatic test_irq();
+    logic [31:0] v;
+    set_enable(1'b1);
+    wr(IRQ_ENABLE_OFFSET, 32'h1 << IRQ_ENABLE_DONE_LSB);
+    push_job(make_desc(60, 0, 10), 1'b0);
+    wait_idle_engine(2000);
+    wait_cycles(3);
+    expect_true(irq === 1'b1, "irq_o low with DONE pending and enabled");
+    rd_expect(IRQ_STATUS_OFFSET, 32'h1 << IRQ_STATUS_DONE_LSB, "IRQ_STATUS after a clean job");
+    wr(IRQ_STATUS_OFFSET, 32'h1 << IRQ_STATUS_DONE_LSB);
+    wait_cycles(3);
+    expect_true(irq === 1'b0, "irq_o high after DONE was cleared");
+    rd_expect(IRQ_STATUS_OFFSET, 32'h0, "IRQ_STATUS after the clear");
+    pop_record(60, StatusOk, 0, 1'b0, 1'b0, 0);
+    // Error cause, masked
+    mock_busy_cycles = 100;
+    push_job(make_desc(61, 0, 200), 1'b0);
+    wait (mock_active);
+    wait_cycles(10);
+    report(rep(150, StatusColumnRange), '0, '0, '0);
+    wait_idle_engine(2000);
+    wait_cycles(3);
+    rd_expect(IRQ_STATUS_OFFSET, (32'h1 << IRQ_STATUS_DONE_LSB) | (32'h1 << IRQ_STATUS_ERROR_LSB),
+              "IRQ_STATUS after an error");
+    wr_strb(IRQ_STATUS_OFFSET, 32'h1 << IRQ_STATUS_DONE_LSB, 4'h0, 1'b0, "W1C with PSTRB 0");
+    expect_true(irq === 1'b1, "irq_o after a W1C with PSTRB 0");
+    wr(IRQ_STATUS_OFFSET, 32'h1 << IRQ_STATUS_DONE_LSB);
+    wait_cycles(3);
+    expect_true(irq === 1'b0, "irq_o high with only a masked cause");
+    wr(IRQ_ENABLE_OFFSET, 32'h1 << IRQ_ENABLE_ERROR_LSB);
+    wait_cycles(3);
+    expect_true(irq === 1'b1, "irq_o low after enabling a pending cause");
+    wr(IRQ_STATUS_OFFSET, 32'h7);
+    wait_cycles(3);
+    expect_true(irq === 1'b0, "irq_o high after clearing every cause");
+    pop_record(61, StatusColumnRange, 150, 1'b0, 1'b0, 0);
+    // Checker failure
+    begin
+      ksv_desc_t d = make_desc(62, 0, 50);
+      d.check_en = 1'b1;
+      wr(IRQ_ENABLE_OFFSET, 32'h1 << IRQ_ENABLE_CHECK_FAIL_LSB);
+      push_job(d, 1'b0);
+      wait (mock_active);
+      wait_cycles(30);
+      check = '{valid: 1'b1, row: 17};
+      wait_idle_engine(2000);
+      wait_cycles(3);
+      if (Lite) begin
+        rd_expect(IRQ_STATUS_OFFSET, 32'h1, "lite build raises no CHECK_FAIL");
+        pop_record(62, StatusOk, 0, 1'b0, 1'b0, 0);
+      end else begin
+        rd_expect(IRQ_STATUS_OFFSET, 32'h5, "IRQ_STATUS after a check failure");
+        expect_true(irq === 1'b1, "irq_o low with CHECK_FAIL pending and enabled");
+        pop_record(62, StatusOk, 0, 1'b1, 1'b1, 17);
+      end
+      check = '0;
+      wr(IRQ_STATUS_OFFSET, 32'h7);
+    end
+    check_started();
+    mock_busy_cycles = 20;
+  endtask
+
+  task automatic test_kill();
+    logic [31:0] v;
+    set_enable(1'b1);
+    mock_busy_cycles = 200;
+    // Minimum of simultaneous reports, and same-row priority
+    push_job(make_desc(70, 0, 1000), 1'b0);
+    wait (mock_active);
+    wait_cycles(5);
+    report(rep(900, StatusPointerOrder), rep(600, StatusTableRange), rep(600, StatusColumnRange),
+           rep(700, StatusWitnessSlverr));
+    after_report();
+    expect_true(kill_row == 600, $sformatf("kill_row_o %0d, expected 600", kill_row));
+    // Higher and equal later reports are ignored, a lower one replaces
+    report(rep(650, StatusStructSlverr), '0, rep(600, StatusWitnessDecerr), '0);
+    after_report();
+    expect_true(kill_row == 600, "kill_row_o moved on a report that is not lower");
+    report('0, '0, '0, rep(5000, StatusAbort));
+    report('0, '0, rep(120, StatusWitnessDecerr), '0);
+    after_report();
+    expect_true(kill_row == 120, $sformatf("kill_row_o %0d, expected 120", kill_row));
+    wait_idle_engine(2000);
+    pop_record(70, StatusWitnessDecerr, 120, 1'b0, 1'b0, 0);
+    // Same row in one cycle from all four units goes to ksv_struct
+    push_job(make_desc(71, 0, 1000), 1'b0);
+    wait (mock_active);
+    report(rep(300, StatusStructDecerr), rep(300, StatusTableSlverr),
+           rep(300, StatusWitnessSlverr), rep(300, StatusAbort));
+    wait_idle_engine(2000);
+    pop_record(71, StatusStructDecerr, 300, 1'b0, 1'b0, 0);
+    // A report at or past num_rows is ignored
+    push_job(make_desc(72, 0, 100), 1'b0);
+    wait (mock_active);
+    report(rep(100, StatusTableDecerr), '0, '0, '0);
+    wait_idle_engine(2000);
+    pop_record(72, StatusOk, 0, 1'b0, 1'b0, 0);
+    // Error at row 0
+    push_job(make_desc(73, 0, 100), 1'b0);
+    wait (mock_active);
+    report('0, '0, rep(0, StatusColumnRange), '0);
+    wait_idle_engine(2000);
+    pop_record(73, StatusColumnRange, 0, 1'b0, 1'b0, 0);
+    rd(STATUS_OFFSET, v);
+    check_started();
+    mock_busy_cycles = 20;
+  endtask
+
+  task automatic test_enable();
+    mock_busy_cycles = 200;
+    set_enable(1'b1);
+    push_job(make_desc(80, 0, 10), 1'b0);
+    wait (mock_active);
+    push_job(make_desc(81, 0, 10), 1'b0);
+    set_enable(1'b0);
+    wait (!mock_active);
+    wait_cycles(100);
+    expect_true(started.size() == 1, "a job started after ENABLE was cleared");
+    pop_record(80, StatusOk, 0, 1'b0, 1'b0, 0);
+    set_enable(1'b1);
+    wait_idle_engine(2000);
+    pop_record(81, StatusOk, 0, 1'b0, 1'b0, 0);
+    check_started();
+    mock_busy_cycles = 20;
+  endtask
+
+  // Counters of one job, read LO then HI
+  task automatic read_counter(input int unsigned k, output logic [63:0] value);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    rd(PERF_CYCLES_LO_OFFSET + 12'(8 * k), lo);
+    rd(PERF_CYCLES_HI_OFFSET + 12'(8 * k), hi);
+    value = {hi, lo};
+  endtask
+
+  task automatic test_perf();
+    logic [63:0] value;
+    logic [31:0] lo;
+    logic [31:0] hi;
+    longint unsigned t_start;
+    longint unsigned t_end;
+    set_enable(1'b1);
+    // Every event input held high for the whole job
+    event_level        = 8'hFF;
+    mock_busy_cycles = 150;
+    push_job(make_desc(90, 0, 40), 1'b0);
+    wait (job_start);
+    t_start = cycle;
+    wait (mock_active);
+    wait (!mock_active);
+    t_end = cycle;
+    wait_idle_engine(2000);
+    event_level = 8'h00;
+    read_counter(0, value);
+    expect_true(value >= t_end - t_start && value <= t_end - t_start + 8,
+                $sformatf("CYCLES %0d for a job of %0d busy cycles", value, t_end - t_start));
+    for (int k = 1; k < 9; k++) begin
+      logic [63:0] events;
+      read_counter(k, events);
+      if (Lite && k >= 3 && k <= 5) begin
+        expect_true(events == 0, $sformatf("cache counter %0d counts in the lite build", k));
+      end else begin
+        expect_true(events >= t_end - t_start - 1 && events <= value,
+                    $sformatf("counter %0d is %0d, CYCLES %0d", k, events, value));
+      end
+    end
+    // Counters hold after the job
+    wait_cycles(100);
+    read_counter(0, hi);
+    expect_true(hi == value[31:0], "CYCLES moved after the job ended");
+    pop_record(90, StatusOk, 0, 1'b0, 1'b0, 0);
+    // Cleared at the next start, counted only for that job
+    event_level        = 8'h01;
+    mock_busy_cycles = 2000;
+    push_job(make_desc(91, 0, 40), 1'b0);
+    wait (mock_active);
+    // Move CYCLES close to a carry into the upper half, then check LO/HI capture
+    @(negedge clk);
+    force u_dut.u_perf.count_q[0] = 64'h0000_0004_FFFF_FF00;
+    @(negedge clk);
+    release u_dut.u_perf.count_q[0];
+    wait_cycles(100);
+    rd(PERF_CYCLES_LO_OFFSET, lo);
+    wait_cycles(400);
+    rd(PERF_CYCLES_HI_OFFSET, hi);
+    expect_true(lo < 32'hFFFF_FFFF && lo > 32'hFFFF_FF00, $sformatf("CYCLES_LO %08h", lo));
+    expect_true(hi == 32'h4, $sformatf("CYCLES_HI %0d after a LO read, expected the shadow 4", hi));
+    rd(PERF_CYCLES_HI_OFFSET, hi);
+    expect_true(hi == 32'h5, $sformatf("second CYCLES_HI %0d, expected the live 5", hi));
+    read_counter(1, value);
+    expect_true(value != 0 && value < 2000, $sformatf("NONZEROS %0d in the second job", value));
+    read_counter(2, value);
+    expect_true(value == 0, "WIT_READS counted with its event low");
+    wait_idle_engine(4000);
+    pop_record(91, StatusOk, 0, 1'b0, 1'b0, 0);
+    event_level = 8'h00;
+    check_started();
+    mock_busy_cycles = 20;
+  endtask
+
+  // Random queue traffic with ENABLE clear, where the expected outcome of
+  // every access follows from the queue contents alone
+  task automatic test_random_queue();
+    int unsigned   queue_ids [$];
+    int unsigned   queue_ctx [$];
+    int unsigned   next_id = 200;
+    logic [31:0]   v;
+    set_enable(1'b0);
+    for (int step = 0; step < 300; step++) begin
+      int unsigned op = $urandom_range(0, 99);
+      if (op < 45) begin
+        int unsigned c    = $urandom_range(0, 3);
+        bit          full = (queue_ids.size() == JobDepth);
+        push_job(make_desc(next_id, c, $urandom_range(0, 40)), full);
+        if (!full) begin
+          queue_ids.push_back(next_id);
+          queue_ctx.push_back(c);
+        end
+        next_id++;
+      end else if (op < 55) begin
+        wr(CTRL_OFFSET, 32'h1 << CTRL_FLUSH_LSB);
+        queue_ids.delete();
+        queue_ctx.delete();
+        pushed.delete();
+      end else if (op < 75) begin
+        int unsigned c     = $urandom_range(0, 3);
+        int unsigned w     = $urandom_range(0, 12);
+        bit          named = 1'b0;
+        logic [31:0] data  = $urandom;
+        foreach (queue_ctx[k]) begin
+          named |= (queue_ctx[k] == c);
+        end
+        wr_strb(CTX0_MOD_0_OFFSET + 12'(c * 'h40 + w * 4), data, 4'hF, named,
+                $sformatf("context %0d write with %0d jobs queued", c, queue_ids.size()));
+        if (!named) begin
+          ctx_model[c][w] = data & ((w == 11) ? 32'h1 : (w == 12) ? 32'h1FF : 32'hFFFF_FFFF);
+        end
+        rd_expect(CTX0_MOD_0_OFFSET + 12'(c * 'h40 + w * 4), ctx_model[c][w], "context word");
+      end else if (op < 85) begin
+        rd(STATUS_OFFSET, v);
+        expect_true(field(v, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH) == queue_ids.size(),
+                    $sformatf("JOBQ_COUNT %0d, model %0d",
+                              field(v, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH),
+                              queue_ids.size()));
+        expect_true(v[STATUS_JOBQ_FULL_LSB] == (queue_ids.size() == JobDepth), "JOBQ_FULL");
+        expect_true(v[STATUS_JOBQ_EMPTY_LSB] == (queue_ids.size() == 0), "JOBQ_EMPTY");
+        wr_strb(CMP_POP_OFFSET, 32'h1, 4'hF, 1'b1, "CMP_POP with no record");
+      end else begin
+        // Drain: run the queued jobs and check their records in order
+        set_enable(1'b1);
+        while (queue_ids.size() != 0) begin
+          int unsigned id = queue_ids.pop_front();
+          void'(queue_ctx.pop_front());
+          for (int i = 0; i < 300; i++) begin
+            rd(CMP_INFO_OFFSET, v);
+            if (v[CMP_INFO_VALID_LSB]) begin
+              break;
+            end
+          end
+          pop_record(id, StatusOk, 0, 1'b0, 1'b0, 0);
+        end
+        wait_idle_engine(2000);
+        set_enable(1'b0);
+        check_started();
+      end
+    end
+    pushed.delete();
+  endtask
+
+  // Reset with jobs queued and running, then the generated reset sweep
+  task automatic test_reset();
+    ksv_reg_sweep sweep = new(host, Lite);
+    mock_busy_cycles = 2000;
+    for (int c = 0; c < 4; c++) begin
+      write_context(c, 1'b0);
+    end
+    wr(IRQ_ENABLE_OFFSET, 32'h7);
+    wr(IRQ_STATUS_OFFSET, 32'h7);
+    set_enable(1'b1);
+    push_job(make_desc(300, 1, 500), 1'b0);
+    wait (mock_active);
+    push_job(make_desc(301, 2, 500), 1'b0);
+    push_job(make_desc(302, 3, 500), 1'b0);
+    event_level = 8'hFF;
+    wait_cycles(50);
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    expect_true(!job_start && !abort && !irq, "control outputs active in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    event_level = 8'h00;
+    wait_cycles(3);
+    sweep.check_resets();
+    checks += sweep.checks;
+    errors += sweep.errors;
+    wait_cycles(100);
+    expect_true(started.size() == 1, "a job started after reset");
+    expect_true(kill_row == 0 && !irq, "kill_row_o or irq_o after reset");
+    pushed.delete();
+    started.delete();
+    // The block works normally afterwards
+    mock_busy_cycles = 20;
+    set_enable(1'b1);
+    push_job(make_desc(303, 0, 10), 1'b0);
+    wait_idle_engine(2000);
+    pop_record(303, StatusOk, 0, 1'b0, 1'b0, 0);
+    for (int c = 0; c < 4; c++) begin
+      for (int w = 0; w < 13; w++) begin
+        ctx_model[c][w] = '0;
+      end
+    end
+    check_started();
+  endtask
+
+  // MAIN
+  initial begin
+    string name;
+    rst_n    = 1'b0;
+    apb.req  = '0;
+    head     = '0;
+    idle     = '1;
+    check    = '0;
+    perf     = '0;
+    event_level = '0;
+    for (int i = 0; i < 4; i++) begin
+      err[i]      = '0;
+      test_err[i] = '0;
+    end
+    for (int c = 0; c < 4; c++) begin
+      for (int w = 0; w < 13; w++) begin
+        ctx_model[c][w] = '0;
+      end
+    end
+    host = new(apb);
+    if (!$value$plusargs("case=%s", name)) begin
+      name = "sweep";
+    end
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    case (name)
+      "sweep":     test_sweep();
+      "access":    test_access();
+      "push_full": test_push_full();
+      "context":   test_context();
+      "abort":     test_abort();
+      "flush":     test_flush();
+      "cmp_full":  test_cmp_full();
+      "zero_rows": test_zero_rows();
+      "irq":       test_irq();
+      "kill":      test_kill();
+      "enable":    test_enable();
+      "perf":      test_perf();
+      "random_queue": test_random_queue();
+      "reset":     test_reset();
+      default: begin
+        $display("ERROR: unknown case %s", name);
+        errors++;
+      end
+    endcase
+
+    errors += host.protocol_errors;
+    $display("%0d checks, %0d errors (%s build, case %s)", checks, errors, Lite ? "lite" : "full",
+             name);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
