@@ -313,6 +313,9 @@ that row.
 The engine drains every read before the next job starts, so data of one job
 never reaches another.
 
+A report at or above N is ignored. In particular an abort written after
+every row has been released leaves the job with status OK.
+
 Abort
 ~~~~~
 
@@ -361,7 +364,10 @@ Performance counters
 The counters are 64 bits wide, cleared at the start of a job, counted while
 it runs and held after its record is written until the next job starts. A
 read of a ``_LO`` register captures the upper half into a shadow that the
-next read of the same counter's ``_HI`` register returns.
+next read of the same counter's ``_HI`` register returns. A ``_HI`` read
+with no ``_LO`` read of that counter since the last ``_HI`` read returns the
+live upper half. ``CYCLES`` counts the cycle of the start and the cycle of
+the record write, both included.
 
 .. list-table::
    :header-rows: 1
@@ -451,10 +457,21 @@ Every register is 32 bits wide at a 4-byte aligned offset.
 - A write to an RO register returns PSLVERR and changes nothing.
 - A read of a WO register returns 0.
 - ``PSTRB`` selects the bytes written in RW registers. A write with ``PSTRB``
-  of 0 changes nothing, and pushes and pops nothing.
+  of 0 changes nothing, and pushes and pops nothing. The fields of ``CTRL``,
+  ``IRQ_STATUS`` and ``IRQ_ENABLE`` lie in byte 0, so their writes need
+  ``PSTRB[0]``.
+- A write to an unmapped address or an RO register returns PSLVERR whatever
+  ``PSTRB`` holds. The refusals below apply only to writes with a nonzero
+  ``PSTRB``.
+- A cause of ``IRQ_STATUS`` raised in the cycle of a write that clears it
+  stays set.
 - ``PPROT`` is ignored, so every access is allowed.
 - The subordinate has no wait states, so ``PREADY`` is high in every access
-  phase.
+  phase. It decodes each transfer in its setup phase, so a write takes effect
+  at the end of the setup phase and ``PRDATA`` and ``PSLVERR`` of the access
+  phase come from flops. The host must hold ``PADDR``, ``PWRITE``, ``PWDATA``
+  and ``PSTRB`` from the setup phase through the access phase, as APB4
+  requires. ``PADDR[1:0]`` is ignored.
 - Bits of a register that hold no field read 0 and ignore writes.
 - ``CTRL.ABORT`` and ``CTRL.FLUSH`` act on a write of 1 and always read 0.
 
@@ -491,7 +508,10 @@ Where requests meet
      - refused with PSLVERR, the context is unchanged
    * - ``CTRL.FLUSH``
      - every queued job is removed without a completion record. The running
-       job is not affected. A flushed job no longer names its context.
+       job is not affected, and neither is a job that starts in the cycle of
+       the flush. A flushed job no longer names its context.
+   * - ``CTRL.ENABLE`` and ``CTRL.ABORT`` set in one write
+     - the abort does not act on the job that the write lets start
    * - abort while the job is draining after an error
      - the abort is recorded only when its row is below the recorded row,
        otherwise the record keeps the earlier cause
