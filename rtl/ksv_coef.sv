@@ -1,0 +1,425 @@
+// Coefficient decode with the non-blocking coefficient cache on port 0.
+module ksv_coef
+  import ksv_pkg::*;
+  import ksv_coef_pkg::*;
+#(
+    parameter ksv_cfg_t Cfg       = KsvFullCfg,
+    parameter type      axi_req_t = ksv_pkg::axi_rd_req_t,
+    parameter type      axi_rsp_t = ksv_pkg::axi_rd_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the table base and length of the job are used here.
+    input ksv_job_t job_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic     job_start_i,
+    input row_t     kill_row_i,
+
+    input  ksv_entry_t entry_i,
+    input  logic       entry_valid_i,
+    output logic       entry_ready_o,
+
+    output axi_req_t axi_req_o,
+    input  axi_rsp_t axi_rsp_i,
+
+    output ksv_centry_t centry_o,
+    output logic        centry_valid_o,
+    input  logic        centry_ready_i,
+
+    output ksv_err_t err_o,
+    output logic     idle_o,
+    output logic     perf_coef_lookup_o,
+    output logic     perf_coef_miss_o
+);
+
+  localparam int unsigned LookupDepth = 4;
+  localparam int unsigned LookupCountBits = $clog2(LookupDepth + 1);
+
+  // INPUT SLICE
+  // The word is decoded and range checked on the way in, off the S0 accept path.
+  coef_in_t in_decoded;
+  coef_in_t in_entry;
+  logic     in_valid;
+  logic     in_ready;
+
+  always_comb begin
+    in_decoded.entry    = entry_i;
+    in_decoded.is_small = !entry_i.coef_word[31];
+    in_decoded.in_range = entry_i.coef_word[SmallBits-1:0] < SmallBits'(job_i.desc.table_len);
+  end
+
+  ksv_reg_slice #(
+      .T(coef_in_t)
+  ) u_in_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_i       (in_decoded),
+      .in_valid_i (entry_valid_i),
+      .in_ready_o (entry_ready_o),
+      .out_o      (in_entry),
+      .out_valid_o(in_valid),
+      .out_ready_i(in_ready)
+  );
+
+  // LOOKUP PIPELINE
+  logic       [LookupCountBits-1:0] lookup_count;
+  logic       [LookupCountBits-1:0] lookup_free;
+  logic       [  FillCountBits-1:0] fill_free;
+  logic       [  SlotCountBits-1:0] slot_free;
+  logic                             wr_req;
+  table_idx_t                       wr_index;
+  elem_t                            wr_data;
+  logic                             wr_done;
+  logic                             range_err;
+  row_t                             range_err_row;
+  logic                             s1_table;
+  table_idx_t                       s1_index;
+  logic                             s2_valid;
+  coef_park_t                       s2_entry;
+  logic                             s2_is_table;
+  table_idx_t                       s2_index;
+  logic                             s2_hit;
+  elem_t                            s2_coef;
+  addr_t                            s2_addr;
+  logic                             lookup_busy;
+
+  assign lookup_free = LookupCountBits'(LookupDepth) - lookup_count;
+
+  ksv_coef_lookup #(
+      .OutCountBits(LookupCountBits)
+  ) u_lookup (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_start_i    (job_start_i),
+      .table_base_i   (job_i.desc.table_base),
+      .kill_row_i     (kill_row_i),
+      .in_entry_i     (in_entry),
+      .in_valid_i     (in_valid),
+      .in_ready_o     (in_ready),
+      .out_free_i     (lookup_free),
+      .fill_free_i    (fill_free),
+      .slot_free_i    (slot_free),
+      .wr_req_i       (wr_req),
+      .wr_index_i     (wr_index),
+      .wr_data_i      (wr_data),
+      .wr_done_o      (wr_done),
+      .range_err_o    (range_err),
+      .range_err_row_o(range_err_row),
+      .s1_table_o     (s1_table),
+      .s1_index_o     (s1_index),
+      .s2_valid_o     (s2_valid),
+      .s2_entry_o     (s2_entry),
+      .s2_is_table_o  (s2_is_table),
+      .s2_index_o     (s2_index),
+      .s2_hit_o       (s2_hit),
+      .s2_coef_o      (s2_coef),
+      .s2_addr_o      (s2_addr),
+      .busy_o         (lookup_busy)
+  );
+
+  // LOOKUP OUTCOME
+  logic        s2_killed;
+  logic        s2_live;
+  logic        miss_valid;
+  logic        bypass;
+  elem_t       bypass_data;
+  logic        park;
+  fill_id_t    park_id;
+  ksv_centry_t lookup_out;
+  logic        lookup_push;
+  logic        lookup_fifo_ready;
+
+  assign s2_killed   = s2_entry.row >= kill_row_i;
+  assign s2_live     = s2_valid && !s2_killed;
+  assign miss_valid  = s2_live && s2_is_table && !s2_hit;
+  assign lookup_push = s2_live && (!s2_is_table || s2_hit || bypass);
+
+  always_comb begin
+    lookup_out          = '0;
+    lookup_out.row      = s2_entry.row;
+    lookup_out.matrix   = s2_entry.matrix;
+    lookup_out.column   = s2_entry.column;
+    lookup_out.is_table = s2_is_table;
+    lookup_out.coef     = (s2_is_table && !s2_hit) ? bypass_data : s2_coef;
+  end
+
+  ksv_centry_t lookup_head;
+  logic        lookup_head_valid;
+  logic        lookup_head_ready;
+
+  ksv_fifo #(
+      .T    (ksv_centry_t),
+      .Depth(LookupDepth)
+  ) u_lookup_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_i       (lookup_out),
+      .in_valid_i (lookup_push),
+      .in_ready_o (lookup_fifo_ready),
+      .out_o      (lookup_head),
+      .out_valid_o(lookup_head_valid),
+      .out_ready_i(lookup_head_ready),
+      .count_o    (lookup_count)
+  );
+
+  // FILL REGISTERS
+  logic     [ NumCoefFills-1:0] fill_ready;
+  logic                         fail;
+  fill_id_t                     fail_id;
+  logic     [SlotCountBits-1:0] fail_waiters;
+  logic                         drain;
+  fill_id_t                     drain_id;
+  logic                         hold;
+  fill_id_t                     hold_id;
+  elem_t                        hold_data;
+  axi_ar_t                      ar;
+  logic                         ar_valid;
+  logic                         fill_busy;
+  logic                         fill_err_valid;
+  row_t                         fill_err_row;
+  status_e                      fill_err_code;
+
+  ksv_coef_fill u_fill (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .miss_valid_i  (miss_valid),
+      .miss_index_i  (s2_index),
+      .miss_row_i    (s2_entry.row),
+      .miss_addr_i   (s2_addr),
+      .bypass_o      (bypass),
+      .bypass_data_o (bypass_data),
+      .park_o        (park),
+      .park_id_o     (park_id),
+      .s1_table_i    (s1_table),
+      .s1_index_i    (s1_index),
+      .s2_table_i    (s2_valid && s2_is_table),
+      .s2_index_i    (s2_index),
+      .fill_ready_o  (fill_ready),
+      .fail_o        (fail),
+      .fail_id_o     (fail_id),
+      .fail_waiters_o(fail_waiters),
+      .drain_i       (drain),
+      .drain_id_i    (drain_id),
+      .hold_i        (hold),
+      .hold_id_i     (hold_id),
+      .hold_data_o   (hold_data),
+      .wr_req_o      (wr_req),
+      .wr_index_o    (wr_index),
+      .wr_data_o     (wr_data),
+      .wr_done_i     (wr_done),
+      .ar_o          (ar),
+      .ar_valid_o    (ar_valid),
+      .ar_ready_i    (axi_rsp_i.ar_ready),
+      .r_i           (axi_rsp_i.r),
+      .r_valid_i     (axi_rsp_i.r_valid),
+      .free_count_o  (fill_free),
+      .busy_o        (fill_busy),
+      .err_valid_o   (fill_err_valid),
+      .err_row_o     (fill_err_row),
+      .err_code_o    (fill_err_code)
+  );
+
+  // The landing space of every read is its fill register, so R is never stalled.
+  always_comb begin
+    axi_req_o          = '0;
+    axi_req_o.ar       = ar;
+    axi_req_o.ar_valid = ar_valid;
+    axi_req_o.r_ready  = 1'b1;
+  end
+
+  // MISS BUFFER
+  ksv_centry_t drain_head;
+  logic        drain_head_valid;
+  logic        drain_head_ready;
+  logic        miss_busy;
+
+  ksv_coef_miss u_miss (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .park_i      (park),
+      .park_id_i   (park_id),
+      .park_entry_i(s2_entry),
+      .fill_ready_i(fill_ready),
+      .fail_i      (fail),
+      .fail_id_i   (fail_id),
+      .fail_count_i(fail_waiters),
+      .drain_o     (drain),
+      .drain_id_o  (drain_id),
+      .hold_o      (hold),
+      .hold_id_o   (hold_id),
+      .hold_data_i (hold_data),
+      .out_o       (drain_head),
+      .out_valid_o (drain_head_valid),
+      .out_ready_i (drain_head_ready),
+      .free_count_o(slot_free),
+      .busy_o      (miss_busy)
+  );
+
+  // OUTPUT
+  // Parked entries go ahead of new ones. A head for a killed row is dropped.
+  ksv_centry_t out_head;
+  logic        out_head_valid;
+  logic        out_head_killed;
+  logic        out_slice_ready;
+  logic        out_slice_busy;
+
+  assign out_head          = drain_head_valid ? drain_head : lookup_head;
+  assign out_head_valid    = drain_head_valid || lookup_head_valid;
+  assign out_head_killed   = out_head.row >= kill_row_i;
+  assign drain_head_ready  = drain_head_valid && (out_slice_ready || out_head_killed);
+  assign lookup_head_ready = !drain_head_valid && (out_slice_ready || out_head_killed);
+
+  ksv_reg_slice #(
+      .T(ksv_centry_t)
+  ) u_out_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_i       (out_head),
+      .in_valid_i (out_head_valid && !out_head_killed),
+      .in_ready_o (out_slice_ready),
+      .out_o      (centry_o),
+      .out_valid_o(centry_valid_o),
+      .out_ready_i(centry_ready_i)
+  );
+
+  assign out_slice_busy = centry_valid_o;
+
+  // ERROR REPORT
+  logic    range_err_q;
+  row_t    range_err_row_q;
+  logic    err_valid_q;
+  row_t    err_row_q;
+  status_e err_code_q;
+  logic    take_range;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_err_q     <= 1'b0;
+      range_err_row_q <= '0;
+    end else begin
+      range_err_q     <= range_err;
+      range_err_row_q <= range_err_row;
+    end
+  end
+
+  // Two reports in one cycle keep only the lower row, which is all that ksv_regs keeps.
+  assign take_range = range_err_q && (!fill_err_valid || (range_err_row_q < fill_err_row));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_row_q   <= '0;
+      err_code_q  <= StatusOk;
+    end else begin
+      err_valid_q <= range_err_q || fill_err_valid;
+      err_row_q   <= take_range ? range_err_row_q : fill_err_row;
+      err_code_q  <= take_range ? StatusTableRange : fill_err_code;
+    end
+  end
+
+  assign err_o = '{valid: err_valid_q, row: err_row_q, code: err_code_q};
+
+  // PERFORMANCE EVENTS
+  logic perf_lookup_q;
+  logic perf_miss_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_lookup_q <= 1'b0;
+      perf_miss_q   <= 1'b0;
+    end else begin
+      perf_lookup_q <= s2_valid && s2_is_table;
+      perf_miss_q   <= s2_valid && s2_is_table && !s2_hit;
+    end
+  end
+
+  assign perf_coef_lookup_o = perf_lookup_q;
+  assign perf_coef_miss_o = perf_miss_q;
+
+  // IDLE
+  assign idle_o = !in_valid && !lookup_busy && !lookup_head_valid && !fill_busy && !miss_busy
+               && !out_slice_busy && !range_err_q && !fill_err_valid && !err_valid_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (Cfg.CoefLines == CoefWays * CoefSets)
+    else $fatal(1, "ksv_coef is built for %0d lines", CoefWays * CoefSets);
+  end
+
+  property p_entry_stable;
+    @(posedge clk_i) disable iff (!rst_ni)
+      entry_valid_i && !entry_ready_o |=> entry_valid_i && $stable(
+        entry_i
+    );
+  endproperty
+  assert property (p_entry_stable);
+
+  property p_centry_stable;
+    @(posedge clk_i) disable iff (!rst_ni)
+      centry_valid_o && !centry_ready_i |=> centry_valid_o && $stable(
+        centry_o
+    );
+  endproperty
+  assert property (p_centry_stable);
+
+  property p_lookup_push_room;
+    @(posedge clk_i) disable iff (!rst_ni) lookup_push |-> lookup_fifo_ready;
+  endproperty
+  assert property (p_lookup_push_room);
+
+  property p_miss_one_outcome;
+    @(posedge clk_i) disable iff (!rst_ni) miss_valid |-> $onehot0(
+        {bypass, park}
+    );
+  endproperty
+  assert property (p_miss_one_outcome);
+
+  property p_output_below_kill;
+    @(posedge clk_i) disable iff (!rst_ni)
+      out_head_valid && !out_head_killed |-> out_head.row < kill_row_i;
+  endproperty
+  assert property (p_output_below_kill);
+
+  property p_idle_at_start;
+    @(posedge clk_i) disable iff (!rst_ni) job_start_i |-> idle_o;
+  endproperty
+  assert property (p_idle_at_start);
+
+  property p_err_code;
+    @(posedge clk_i) disable iff (!rst_ni)
+      err_o.valid |-> err_o.code inside {StatusTableRange, StatusTableSlverr, StatusTableDecerr};
+  endproperty
+  assert property (p_err_code);
+
+  // Every parked entry is counted by exactly the fill register it waits on
+  function automatic int unsigned parked_on(fill_id_t fill);
+    int unsigned count;
+    count = 0;
+    for (int slot = 0; slot < MissSlots; slot++) begin
+      if (u_miss.slot_valid_q[slot] && (u_miss.slot_fill_q[slot] == fill)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  for (genvar fill = 0; fill < NumCoefFills; fill++) begin : gen_waiter_checks
+    property p_waiters_match_slots;
+      @(posedge clk_i) disable iff (!rst_ni) 32'(u_fill.waiters_q[fill]) == parked_on(
+          FillBits'(fill)
+      );
+    endproperty
+    assert property (p_waiters_match_slots);
+  end
+
+  property p_miss_count_bound;
+    @(posedge clk_i) disable iff (!rst_ni) 32'(slot_free) <= MissSlots;
+  endproperty
+  assert property (p_miss_count_bound);
+`endif
+
+endmodule

@@ -1,0 +1,483 @@
+// Fill registers of the coefficient cache: misses, merging, port 0 reads and returns.
+module ksv_coef_fill
+  import ksv_pkg::*;
+  import ksv_coef_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic       miss_valid_i,
+    input  table_idx_t miss_index_i,
+    input  row_t       miss_row_i,
+    input  addr_t      miss_addr_i,
+    output logic       bypass_o,
+    output elem_t      bypass_data_o,
+    output logic       park_o,
+    output fill_id_t   park_id_o,
+
+    input logic       s1_table_i,
+    input table_idx_t s1_index_i,
+    input logic       s2_table_i,
+    input table_idx_t s2_index_i,
+
+    output logic     [ NumCoefFills-1:0] fill_ready_o,
+    output logic                         fail_o,
+    output fill_id_t                     fail_id_o,
+    output logic     [SlotCountBits-1:0] fail_waiters_o,
+    input  logic                         drain_i,
+    input  fill_id_t                     drain_id_i,
+    input  logic                         hold_i,
+    input  fill_id_t                     hold_id_i,
+    output elem_t                        hold_data_o,
+
+    output logic       wr_req_o,
+    output table_idx_t wr_index_o,
+    output elem_t      wr_data_o,
+    input  logic       wr_done_i,
+
+    output axi_ar_t ar_o,
+    output logic    ar_valid_o,
+    input  logic    ar_ready_i,
+    input  axi_r_t  r_i,
+    input  logic    r_valid_i,
+
+    output logic    [FillCountBits-1:0] free_count_o,
+    output logic                        busy_o,
+    output logic                        err_valid_o,
+    output row_t                        err_row_o,
+    output status_e                     err_code_o
+);
+
+  localparam int unsigned WaiterBits = SlotCountBits;
+
+  // FILL REGISTERS
+  fill_state_e                  state_q        [NumCoefFills];
+  table_idx_t                   index_q        [NumCoefFills];
+  elem_t                        data_q         [NumCoefFills];
+  logic                         lane_q         [NumCoefFills];
+  row_t                         min_row_q      [NumCoefFills];
+  logic        [WaiterBits-1:0] waiters_q      [NumCoefFills];
+  logic                         write_pending_q[NumCoefFills];
+  logic                         decerr_q       [NumCoefFills];
+
+  // RETURN STAGE
+  // The beat is registered first. Its data is written into the fill register at
+  // the end of the return cycle and reaches a matching lookup in S2 directly.
+  logic                         ret_valid_q;
+  fill_id_t                     ret_id_q;
+  logic                         ret_err_q;
+  logic                         ret_decerr_q;
+  elem_t                        ret_data_q;
+  fill_id_t                     r_fill;
+
+  assign r_fill = r_i.id[FillBits-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_valid_q <= 1'b0;
+    end else begin
+      ret_valid_q <= r_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i) begin
+      ret_id_q     <= r_fill;
+      ret_err_q    <= r_i.resp[1];
+      ret_decerr_q <= (r_i.resp == AxiRespDecerr);
+      ret_data_q   <= lane_q[r_fill] ? r_i.data[ElemBits+:ElemBits] : r_i.data[0+:ElemBits];
+    end
+  end
+
+  // LOOKUP MATCH
+  logic     [NumCoefFills-1:0] match;
+  logic                        matched;
+  fill_id_t                    match_id;
+  logic                        match_returning;
+  logic                        match_data;
+  logic                        match_failed;
+  logic                        match_pending;
+  logic     [NumCoefFills-1:0] idle;
+  logic                        have_idle;
+  fill_id_t                    alloc_id;
+  logic                        alloc;
+  logic                        join_fill;
+  logic                        fail_join;
+
+  // At most one register holds an index, so the match is encoded with OR trees
+  always_comb begin
+    match    = '0;
+    match_id = '0;
+    idle     = '0;
+    for (int fill = 0; fill < NumCoefFills; fill++) begin
+      match[fill] = (state_q[fill] != FillIdle) && (index_q[fill] == miss_index_i);
+      idle[fill]  = (state_q[fill] == FillIdle);
+      match_id |= match[fill] ? FillBits'(fill) : '0;
+    end
+  end
+
+  // Lowest idle register
+  logic [NumCoefFills-1:0] alloc_onehot;
+
+  assign alloc_onehot = idle & (~idle + 1'b1);
+  assign have_idle    = (idle != '0);
+
+  always_comb begin
+    alloc_id = '0;
+    for (int fill = 0; fill < NumCoefFills; fill++) begin
+      alloc_id |= alloc_onehot[fill] ? FillBits'(fill) : '0;
+    end
+  end
+
+  assign matched         = (match != '0);
+  assign match_returning = ret_valid_q && (ret_id_q == match_id);
+  assign match_data      = (state_q[match_id] == FillReady) || (match_returning && !ret_err_q);
+  assign match_failed    = (state_q[match_id] == FillFailed) || (match_returning && ret_err_q);
+  assign match_pending   = (state_q[match_id] == FillPending) && !match_returning;
+
+  assign bypass_o        = miss_valid_i && matched && match_data;
+  assign bypass_data_o   = (state_q[match_id] == FillReady) ? data_q[match_id] : ret_data_q;
+  assign join_fill       = miss_valid_i && matched && match_pending;
+  assign alloc           = miss_valid_i && !matched;
+  assign fail_join       = miss_valid_i && matched && match_failed;
+  assign park_o          = join_fill || alloc;
+  assign park_id_o       = alloc ? alloc_id : match_id;
+
+  // READ ISSUE
+  axi_ar_t ar_new;
+  axi_ar_t ar_queued;
+  logic    ar_queued_valid;
+  logic    ar_queued_ready;
+  logic    ar_fifo_ready;
+
+  always_comb begin
+    ar_new       = '0;
+    ar_new.id    = AxiIdBits'(CoefIdBase) + AxiIdBits'(alloc_id);
+    ar_new.addr  = miss_addr_i;
+    ar_new.len   = 8'd0;
+    ar_new.size  = 3'd5;
+    ar_new.burst = AxiBurstIncr;
+  end
+
+  // One entry per fill register, so the queue never refuses a push
+  ksv_fifo #(
+      .T    (axi_ar_t),
+      .Depth(NumCoefFills)
+  ) u_ar_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_i       (ar_new),
+      .in_valid_i (alloc),
+      .in_ready_o (ar_fifo_ready),
+      .out_o      (ar_queued),
+      .out_valid_o(ar_queued_valid),
+      .out_ready_i(ar_queued_ready),
+      // verilator lint_off PINCONNECTEMPTY
+      // The queue is as deep as the fill registers, so its count is not needed.
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  ksv_reg_slice #(
+      .T(axi_ar_t)
+  ) u_ar_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_i       (ar_queued),
+      .in_valid_i (ar_queued_valid),
+      .in_ready_o (ar_queued_ready),
+      .out_o      (ar_o),
+      .out_valid_o(ar_valid_o),
+      .out_ready_i(ar_ready_i)
+  );
+
+  // CACHE WRITE
+  logic     [NumCoefFills-1:0] wr_pending;
+  logic     [NumCoefFills-1:0] wr_onehot;
+  logic                        wr_any;
+  fill_id_t                    wr_id;
+
+  always_comb begin
+    for (int fill = 0; fill < NumCoefFills; fill++) begin
+      wr_pending[fill] = (state_q[fill] == FillReady) && write_pending_q[fill];
+    end
+  end
+
+  assign wr_onehot = wr_pending & (~wr_pending + 1'b1);
+  assign wr_any    = (wr_pending != '0);
+
+  always_comb begin
+    wr_id = '0;
+    for (int fill = 0; fill < NumCoefFills; fill++) begin
+      wr_id |= wr_onehot[fill] ? FillBits'(fill) : '0;
+    end
+  end
+
+  assign wr_req_o   = wr_any;
+  assign wr_index_o = index_q[wr_id];
+  assign wr_data_o  = data_q[wr_id];
+
+  // RELEASE
+  // A register is freed only once its line is written, its waiters have left,
+  // the drain stage no longer reads it and no lookup in S1 or S2 carries its index.
+  logic [NumCoefFills-1:0] release_fill;
+
+  always_comb begin
+    for (int fill = 0; fill < NumCoefFills; fill++) begin
+      release_fill[fill] = (((state_q[fill] == FillReady) && !write_pending_q[fill])
+                         || (state_q[fill] == FillFailed))
+                        && (waiters_q[fill] == '0)
+                        && !(hold_i && (hold_id_i == FillBits'(fill)))
+                        && !(s1_table_i && (s1_index_i == index_q[fill]))
+                        && !(s2_table_i && (s2_index_i == index_q[fill]));
+    end
+  end
+
+  // STATE UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int fill = 0; fill < NumCoefFills; fill++) begin
+        state_q[fill]         <= FillIdle;
+        index_q[fill]         <= '0;
+        lane_q[fill]          <= 1'b0;
+        min_row_q[fill]       <= '0;
+        waiters_q[fill]       <= '0;
+        write_pending_q[fill] <= 1'b0;
+        decerr_q[fill]        <= 1'b0;
+      end
+    end else begin
+      for (int fill = 0; fill < NumCoefFills; fill++) begin
+        unique case (state_q[fill])
+          FillIdle: begin
+            if (alloc && (alloc_id == FillBits'(fill))) begin
+              state_q[fill]   <= FillPending;
+              index_q[fill]   <= miss_index_i;
+              lane_q[fill]    <= miss_addr_i[5];
+              min_row_q[fill] <= miss_row_i;
+              waiters_q[fill] <= WaiterBits'(1);
+            end
+          end
+          FillPending: begin
+            if (ret_valid_q && (ret_id_q == FillBits'(fill))) begin
+              if (ret_err_q) begin
+                state_q[fill]   <= FillFailed;
+                waiters_q[fill] <= '0;
+                decerr_q[fill]  <= ret_decerr_q;
+              end else begin
+                state_q[fill]         <= FillReady;
+                write_pending_q[fill] <= 1'b1;
+              end
+            end else if (join_fill && (match_id == FillBits'(fill))) begin
+              waiters_q[fill] <= waiters_q[fill] + 1'b1;
+              if (miss_row_i < min_row_q[fill]) begin
+                min_row_q[fill] <= miss_row_i;
+              end
+            end
+          end
+          FillReady: begin
+            if (drain_i && (drain_id_i == FillBits'(fill))) begin
+              waiters_q[fill] <= waiters_q[fill] - 1'b1;
+            end
+            if (wr_done_i && (wr_id == FillBits'(fill))) begin
+              write_pending_q[fill] <= 1'b0;
+            end
+            if (release_fill[fill]) begin
+              state_q[fill] <= FillIdle;
+            end
+          end
+          FillFailed: begin
+            if (release_fill[fill]) begin
+              state_q[fill] <= FillIdle;
+            end
+          end
+          default: begin
+            state_q[fill] <= FillIdle;
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ret_valid_q && !ret_err_q) begin
+      data_q[ret_id_q] <= ret_data_q;
+    end
+  end
+
+  for (genvar fill = 0; fill < NumCoefFills; fill++) begin : gen_ready
+    assign fill_ready_o[fill] = (state_q[fill] == FillReady);
+  end
+
+  assign hold_data_o    = data_q[hold_id_i];
+  assign fail_o         = ret_valid_q && ret_err_q;
+  assign fail_id_o      = ret_id_q;
+  assign fail_waiters_o = waiters_q[ret_id_q];
+
+  always_comb begin
+    free_count_o = '0;
+    for (int fill = 0; fill < NumCoefFills; fill++) begin
+      free_count_o = free_count_o + FillCountBits'(idle[fill]);
+    end
+  end
+
+  assign busy_o = (idle != '1) || ret_valid_q || ar_queued_valid || ar_valid_o;
+
+  // ERROR REPORT
+  // An error return reports the lowest waiting row, counting a lookup that
+  // meets the failing register in S2. A later lookup on a failed register
+  // reports its own row.
+  logic    ret_fail;
+  row_t    ret_fail_row;
+  logic    join_fail_other;
+  logic    err_valid_q;
+  row_t    err_row_q;
+  status_e err_code_q;
+  row_t    err_row;
+  status_e err_code;
+
+  assign ret_fail        = ret_valid_q && ret_err_q;
+  assign join_fail_other = fail_join && !match_returning;
+
+  always_comb begin
+    ret_fail_row = min_row_q[ret_id_q];
+    if (fail_join && match_returning && (miss_row_i < ret_fail_row)) begin
+      ret_fail_row = miss_row_i;
+    end
+  end
+
+  always_comb begin
+    err_row  = ret_fail_row;
+    err_code = ret_decerr_q ? StatusTableDecerr : StatusTableSlverr;
+    if (join_fail_other && (!ret_fail || (miss_row_i < ret_fail_row))) begin
+      err_row  = miss_row_i;
+      err_code = decerr_q[match_id] ? StatusTableDecerr : StatusTableSlverr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_row_q   <= '0;
+      err_code_q  <= StatusOk;
+    end else begin
+      err_valid_q <= ret_fail || join_fail_other;
+      err_row_q   <= err_row;
+      err_code_q  <= err_code;
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_row_o   = err_row_q;
+  assign err_code_o  = err_code_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NumCoefFills-1:0] in_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      for (int fill = 0; fill < NumCoefFills; fill++) begin
+        if (ar_valid_o && ar_ready_i && (ar_o.id[FillBits-1:0] == FillBits'(fill))) begin
+          in_flight_q[fill] <= 1'b1;
+        end
+        if (r_valid_i && (r_fill == FillBits'(fill))) begin
+          in_flight_q[fill] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  property p_ar_stable;
+    @(posedge clk_i) disable iff (!rst_ni) ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+        ar_o
+    );
+  endproperty
+  assert property (p_ar_stable);
+
+  property p_ar_id_unique;
+    @(posedge clk_i) disable iff (!rst_ni) ar_valid_o && ar_ready_i |-> !in_flight_q[ar_o.id[FillBits-1:0]];
+  endproperty
+  assert property (p_ar_id_unique);
+
+  property p_ar_id_range;
+    @(posedge clk_i) disable iff (!rst_ni)
+      ar_valid_o |-> (ar_o.id >= AxiIdBits'(CoefIdBase))
+                  && (ar_o.id < AxiIdBits'(CoefIdBase + NumCoefFills));
+  endproperty
+  assert property (p_ar_id_range);
+
+  property p_r_expected;
+    @(posedge clk_i) disable iff (!rst_ni)
+      r_valid_i |-> in_flight_q[r_fill] && (state_q[r_fill] == FillPending)
+                 && (r_i.id >= AxiIdBits'(CoefIdBase))
+                 && (r_i.id < AxiIdBits'(CoefIdBase + NumCoefFills)) && r_i.last;
+  endproperty
+  assert property (p_r_expected);
+
+  property p_ar_queue_room;
+    @(posedge clk_i) disable iff (!rst_ni) alloc |-> ar_fifo_ready && have_idle;
+  endproperty
+  assert property (p_ar_queue_room);
+
+  property p_match_unique;
+    @(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        match
+    );
+  endproperty
+  assert property (p_match_unique);
+
+  property p_drain_ready;
+    @(posedge clk_i) disable iff (!rst_ni)
+      drain_i |-> (state_q[drain_id_i] == FillReady) && (waiters_q[drain_id_i] != '0);
+  endproperty
+  assert property (p_drain_ready);
+
+  property p_hold_ready;
+    @(posedge clk_i) disable iff (!rst_ni) hold_i |-> (state_q[hold_id_i] == FillReady);
+  endproperty
+  assert property (p_hold_ready);
+
+  for (genvar fill = 0; fill < NumCoefFills; fill++) begin : gen_fill_checks
+    logic freeable;
+    logic freeable_q;
+
+    assign freeable = (waiters_q[fill] == '0) && !(hold_i && (hold_id_i == FillBits'(fill)))
+                   && !(s1_table_i && (s1_index_i == index_q[fill]))
+                   && !(s2_table_i && (s2_index_i == index_q[fill]));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        freeable_q <= 1'b0;
+      end else begin
+        freeable_q <= freeable;
+      end
+    end
+
+    // Freed only without waiters, without a drain reading it and without a lookup holding its index
+    property p_free_when_unused;
+      @(posedge clk_i) disable iff (!rst_ni)
+        (state_q[fill] != FillIdle) |=> (state_q[fill] != FillIdle) || freeable_q;
+    endproperty
+    assert property (p_free_when_unused);
+
+    property p_waiters_bound;
+      @(posedge clk_i) disable iff (!rst_ni) waiters_q[fill] <= WaiterBits'(MissSlots);
+    endproperty
+    assert property (p_waiters_bound);
+
+    property p_pending_has_waiter;
+      @(posedge clk_i) disable iff (!rst_ni) (state_q[fill] == FillPending) |-> waiters_q[fill] != '0;
+    endproperty
+    assert property (p_pending_has_waiter);
+
+    property p_read_in_flight;
+      @(posedge clk_i) disable iff (!rst_ni) (state_q[fill] == FillIdle) |-> !in_flight_q[fill];
+    endproperty
+    assert property (p_read_in_flight);
+  end
+`endif
+
+endmodule
