@@ -1,0 +1,215 @@
+ksv_acc
+=======
+
+``ksv_acc`` adds the products of both multipliers into the rows of an
+open-row ring and releases the finished rows in order. Row r lives in slot
+r mod ``NumOpenRows`` from its open by ``ksv_struct`` until its release. Each
+(slot, matrix) holds a pending count, a closed flag and ``Lanes`` partial
+sums with valid and busy bits. It takes one product per cycle in total from
+the two intakes and releases one row per cycle.
+
+The unit is split into five files:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``ksv_acc``
+     - intakes, intake arbiter, product slice and kill filter, output buffer,
+       idle
+   * - ``ksv_acc_intake``
+     - RAM-backed FIFO of one multiplier path
+   * - ``ksv_acc_rows``
+     - ring pointers, pending counts, closed flags, completion, release
+       request, abort report
+   * - ``ksv_acc_lanes``
+     - lane valid and busy bits, lane choice for products, merge selection,
+       release lanes
+   * - ``ksv_acc_loop``
+     - partial-sum banks, operand stage, ``ksv_modadd``, write-back, release
+       read
+
+Normal operation
+----------------
+
+Products land in two intake FIFOs of ``SmallIntakeDepth`` (32) and
+``MontIntakeDepth`` (48) entries. They hold the row, the matrix and the value
+(290 bits at full width), so both sit behind ``ksv_ram_1r1w``. The RAM output
+register is the head of each FIFO and is refilled in the cycle it is popped.
+A round-robin arbiter pops one of the two heads per cycle into a register
+slice, and the pop pulses ``small_credit_o`` or ``mont_credit_o``. Gather's
+credits keep both FIFOs from overflowing, and an assertion checks it.
+
+A product leaving the slice decrements the pending count of its
+(slot, matrix) and picks a lane that is not in the adder loop:
+
+- a valid lane, which is read, added and written back (an add),
+- otherwise an empty lane, which takes the value at once (a direct write).
+
+Preferring adds keeps the number of lanes in use, and therefore the merges
+left at the end of a row, small. Both kinds of lane are searched from lane
+slot mod ``Lanes``, which spreads single-lane rows over the banks.
+
+The adder loop has four stages, so ``Lanes`` must be at least 4 (the full
+build has 4):
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+   * - 0
+     - lane choice, bank read issued, lane marked busy
+   * - 1
+     - bank data and the product (or a second lane) enter ``ksv_modadd``
+   * - 2
+     - second adder stage
+   * - 3
+     - sum written back, busy cleared at the end of the cycle
+   * - 4
+     - lane free again
+
+Each operation in the loop holds one lane and at most three operations are
+in the loop, so a (slot, matrix) always has a free lane and takes a product
+in every cycle. A cycle whose product does not add gives its adder
+slot to a merge of two valid lanes of one (slot, matrix). The merge writes
+the sum back into its first lane and empties the second as soon as it has
+been read. The merge candidate is chosen one cycle ahead from a find-first
+over all open slots, starting at the head, and checked again against the
+current lane bits when it issues.
+
+Pending counts are 12-bit signed flops, one array of ``NumOpenRows`` per
+matrix, because
+a slot can see a count, a product and an open in the same cycle. The count is
+bounded by the entries in flight between ``ksv_struct`` and the intake, not
+by the row length. Assertions check that it never goes below zero and never
+reaches its maximum.
+
+A slot is complete when it is open, all three matrices are closed with a
+zero pending count, each matrix has at most one valid lane and no lane is
+busy. Completion is registered per slot. The head is released when its slot
+is complete, the head row is below both ``num_rows`` and ``kill_row``, no
+abort has been seen and the output buffer has room. The release reads the
+one valid lane of each matrix (or gives zero for a matrix with none) and the
+row enters a 4-entry output buffer the next cycle, so ``row_o`` comes from
+flops. Row r can be released two cycles after its last product issued at the
+earliest.
+
+Bank ports
+----------
+
+The partial sums are 12 banks of ``NumOpenRows`` x 256 bits, one
+``ksv_ram_1r1w`` per (matrix, lane), addressed by slot. The lane table keeps
+every bank to one read and one write per cycle, and an assertion in each bank
+checks it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - port
+     - rule
+   * - add operand, merge operands
+     - read
+     - one operation per cycle. A merge reads two lanes of one matrix, so two
+       different banks
+   * - release
+     - read
+     - one lane per matrix. It waits a cycle when a product add reads the same
+       bank, and a merge never picks a bank that the release reads
+   * - write-back
+     - write
+     - the operation issued three cycles earlier
+   * - direct write
+     - write
+     - never picks the bank of this cycle's write-back. The product still
+       finds a lane, because the write-back lane is busy whenever it belongs
+       to the same (slot, matrix), and otherwise at most two lanes of that
+       (slot, matrix) are busy
+
+Kill, abort and job start
+-------------------------
+
+- A product for a row at or above ``kill_row`` is dropped when it leaves the
+  slice. Its credit was returned at the pop, like every other product.
+- Opening a slot clears its valid and busy bits, pending counts and closed
+  flags, so slots left open by a killed job carry nothing into the next job.
+  The bank contents are not cleared, because only valid lanes are ever read.
+- Merges run only while the head is below the limit and no abort has been
+  seen, and only on slots opened in this job. The open bits are cleared at
+  ``job_start``.
+- ``abort_i`` suppresses a release in the same cycle and raises ``err_o`` for
+  one cycle in the next, with the row equal to ``head_o`` and
+  ``StatusAbort``. It is reported once per job. After it every product is
+  dropped and nothing more is released. Rows already in the output buffer
+  still leave, and they are below the reported row.
+- ``job_start_i`` clears the head, the open count and the per-slot open and
+  completion bits. It must come while ``idle_o`` is high, which an assertion
+  checks.
+
+``idle_o`` is high when both intakes, the slice, the adder loop and the
+output buffer are empty and no open row is waiting for release below the
+limit. Open slots of killed rows do not hold it low. Once the head reaches
+the limit a flag holds the unit stopped until the next ``job_start_i``,
+because the job registers already show the next job one cycle earlier.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/ksv_acc``) models ``ksv_struct``, gather and
+both multipliers. Counts follow the row opens and stop at a 256-entry tag
+limit, entries wait a random gather latency, and dispatch follows the credits
+with one product per cycle to ``ksv_small`` (15 cycles) and one per two
+cycles to ``ksv_mont`` (40 cycles), in random order. Every released row is
+checked against sums kept as wide integers and reduced modulo p only at the
+release, together with the release order, the limit, and that every product
+of the row was delivered. It also checks that ``idle_o`` stays low while a
+delivered product has not been popped, and that no product of a killed row
+or of an aborted job enters a lane. Tests run on a 128-slot ring and on an
+8-slot ring.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``acc_random_255``, ``acc_random_64``, ``acc_random_moduli``
+     - random rows with 0 to 6 or up to 80 entries per matrix, products 0, 1,
+       p-1 and p-2 mixed in, row backpressure, a zero-row job
+   * - ``acc_stream_one_row``
+     - one row taking a product every cycle, in one matrix and in all three.
+       Gather holds its entries until the 256 tags are used, so the intakes
+       run out of credits. Requires at least 0.98 products per cycle
+   * - ``acc_merge``
+     - bursts of one row inside the loop latency, requires merges
+   * - ``acc_release_rate``
+     - empty and one-entry rows, requires at least 0.95 rows per cycle
+   * - ``acc_kill``
+     - kill above and at a held row, then a job that reuses every slot
+   * - ``acc_abort``
+     - abort while rows flow with ``kill_row`` left alone, abort while the
+       head waits, abort with the output blocked and complete rows queued.
+       The reported row is checked against the rows that came out
+   * - ``acc_kill_then_new_modulus``
+     - a killed 255-bit job followed by a 64-bit job over every slot
+   * - ``acc_ring_full``
+     - heavy row backpressure, requires the ring to fill
+   * - ``acc_reset_traffic``
+     - reset in mid-job, then a clean job
+
+Measured with seed 1 on the 128-slot ring:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - result
+   * - one row, 3,000 products in one matrix
+     - 1.000 products per cycle
+   * - one row, 1,000 products in each matrix
+     - 1.000 products per cycle
+   * - 3,000 empty rows
+     - 1.000 rows per cycle
+   * - 3,000 rows of one entry
+     - 0.993 rows per cycle
