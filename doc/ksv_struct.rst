@@ -1,0 +1,317 @@
+ksv_struct
+==========
+
+``ksv_struct`` reads the row pointers and entries of A, B and C over AXI4
+read port 0 and hands them on row by row. For each row r it opens r in
+``ksv_acc``, then emits the entries of r in A, then B, then C, one entry per
+cycle across row, matrix and beat boundaries. Each matrix has a pointer
+stream and an entry stream, so six sequential streams share 16 bursts in
+flight and a landing buffer of 16 slots of 1 KiB. ``ksv_axi_rd_mux`` puts the
+unit and the table fills of ``ksv_coef`` on one port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``ksv_struct``
+     - job state, row limit, warm-up, error order, drain and idle
+   * - ``ksv_struct_pkg``
+     - stream numbering, slot caps, queue depths, beat and descriptor types
+   * - ``ksv_struct_fetch``
+     - pointer and entry limits, slot policy, AR arbiter, AR register slice
+   * - ``ksv_struct_stream``
+     - burst shape of one stream (one instance per stream)
+   * - ``ksv_struct_land``
+     - slot reservation, R register, landing RAM, stream readers, beat FIFOs
+   * - ``ksv_struct_open``
+     - pointer walk, pointer checks, open queue, ``row_open``
+   * - ``ksv_struct_rowq``
+     - RAM-backed row queue with a flop head, used for the open queue and
+       the emitter queue (256 rows each)
+   * - ``ksv_struct_emit``
+     - entry emitter, counts, entry errors, output register slice
+   * - ``ksv_axi_rd_mux``
+     - port 0 AR arbiter and R demultiplexer
+
+Streams are numbered 0 to 2 for the pointers of A, B and C and 3 to 5 for
+their entries.
+
+Fetch
+-----
+
+Every stream keeps the address of its next needed byte and an exclusive end
+address up to which data is justified. A stream has a burst to send while the
+next needed byte lies below the end. The burst is shaped as follows:
+
+- ARADDR is the next needed byte aligned down to 64 bytes. Only the first
+  burst of a stream can start mid-beat, because the bases are 8-byte aligned.
+- The burst ends at the end of the 1 KiB block or at the beat that holds the
+  last justified byte, whichever comes first, and ARLEN is the number of
+  beats minus one (at most 15).
+- The next burst starts at the beat after the last one read, so no beat is
+  read twice in a job.
+
+The justified end of each stream is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - first byte
+     - justified end
+   * - pointers of m
+     - ``ptr_base``
+     - ``ptr_base + 8 * (K + 1)``, or ``ptr_base`` when K = 0
+   * - entries of m
+     - ``entry_base + 8 * ptr[0]``
+     - ``entry_base + 8 * P``, where P is ``ptr[r+1]`` of the last row that
+       passed the opener's checks
+
+Here K is ``min(kill_row, num_rows)``, registered. A job with K = 0 reads
+nothing. Because P only moves when a checked row passes, a bad pointer never
+causes an entry read. All addresses wrap modulo 2^64.
+
+Every burst uses ARSIZE 6 (64 bytes), ARBURST INCR, ARCACHE 0000 and ARPROT
+000. ARID is the landing slot that the burst reserves (0 to 15), so IDs in
+flight are unique. The AR channel leaves through a register slice, so AR is
+held stable until ARREADY.
+
+An entry stream sends a burst that stops short of its block end only in two
+cases: it holds no slot and the opener has taken no row for 4 cycles, or the
+opener is done and P will not move again. Otherwise it waits until P passes
+the block end. Trimming at every new row would spend a 1 KiB slot on a few
+entries and starve the stream.
+
+Slots
+-----
+
+A slot is reserved when its burst wins arbitration and is freed when its last
+beat is read out of the landing RAM. Each stream has a cap:
+
+- an entry stream takes at most 4 slots,
+- a pointer stream takes at most 4, and its fourth only while more than 3
+  slots stay free beyond the reserve below,
+- any stream takes a slot only while one stays free for every other stream
+  that holds none.
+
+The caps add up to more than 16. The reserve is what keeps the unit live:
+without it, pointer streams and one entry stream could fill the buffer while
+the emitter waits on another entry stream. With the reserve every stream can
+always get its first slot, and an assertion checks that the free slots never
+fall below the number of streams without one.
+
+The six streams are served round-robin, one AR per cycle at most.
+
+Landing buffer
+--------------
+
+RREADY is tied high. Each R beat is registered, then written at
+``{RID, beats received}`` into eight ``ksv_ram_1r1w`` banks of 256 x 64 bits
+and one of 256 x 2 bits for RRESP. Beats of different IDs may interleave in
+any order. Each stream reads its slots in issue order into a 2-beat FIFO,
+one read per cycle across the streams (round-robin), and only beats that have
+landed are read. In drain the FIFOs drop every beat as it arrives.
+
+Opener
+------
+
+The opener takes one pointer from each of the three pointer streams per
+cycle. The first take is ``ptr[0]``, which starts the three entry streams and
+sets the lane of their first entry. Every further take is ``ptr[r+1]`` for
+row r. The differences ``ptr[r+1] - ptr[r]`` are computed in 32-bit halves
+over two stages. A row that passes its checks moves P and is written into
+two queues in the same cycle:
+
+- the open queue, with its row number and empty bits, for every row,
+- the emitter queue, with its three lengths, for a row with an entry.
+
+The opener takes a row only while both queues have room for the rows still
+in its pipeline. Because P moves when a row is checked rather than when it is
+opened, entry reads run up to 256 rows ahead of the emitter even while the
+accumulator ring is full.
+
+The head of the open queue is offered on ``row_open``. Once offered, a row
+stays offered until it is accepted, even if ``kill_row`` falls below it. A row
+that has not yet been offered is dropped when it is at or above K. Rows with
+no entries cost an open and nothing else, and rows open at up to one per
+cycle.
+
+Emitter
+-------
+
+The emitter takes row descriptors from the emitter queue, but only for rows
+whose open has been accepted, so every entry follows its open. It keeps a
+lane pointer for each entry stream, so a row or a matrix can end anywhere in a beat. It emits
+the current entry when its beat is at the head of the stream's FIFO, pops the
+beat after lane 7 and moves on to the next non-empty matrix of the row or to
+the next row in the same cycle. The remaining length of the current matrix is
+a 64-bit count that is decremented in 32-bit halves.
+
+Entries pass through a register slice. ``count_valid`` and ``perf_nonzero``
+are the slice's output handshake, and ``count.last`` marks the last entry of
+the row in that matrix.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - reported row
+     - code
+   * - RRESP SLVERR or DECERR on a pointer beat
+     - r when ``ptr[r+1]`` is the first pointer taken from the beat, 0 when
+       it is ``ptr[0]``
+     - ``StatusStructSlverr`` or ``StatusStructDecerr``
+   * - ``ptr[r+1] < ptr[r]``
+     - r
+     - ``StatusPointerOrder``
+   * - RRESP SLVERR or DECERR on an entry beat
+     - row of the first entry that needs the beat
+     - ``StatusStructSlverr`` or ``StatusStructDecerr``
+
+RRESP 10 is SLVERR and 11 is DECERR. EXOKAY is taken as OKAY. Within one row
+a pointer beat error is reported ahead of an order error, and matrix A ahead
+of B ahead of C.
+
+A pointer error stops the opener, so the row is never opened. It is reported
+only after every row below it has left the emitter. An entry error stops the
+emitter before the failing entry, so that entry and everything after it are
+never emitted. Reports therefore leave the unit in row order, and a pointer
+error found ahead of an entry error in a lower row is still reported after it.
+
+Kill, drain and idle
+--------------------
+
+When K falls, the opener stops taking rows at K and the emitter stops at the
+first row at or above K. Up to two entries already in the output slice still
+leave, and one offered open may still be accepted. Entry bursts can still be
+sent up to P, which covers rows opened before the kill took effect.
+
+The unit drains once the opener and the emitter are done and no error is
+waiting. In drain it sends no AR, drops queued rows and drops beats as they
+land. ``idle_o`` rises when every slot is free (every burst has returned its
+last beat), the AR slice is empty and no entry is held. It is high out of
+reset and between jobs, and low from the cycle of ``job_start``. The first
+AR of a job goes out 6 cycles after ``job_start`` at the earliest, once the
+limit pipelines have settled.
+
+Port 0 mux
+----------
+
+``ksv_axi_rd_mux`` holds the AR request in a register. The register loads
+when it is empty or its request is accepted, and a table fill (ID 16 to 31)
+wins the load over a structure request (ID 0 to 15). A request already held
+is never replaced. R beats with ID below 16 go to ``ksv_struct`` and the
+others to ``ksv_coef``, and RREADY is the routed destination's ready.
+Assertions check that AR stays stable while stalled and that every R beat has
+a destination.
+
+Timing
+------
+
+The 64-bit paths are split as follows:
+
+- The block compare of the next needed byte against the justified end is
+  split at bits 37 and 10, with the pieces compared in one stage and combined
+  in the next.
+- Limit additions and pointer differences are done in 32-bit halves over two
+  stages.
+- The R channel is registered before the slot counters and the RAM, and AR
+  and the entries leave through register slices.
+
+Yosys and post-synthesis STA (the block's flow configuration and
+constraints, 20% of the period as port delay) were run on
+``ksv_struct_stream``, ``ksv_struct_fetch``, ``ksv_struct_open``,
+``ksv_struct_emit`` and ``ksv_axi_rd_mux`` separately, before the open queue
+was added. All had positive setup slack at the slow corner, the least being
+652 ps in ``ksv_struct_fetch``. The landing buffer and the whole unit were not
+synthesized.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/ksv_struct``) drives ``ksv_struct`` through
+``ksv_axi_rd_mux`` with an AXI memory model and a table-fill generator on IDs
+16 to 31. It builds random CSR matrices with empty rows, empty matrices, long
+rows, nonzero ``ptr[0]`` (up to just below and above 2^32) and unaligned bases
+placed so that the arrays cross 4 GiB boundaries. The memory model returns
+bursts after 50 to 300 cycles, in random order across IDs and interleaved.
+The sinks apply random backpressure on ``entry_ready`` and
+``row_open_ready``. An independent model computes the expected opens, entries,
+counts and errors from the memory image. The memory model checks every AR:
+its shape, its 1 KiB block, ID reuse, that every beat lies inside the needed
+data of one stream and is read once, and that every entry beat is justified
+by a pointer already returned without error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - contents
+   * - ``struct_smoke``
+     - two small jobs
+   * - ``struct_edges``
+     - no rows, all rows empty, one sparse matrix, long rows, one row
+   * - ``struct_random``, ``struct_heavy``
+     - random jobs, light and heavy backpressure
+   * - ``struct_ptr_order``
+     - a decreasing pointer in row 0 and random rows
+   * - ``struct_ptr_err``
+     - SLVERR or DECERR on a pointer beat, including ``ptr[0]`` and ``ptr[N]``
+   * - ``struct_entry_err``
+     - SLVERR or DECERR on an entry beat, four of them on the last beat of a
+       burst in mid-row
+   * - ``struct_kill``
+     - ``kill_row`` dropped in mid-job, then drain and clean jobs
+   * - ``struct_stall``
+     - ``row_open_ready`` high 15% and ``entry_ready`` 25% of the time, with
+       and without a kill
+   * - ``struct_reset``
+     - reset in mid-job, then clean jobs
+   * - ``struct_rate``, ``struct_rate_300``
+     - rates with always-ready sinks, at 200 and at 300 cycles
+   * - ``struct_ring_rate``
+     - rates with a model of the 128-row ring that releases a row 280 cycles
+       after its last entry
+   * - ``struct_rate_short``
+     - one entry per row in A only, B and C empty
+
+The rate tests use fixed latency and 4,096 rows, and measure between the
+10th and the 90th percentile of the events. They fail below 0.95, except the
+one-entry rows under the ring model, which fail below 0.75.
+
+.. list-table::
+   :header-rows: 1
+
+   * - workload
+     - 200 cycles
+     - 300 cycles
+   * - 4 entries per row in each matrix
+     - 1.000 entries per cycle
+     - 1.000 entries per cycle
+   * - every row empty
+     - 1.000 opens per cycle
+     - 0.975 opens per cycle
+   * - 4 entries per row in A only
+     - 1.000 entries per cycle
+     - 1.000 entries per cycle
+   * - 1 entry per row in each matrix, ring model
+     - 1.000 entries per cycle
+     - not run
+   * - 4 entries per row in each matrix, ring model
+     - 1.000 entries per cycle
+     - not run
+   * - 1 entry per row in A only
+     - 0.723 entries per cycle (fails)
+     - 0.562 entries per cycle (run by hand)
+
+Known limits:
+
+- The entry limit runs at most 256 rows ahead of the emitter. When a single
+  matrix has one entry per row, 256 entries do not cover the latency and the
+  1 KiB block granularity, and the rate is 0.723 (``struct_rate_short``
+  fails). A deeper emitter queue would fix it at 227 bits per row.
+- Rows of 2^32 entries or more are handled by the logic but not simulated.
