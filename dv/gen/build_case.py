@@ -1,0 +1,888 @@
+#!/usr/bin/env python3
+
+import argparse
+import pathlib
+import random
+import sys
+
+import numpy as np
+import scipy.sparse as sparse
+
+R_BITS = 256
+BLS12_381_R = 0x73EDA753299D7D483339D80809A1D80553BDA402FFFE5BFEFFFFFFFF00000001
+P64 = 0xFFFFFFFFFFFFFFC5  # largest 64-bit prime, 2^64 - 59
+PRIMES = {BLS12_381_R: 7, P64: None}  # primitive elements handed to galois
+
+# STATUS CODES
+OK, COLUMN_RANGE, POINTER_ORDER, TABLE_RANGE = 0, 1, 2, 3
+STRUCT_SLVERR, STRUCT_DECERR, TABLE_SLVERR, TABLE_DECERR = 4, 5, 6, 7
+WITNESS_SLVERR, WITNESS_DECERR = 8, 9
+SLVERR, DECERR = 2, 3
+
+GALOIS_LIMIT = 40000  # nonzeros per case up to which galois computes the results
+
+
+def context(p):
+    nbits = p.bit_length()
+    assert p % 2 == 1 and 64 <= nbits <= 255
+    return {
+        "p": p,
+        "ninv": (-pow(p, -1, 1 << 64)) % (1 << 64),
+        "mu": (1 << (nbits + 32)) // p,
+        "nbits": nbits,
+    }
+
+
+def odd_modulus(rng, nbits):
+    return rng.getrandbits(nbits - 1) | (1 << (nbits - 1)) | 1
+
+
+def small_word(value):
+    assert -(1 << 30) <= value < (1 << 30)
+    return value & 0x7FFFFFFF
+
+
+def table_word(index):
+    return 0x80000000 | index
+
+
+class Image:
+    def __init__(self):
+        self.lines = {}
+        self.halves = {}
+
+    def write_bytes(self, addr, data):
+        pos = 0
+        while pos < len(data):
+            line = (addr + pos) & ~63
+            start = (addr + pos) & 63
+            count = min(64 - start, len(data) - pos)
+            buf = self.lines.setdefault(line, bytearray(64))
+            buf[start:start + count] = data[pos:pos + count]
+            mask = (1 if start < 32 else 0) | (2 if start + count > 32 else 0)
+            self.halves[line] = self.halves.get(line, 0) | mask
+            pos += count
+
+    def dump(self, path):
+        with open(path, "w") as out:
+            for line in sorted(self.lines):
+                value = int.from_bytes(self.lines[line], "little")
+                out.write(f"{line:x} {self.halves[line]} {value:0128x}\n")
+
+
+class Allocator:
+    def __init__(self, rng, base=0x1_0000_0000, jitter=True):
+        self.rng = rng
+        self.next = base
+        self.jitter = jitter
+
+    def take(self, size):
+        if self.jitter:
+            self.next += 64 * self.rng.randrange(16)
+        addr = self.next
+        self.next = (addr + size + 4095 + 4096) & ~4095
+        return addr
+
+
+class Matrix:
+    """One CSR matrix as written to memory; indptr may be edited into an invalid one."""
+
+    def __init__(self, rows, width, per_row_cols, per_row_words):
+        indptr = [0]
+        cols, words = [], []
+        for r in range(rows):
+            cols.extend(per_row_cols[r])
+            words.extend(per_row_words[r])
+            indptr.append(len(cols))
+        csr = sparse.csr_matrix(
+            (np.array(words, dtype=np.int64), np.array(cols, dtype=np.int64), np.array(indptr, dtype=np.int64)),
+            shape=(rows, max(width, 1)))
+        self.indptr = [int(x) for x in csr.indptr]
+        self.indices = [int(x) for x in csr.indices]
+        self.words = [int(x) for x in csr.data]
+        self.ptr_base = 0
+        self.entry_base = 0
+
+    def shift(self, count):
+        """Start the entries at index count, with padding entries below it."""
+        self.indptr = [x + count for x in self.indptr]
+        self.indices = [0] * count + self.indices
+        self.words = [0] * count + self.words
+
+
+class Job:
+    def __init__(self, rows, wit_len, table_len, ctx_index, mont, check, job_id):
+        self.rows = rows
+        self.wit_len = wit_len
+        self.table_len = table_len
+        self.ctx_index = ctx_index
+        self.mont = mont
+        self.check = check
+        self.job_id = job_id
+        self.matrices = []
+        self.witness = {}   # column -> stored value
+        self.table = {}     # index -> canonical value t (stored as t*R mod p)
+        self.witness_base = 0
+        self.table_base = 0
+
+
+class Case:
+    def __init__(self, seed):
+        self.rng = random.Random(seed)
+        self.knobs = {}
+        self.flow = "jobs"
+        self.contexts = {}
+        self.jobs = []
+        self.err_lines = {}  # (port, line) -> resp
+        self.perf = None
+        self.galois = True
+
+    def knob(self, **values):
+        self.knobs.update(values)
+
+
+# JOB CONSTRUCTION
+
+def rand_elem(rng, p):
+    return rng.getrandbits(p.bit_length() + 8) % p
+
+
+def build_job(case, p, rows, wit_len, per_row, table_len=0, ctx_index=0, mont=1, check=0,
+              job_id=None, witness=None, table=None):
+    """per_row: list of three lists (A, B, C) of per-row lists of (column, word)."""
+    rng = case.rng
+    job = Job(rows, wit_len, table_len, ctx_index, mont, check,
+              job_id if job_id is not None else len(case.jobs) + 1)
+    for m in range(3):
+        cols = [[c for c, _ in per_row[m][r]] for r in range(rows)]
+        words = [[w for _, w in per_row[m][r]] for r in range(rows)]
+        width = max([wit_len] + [c + 1 for row in cols for c in row])
+        job.matrices.append(Matrix(rows, width, cols, words))
+    job.table = dict(table or {})
+    job.witness = dict(witness or {})
+    for mat in job.matrices:
+        for col, word in zip(mat.indices, mat.words):
+            if col < wit_len:
+                for c in (col, col ^ 1):
+                    if c < wit_len and c not in job.witness:
+                        job.witness[c] = rand_elem(rng, p)
+            if word >> 31:
+                idx = word & 0x7FFFFFFF
+                if idx < table_len:
+                    for t in (idx, idx ^ 1):
+                        if t < table_len and t not in job.table:
+                            job.table[t] = rand_elem(rng, p)
+    job.p = p
+    case.jobs.append(job)
+    return job
+
+
+def allocate(case):
+    alloc = Allocator(case.rng)
+    for job in case.jobs:
+        for mat in job.matrices:
+            mat.ptr_base = alloc.take(8 * len(mat.indptr))
+            mat.entry_base = alloc.take(8 * max(max(mat.indptr), len(mat.indices), 1))
+        job.witness_base = alloc.take(32 * job.wit_len)
+        job.table_base = alloc.take(32 * max(job.table_len, 1))
+
+
+def place(case, image):
+    for job in case.jobs:
+        p = job.p
+        for mat in job.matrices:
+            if job.rows == 0:
+                continue
+            image.write_bytes(mat.ptr_base, b"".join(x.to_bytes(8, "little") for x in mat.indptr))
+            if mat.indices:
+                blob = b"".join(c.to_bytes(4, "little") + w.to_bytes(4, "little")
+                                for c, w in zip(mat.indices, mat.words))
+                image.write_bytes(mat.entry_base, blob)
+        for col, value in job.witness.items():
+            image.write_bytes(job.witness_base + 32 * col, value.to_bytes(32, "little"))
+        for idx, value in job.table.items():
+            stored = (value << R_BITS) % p
+            image.write_bytes(job.table_base + 32 * idx, stored.to_bytes(32, "little"))
+
+
+# EXPECTED RESULTS
+
+class Field:
+    """Arithmetic mod p, through galois for the known primes and Python integers otherwise."""
+
+    def __init__(self, p, use_galois):
+        self.p = p
+        self.gf = None
+        if use_galois and p in PRIMES:
+            import galois
+            self.gf = galois.GF(p, primitive_element=PRIMES[p], verify=False)
+
+    def elem(self, value):
+        return self.gf(value % self.p) if self.gf is not None else value % self.p
+
+    def add(self, x, y):
+        return x + y if self.gf is not None else (x + y) % self.p
+
+    def mul(self, x, y):
+        return x * y if self.gf is not None else (x * y) % self.p
+
+    def value(self, x):
+        return int(x)
+
+
+def evaluate(case, job, use_galois):
+    p = job.p
+    field = Field(p, use_galois)
+    r_inv = field.elem(pow(1 << R_BITS, -1, p))
+    causes = {}
+
+    def report(row, code):
+        causes.setdefault(row, set()).add(code)
+
+    def err(port, addr):
+        return case.err_lines.get((port, addr & ~63))
+
+    def struct_code(resp):
+        return STRUCT_SLVERR if resp == SLVERR else STRUCT_DECERR
+
+    sums = []
+    for r in range(job.rows):
+        row_sums = []
+        for mat in job.matrices:
+            acc = field.elem(0)
+            for k in (r, r + 1):
+                resp = err(0, mat.ptr_base + 8 * k)
+                if resp:
+                    report(r, struct_code(resp))
+            lo, hi = mat.indptr[r], mat.indptr[r + 1]
+            if hi < lo:
+                report(r, POINTER_ORDER)
+                hi = lo
+            for i in range(lo, hi):
+                resp = err(0, mat.entry_base + 8 * i)
+                if resp:
+                    report(r, struct_code(resp))
+                col, word = mat.indices[i], mat.words[i]
+                if word >> 31:
+                    idx = word & 0x7FFFFFFF
+                    if idx >= job.table_len:
+                        report(r, TABLE_RANGE)
+                        continue
+                    resp = err(0, job.table_base + 32 * idx)
+                    if resp:
+                        report(r, TABLE_SLVERR if resp == SLVERR else TABLE_DECERR)
+                        continue
+                    coef = field.elem(job.table[idx])
+                else:
+                    s = word - (1 << 31) if word & 0x40000000 else word
+                    coef = field.elem(s)
+                if col >= job.wit_len:
+                    report(r, COLUMN_RANGE)
+                    continue
+                resp = err(1, job.witness_base + 32 * col)
+                if resp:
+                    report(r, WITNESS_SLVERR if resp == SLVERR else WITNESS_DECERR)
+                    continue
+                acc = field.add(acc, field.mul(coef, field.elem(job.witness[col])))
+            row_sums.append(acc)
+        sums.append(row_sums)
+
+    kill = min(causes) if causes else job.rows
+    status_mask = sum(1 << c for c in causes[kill]) if causes else 1 << OK
+    check_row = None
+    for r in range(kill):
+        az, bz, cz = sums[r]
+        lhs = field.mul(field.mul(az, bz), r_inv) if job.mont else field.mul(az, bz)
+        if field.value(lhs) != field.value(cz):
+            check_row = r
+            break
+    rows = [[field.value(x) for x in sums[r]] for r in range(kill)]
+    return {"status_mask": status_mask, "row": kill, "rows": rows,
+            "check_fail": check_row is not None, "check_row": check_row or 0}
+
+
+# OUTPUT FILES
+
+def write_case(case, out):
+    out.mkdir(parents=True, exist_ok=True)
+    image = Image()
+    place(case, image)
+    image.dump(out / "image.hex")
+    nnz = sum(len(m.indices) for j in case.jobs for m in j.matrices)
+    use_galois = case.galois and nnz <= GALOIS_LIMIT
+    with open(out / "case.txt", "w") as f:
+        f.write(f"flow {case.flow}\n")
+        for name, value in sorted(case.knobs.items()):
+            f.write(f"knob {name} {value}\n")
+        if case.perf:
+            f.write("perf {} {} {}\n".format(*case.perf))
+        for idx, p in sorted(case.contexts.items()):
+            ctx = context(p)
+            f.write(f"ctx {idx} {ctx['p']:x} {ctx['ninv']:x} {ctx['mu']:x} {ctx['nbits']:x}\n")
+        for (port, line), resp in sorted(case.err_lines.items()):
+            f.write(f"errline {port} {line:x} {resp}\n")
+        for job in case.jobs:
+            m = job.matrices
+            f.write(f"job {job.job_id:x} {m[0].ptr_base:x} {m[0].entry_base:x} {m[1].ptr_base:x} "
+                    f"{m[1].entry_base:x} {m[2].ptr_base:x} {m[2].entry_base:x} {job.witness_base:x} "
+                    f"{job.wit_len:x} {job.rows:x} {job.table_base:x} {job.table_len:x} "
+                    f"{job.ctx_index:x} {job.mont:x} {job.check:x}\n")
+        f.write("end\n")
+    if use_galois:
+        with open(out / "expect.txt", "w") as f:
+            for k, job in enumerate(case.jobs):
+                res = evaluate(case, job, True)
+                f.write(f"job {k} {res['status_mask']:x} {res['row']:x} {len(res['rows']):x} "
+                        f"{int(res['check_fail'])} {res['check_row']:x}\n")
+                for r, (az, bz, cz) in enumerate(res["rows"]):
+                    f.write(f"row {r:x} {az:x} {bz:x} {cz:x}\n")
+            f.write("end\n")
+    elif (out / "expect.txt").exists():
+        (out / "expect.txt").unlink()
+
+
+# WORKLOADS
+
+def random_rows(case, rows, wit_len, nnz_choices, table_frac, table_values, small_range=(1 << 30)):
+    rng = case.rng
+    per_row = [[], [], []]
+    for m in range(3):
+        for _ in range(rows):
+            k = rng.choice(nnz_choices)
+            row = []
+            for _ in range(k):
+                col = rng.randrange(wit_len)
+                if table_values and rng.random() < table_frac:
+                    row.append((col, table_word(rng.choice(table_values))))
+                else:
+                    row.append((col, small_word(rng.randrange(-small_range, small_range))))
+            per_row[m].append(row)
+    return per_row
+
+
+def sat_rows(case, rows, a_b_width, nnz, table_values):
+    """A and B on columns below a_b_width, C row r on its own column a_b_width + r."""
+    rng = case.rng
+    per_row = [[], [], []]
+    for m in range(2):
+        for _ in range(rows):
+            row = []
+            for _ in range(nnz):
+                col = rng.randrange(a_b_width)
+                if table_values and rng.random() < 0.3:
+                    row.append((col, table_word(rng.choice(table_values))))
+                else:
+                    row.append((col, small_word(rng.randrange(-1000, 1000))))
+            per_row[m].append(row)
+    per_row[2] = [[(a_b_width + r, small_word(1))] for r in range(rows)]
+    return per_row
+
+
+def satisfy(case, job, a_b_width, fail_rows=()):
+    """Set the C witness column of each row so that Az*Bz = Cz holds in the job's domain."""
+    p = job.p
+    r_inv = pow(1 << R_BITS, -1, p)
+    for r in range(job.rows):
+        sums = []
+        for mat in job.matrices[:2]:
+            acc = 0
+            for i in range(mat.indptr[r], mat.indptr[r + 1]):
+                col, word = mat.indices[i], mat.words[i]
+                coef = job.table[word & 0x7FFFFFFF] if word >> 31 else (
+                    word - (1 << 31) if word & 0x40000000 else word)
+                acc += coef * job.witness[col]
+            sums.append(acc % p)
+        cz = sums[0] * sums[1] % p
+        if job.mont:
+            cz = cz * r_inv % p
+        if r in fail_rows:
+            cz = (cz + 1) % p
+        job.witness[a_b_width + r] = cz
+
+
+def default_latency(case, lo=50, hi=300):
+    case.knob(lat_min0=lo, lat_max0=hi, lat_min1=lo, lat_max1=hi, reorder=1, interleave=1)
+
+
+def sc_basic(case, args):
+    default_latency(case)
+    p = BLS12_381_R
+    case.contexts[0] = p
+    values = list(range(0, 64, 3))
+    per_row = random_rows(case, 24, 200, [0, 1, 2, 3, 4, 6], 0.3, values)
+    build_job(case, p, 24, 200, per_row, table_len=64, mont=1, check=0)
+
+
+def sc_empty(case, args):
+    default_latency(case)
+    p = BLS12_381_R
+    case.contexts[0] = p
+    empty = [[[] for _ in range(20)] for _ in range(3)]
+    build_job(case, p, 20, 16, empty, table_len=0, check=1)
+    one = random_rows(case, 12, 40, [1, 2], 0.0, [])
+    one[1] = [[] for _ in range(12)]
+    build_job(case, p, 12, 40, one, check=0)
+    build_job(case, p, 1, 4, [[[]], [[]], [[]]], check=1)
+
+
+def sc_dup_column(case, args):
+    default_latency(case)
+    p = BLS12_381_R
+    case.contexts[0] = p
+    per_row = [[], [], []]
+    for m in range(3):
+        for r in range(16):
+            col = case.rng.randrange(64)
+            k = 2 + r % 5
+            row = [(col, small_word(case.rng.randrange(-50, 50))) for _ in range(k)]
+            row += [(col, table_word(r % 8)), (col ^ 1, small_word(3)), (col, table_word(r % 8))]
+            case.rng.shuffle(row)
+            per_row[m].append(row)
+    build_job(case, p, 16, 64, per_row, table_len=8)
+
+
+def sc_long_row(case, args):
+    default_latency(case, 100, 300)
+    p = BLS12_381_R
+    case.contexts[0] = p
+    values = list(range(32))
+    per_row = random_rows(case, 6, 4096, [3], 0.25, values)
+    for m in range(3):
+        per_row[m][2] = random_rows(case, 1, 4096, [700 + 37 * m], 0.25, values)[0][0]
+    per_row[0][4] = random_rows(case, 1, 4096, [1200], 0.0, [])[0][0]
+    build_job(case, p, 6, 4096, per_row, table_len=32)
+
+
+def sc_neg_one_zero(case, args):
+    default_latency(case)
+    jobs = [(BLS12_381_R, 1), (P64, 0)]
+    for index, (p, mont) in enumerate(jobs):
+        case.contexts[index] = p
+        per_row = [[], [], []]
+        for m in range(3):
+            for r in range(12):
+                if r % 3 == 0:
+                    row = [(2, small_word(-1))]
+                elif r % 3 == 1:
+                    row = [(2, table_word(0)), (4, small_word(-1)), (4, small_word(1))]
+                else:
+                    row = [(5, small_word(-7)), (5, small_word(7)), (6, table_word(1)), (6, table_word(2))]
+                per_row[m].append(row)
+        witness = {2: 0, 3: 0, 4: rand_elem(case.rng, p), 5: rand_elem(case.rng, p)}
+        table = {0: p - 1, 1: 5, 2: p - 5}
+        build_job(case, p, 12, 8, per_row, table_len=4, ctx_index=index, mont=mont,
+                  witness=witness, table=table)
+
+
+def sc_dr3(case, args):
+    """An SLVERR on the last beat of a 1 KiB entry burst in mid-row, then a job on a new modulus."""
+    default_latency(case)
+    p1, p2 = BLS12_381_R, P64
+    case.contexts[0] = p1
+    case.contexts[1] = p2
+    rows1 = 700
+    per_row = random_rows(case, rows1, 2048, [0, 1, 2, 3, 4], 0.25, list(range(64)))
+    per_row[1][500] = random_rows(case, 1, 2048, [24], 0.25, list(range(64)))[0][0]
+    job1 = build_job(case, p1, rows1, 2048, per_row, table_len=64, ctx_index=0, mont=1)
+    per_row2 = random_rows(case, 300, 512, [1, 2, 3], 0.25, list(range(16)))
+    build_job(case, p2, 300, 512, per_row2, table_len=16, ctx_index=1, mont=0)
+    case.after_place = lambda: dr3_error(case, job1, 500)
+
+
+def dr3_error(case, job, row):
+    """Shift B's entries so that a 1 KiB burst ends in the middle of the row, and fail that beat."""
+    mat = job.matrices[1]
+    lo, hi = mat.indptr[row], mat.indptr[row + 1]
+    middle = (lo + hi) // 2
+    mat.shift(((-(mat.entry_base + 8 * middle)) % 1024) // 8)
+    boundary = mat.entry_base + 8 * (mat.indptr[row] + (middle - lo))
+    assert boundary % 1024 == 0
+    case.err_lines[(0, boundary - 64)] = SLVERR
+
+
+ERROR_KINDS = ["column", "pointer", "table_range", "struct_ptr_slverr", "struct_ent_decerr",
+               "table_slverr", "table_decerr", "witness_slverr", "witness_decerr"]
+
+
+def make_error_job(case, kind, row, rows=32, check=0):
+    rng = case.rng
+    values = list(range(0, 40, 2))
+    per_row = random_rows(case, rows, 240, [1, 2, 3], 0.25, values)
+    wit_len, table_len = 256, 48
+    marker_col, marker_idx = 250, 44
+    mat_index = rng.randrange(3)
+    target = per_row[mat_index][row]
+    if kind == "column":
+        target.append((wit_len + rng.randrange(5), small_word(1)))
+    elif kind == "table_range":
+        target.append((3, table_word(table_len + rng.randrange(100))))
+    elif kind in ("table_slverr", "table_decerr"):
+        target.append((5, table_word(marker_idx)))
+    elif kind in ("witness_slverr", "witness_decerr"):
+        target.append((marker_col, small_word(2)))
+    elif kind == "struct_ent_decerr" and not target:
+        target.append((9, small_word(4)))
+    job = build_job(case, BLS12_381_R, rows, wit_len, per_row, table_len=table_len, check=check)
+    mat = job.matrices[mat_index]
+    if kind == "pointer":
+        if mat.indptr[row] == 0:
+            mat.shift(2)
+        mat.indptr[row + 1] = mat.indptr[row] - 1
+
+    def inject():
+        if kind in ("table_slverr", "table_decerr"):
+            resp = SLVERR if kind == "table_slverr" else DECERR
+            case.err_lines[(0, (job.table_base + 32 * marker_idx) & ~63)] = resp
+        elif kind in ("witness_slverr", "witness_decerr"):
+            resp = SLVERR if kind == "witness_slverr" else DECERR
+            case.err_lines[(1, (job.witness_base + 32 * marker_col) & ~63)] = resp
+        elif kind == "struct_ptr_slverr":
+            # the beat holding ptr[row + 1]; a lower row may need it first
+            case.err_lines[(0, (mat.ptr_base + 8 * (row + 1)) & ~63)] = SLVERR
+        elif kind == "struct_ent_decerr":
+            case.err_lines[(0, (mat.entry_base + 8 * mat.indptr[row]) & ~63)] = DECERR
+    return job, inject
+
+
+def sc_errors(case, args):
+    default_latency(case)
+    case.contexts[0] = BLS12_381_R
+    rows = 32
+    row = {"row0": 0, "mid": 13, "last": rows - 1}[args.where]
+    injects = []
+    for kind in ERROR_KINDS:
+        job, inject = make_error_job(case, kind, row, rows, check=1 if args.where == "row0" else 0)
+        injects.append(inject)
+    case.after_place = lambda: [f() for f in injects]
+
+
+def sc_two_errors(case, args):
+    """The higher row's error is found first: a cold table fill that fails sits below a bad column."""
+    case.knob(lat_min0=250, lat_max0=300, lat_min1=50, lat_max1=60, reorder=1, interleave=1)
+    p = BLS12_381_R
+    case.contexts[0] = p
+    injects = []
+    for low, high, kind in [(6, 9, "column"), (10, 40, "column"), (3, 4, "witness"), (0, 20, "column")]:
+        per_row = random_rows(case, 48, 128, [1, 2], 0.0, [])
+        per_row[0][low].append((7, table_word(33)))
+        if kind == "column":
+            per_row[2][high].append((128 + high, small_word(1)))
+        else:
+            per_row[2][high].append((100, small_word(1)))
+        job = build_job(case, p, 48, 128, per_row, table_len=40)
+
+        def inject(job=job, kind=kind):
+            case.err_lines[(0, (job.table_base + 32 * 33) & ~63)] = SLVERR
+            if kind == "witness":
+                case.err_lines[(1, (job.witness_base + 32 * 100) & ~63)] = DECERR
+        injects.append(inject)
+    case.after_place = lambda: [f() for f in injects]
+
+
+def sc_modulus(case, args):
+    default_latency(case)
+    rng = case.rng
+    if args.bits == 64:
+        moduli = [P64, odd_modulus(rng, 64), (1 << 63) + 1 + 2 * rng.randrange(1 << 20)]
+    else:
+        moduli = [BLS12_381_R, odd_modulus(rng, 255), (1 << 255) - 19]
+    values = list(range(24))
+    for index, p in enumerate(moduli):
+        case.contexts[index] = p
+        per_row = random_rows(case, 40, 300, [0, 1, 3, 5], 0.3, values)
+        build_job(case, p, 40, 300, per_row, table_len=24, ctx_index=index, mont=index % 2)
+
+
+def sc_domains(case, args):
+    default_latency(case)
+    p = BLS12_381_R
+    case.contexts[0] = p
+    case.contexts[1] = P64
+    values = list(range(16))
+    for mont in (1, 0):
+        for index, q in ((0, p), (1, P64)):
+            rows, width = 32, 96
+            per_row = sat_rows(case, rows, width, 2, values)
+            job = build_job(case, q, rows, width + rows, per_row, table_len=16, ctx_index=index,
+                            mont=mont, check=1)
+            satisfy(case, job, width)
+
+
+def sc_rows_zero(case, args):
+    default_latency(case)
+    p = BLS12_381_R
+    case.contexts[0] = p
+    build_job(case, p, 0, 8, [[], [], []], table_len=0, check=1)
+    build_job(case, p, 0, 8, [[], [], []], table_len=4, check=0, mont=0)
+    per_row = random_rows(case, 10, 32, [1, 2], 0.0, [])
+    build_job(case, p, 10, 32, per_row)
+
+
+def sc_check_fail(case, args):
+    default_latency(case)
+    case.contexts[0] = BLS12_381_R
+    case.contexts[1] = P64
+    values = list(range(16))
+    plan = [(1, BLS12_381_R, 0, (17, 30)), (0, BLS12_381_R, 0, (0,)), (0, P64, 1, (39,)),
+            (1, P64, 1, (5, 6)), (0, BLS12_381_R, 0, ())]
+    for mont, q, index, fails in plan:
+        rows, width = 40, 64
+        per_row = sat_rows(case, rows, width, 2, values)
+        job = build_job(case, q, rows, width + rows, per_row, table_len=16, ctx_index=index,
+                        mont=mont, check=1)
+        satisfy(case, job, width, fails)
+
+
+def sc_dr1(case, args):
+    """Runs of entries on one witness line and one table index, so accesses land in every
+    cycle around the return of the first read."""
+    case.knob(lat_min0=args.latency, lat_max0=args.latency, lat_min1=args.latency,
+              lat_max1=args.latency, reorder=0, interleave=0)
+    p = BLS12_381_R
+    case.contexts[0] = p
+    rows = 160
+    per_row = [[], [], []]
+    for r in range(rows):
+        group = r // 40
+        col = 64 * group + 10
+        per_row[0].append([(col, small_word(r + 1)), (col ^ 1, small_word(-r))])
+        per_row[1].append([(col + (r & 1), table_word(group * 4)), (col, small_word(2))])
+        per_row[2].append([(col ^ 1, table_word(group * 4 + 1)), (col, table_word(group * 4))])
+    build_job(case, p, rows, 512, per_row, table_len=32)
+
+
+def sc_dr2(case, args):
+    """Row 45 waits on a cold table miss and links to a primary read issued for row 55,
+    which is killed by an out-of-range column in row 52."""
+    case.knob(lat_min0=150, lat_max0=150, lat_min1=150, lat_max1=150, reorder=0, interleave=0)
+    p = BLS12_381_R
+    case.contexts[0] = p
+    rows, width = 64, 1024
+    for variant in range(3):
+        per_row = [[[(r * 7 % 500 + 500, small_word(r + 1))] for r in range(rows)] for _ in range(3)]
+        col = 300 + variant
+        per_row[0][45] = [(col, table_word(9 + variant))]
+        per_row[1][55] = [(col, small_word(5))]
+        per_row[0][52] = [(width + 3, table_word(12 + variant))]
+        if variant == 1:
+            per_row[2][50] = [(col ^ 1, small_word(3))]
+        if variant == 2:
+            per_row[2][52] = [(col, small_word(9))]
+        build_job(case, p, rows, width, per_row, table_len=16)
+
+
+def sc_dr4(case, args):
+    default_latency(case)
+    p = BLS12_381_R
+    case.contexts[0] = p
+    injects = []
+    for kind in ("column", "table_range", "witness_slverr", "struct_ent_decerr"):
+        job, inject = make_error_job(case, kind, 0, 100, check=1)
+        injects.append(inject)
+    build_job(case, p, 0, 8, [[], [], []], check=1)
+    per_row = random_rows(case, 8, 32, [1], 0.0, [])
+    build_job(case, p, 8, 32, per_row, check=1)
+    case.after_place = lambda: [f() for f in injects]
+
+
+def sc_stride(case, args):
+    """Table values 1,024 indices apart, which a direct-mapped cache would put in one line."""
+    default_latency(case, 200, 200)
+    case.knob(reorder=0)
+    p = BLS12_381_R
+    case.contexts[0] = p
+    values = [k * 1024 for k in range(512)]
+    per_row = random_rows(case, args.rows, 1 << 16, [4], 0.25, values)
+    build_job(case, p, args.rows, 1 << 16, per_row, table_len=1 << 20)
+
+
+def sc_dr8(case, args):
+    """Standard-domain one-entry rows with the check enabled, so the checker sets the rate."""
+    case.knob(lat_min0=200, lat_max0=200, lat_min1=200, lat_max1=200, reorder=0, interleave=0,
+              arready_pct=100, sink_pct=100)
+    p = BLS12_381_R
+    case.contexts[0] = p
+    rows, width = args.rows, 4096
+    per_row = sat_rows(case, rows, width, 1, [])
+    job = build_job(case, p, rows, width + rows, per_row, table_len=0, mont=0, check=1)
+    satisfy(case, job, width)
+    # the same rows without the check, to tell the checker's share of the rate
+    build_job(case, p, rows, width + rows, per_row, table_len=0, mont=0, check=0,
+              witness=job.witness)
+    case.flow = "perf"
+    case.perf = ("dr8_standard_checker", 750, 0)
+
+
+def sc_random(case, args):
+    rng = case.rng
+    lat_lo = rng.choice([50, 60, 100, 150])
+    case.knob(lat_min0=lat_lo, lat_max0=rng.choice([lat_lo, 200, 300]), lat_min1=lat_lo,
+              lat_max1=rng.choice([lat_lo + 1, 250, 300]), reorder=1,
+              interleave=rng.randrange(2), arready_pct=rng.choice([100, 90, 60]),
+              sink_pct=rng.choice([100, 95, 70, 40]))
+    for index in range(4):
+        choice = rng.randrange(4)
+        if choice == 0:
+            case.contexts[index] = BLS12_381_R
+        elif choice == 1:
+            case.contexts[index] = P64
+        else:
+            case.contexts[index] = odd_modulus(rng, rng.randrange(64, 256))
+    for _ in range(args.jobs):
+        index = rng.randrange(4)
+        p = case.contexts[index]
+        rows = rng.choice([1, 5, 30, 100, 300])
+        wit_len = rng.choice([2, 33, 500, 5000, 1 << 20])
+        table_len = rng.choice([0, 7, 64, 600])
+        values = list(range(table_len)) if table_len else []
+        nnz = rng.choice([[0, 1], [1, 2, 3], [0, 4, 8], [12], [0, 0, 0, 30]])
+        per_row = random_rows(case, rows, wit_len, nnz, rng.choice([0.0, 0.25, 0.6, 1.0]), values)
+        build_job(case, p, rows, wit_len, per_row, table_len=table_len, ctx_index=index,
+                  mont=rng.randrange(2), check=rng.randrange(2))
+    case.flow = "queued" if args.queued else "jobs"
+
+
+def sc_flow(case, args):
+    """Small jobs for the register, abort, reset and backpressure flows."""
+    default_latency(case, args.latency, args.latency + 100)
+    p = BLS12_381_R
+    case.contexts[0] = p
+    case.contexts[1] = P64
+    case.flow = args.flow or "jobs"
+    values = list(range(20))
+    for k in range(args.jobs):
+        rows = args.rows
+        per_row = random_rows(case, rows, 512, [1, 2, 4], 0.25, values)
+        index = k % 2
+        build_job(case, case.contexts[index], rows, 512, per_row, table_len=20, ctx_index=index,
+                  mont=1, check=0 if args.flow == "regs_irq" else k % 2)
+    if args.flow == "regs_irq":
+        # job 2 fails its check, job 3 ends on a column error
+        per_row = sat_rows(case, 16, 32, 1, [])
+        job = build_job(case, p, 16, 48, per_row, table_len=0, check=1)
+        satisfy(case, job, 32, fail_rows=(3,))
+        per_row = random_rows(case, 16, 64, [1], 0.0, [])
+        per_row[0][7].append((70, small_word(1)))
+        build_job(case, p, 16, 64, per_row)
+
+
+def sc_perf(case, args):
+    case.knob(lat_min0=200, lat_max0=200, lat_min1=200, lat_max1=200, reorder=0, interleave=0,
+              arready_pct=100, sink_pct=100)
+    case.flow = "perf"
+    rng = case.rng
+    p = BLS12_381_R
+    case.contexts[0] = p
+    rows, wit_len = args.rows, 1 << 20
+    table_len = 1 << 20
+    values = rng.sample(range(table_len), 512)
+    if args.workload == "banded":
+        per_row = [[], [], []]
+        for m in range(3):
+            for r in range(rows):
+                per_row[m].append([(r + rng.randrange(1024),
+                                    table_word(rng.choice(values)) if rng.random() < 0.25
+                                    else small_word(rng.randrange(-(1 << 30), 1 << 30)))
+                                   for _ in range(4)])
+        case.perf = ("banded_cache", 950, 90)
+    else:
+        frac = 1.0 if args.workload == "table" else 0.25
+        per_row = random_rows(case, rows, wit_len, [4], frac, values)
+        case.perf = ("table_only", 450, 0) if args.workload == "table" else ("mixed", 850, 0)
+    if args.flow == "jobs":
+        # the same workload for correctness, with random latency, order and backpressure
+        default_latency(case)
+        case.knob(arready_pct=80, sink_pct=85)
+        case.flow = "jobs"
+        case.perf = None
+    build_job(case, p, rows, wit_len, per_row, table_len=table_len, mont=1, check=0)
+
+
+def sc_file(case, args):
+    """A hand-written case: see the files in dv/tests/cases."""
+    default_latency(case)
+    text = pathlib.Path(args.file).read_text().splitlines()
+    p, mont, rows, wit_len, table_len, check = BLS12_381_R, 1, 0, 0, 0, 0
+    witness, table = {}, {}
+    per_row = [[], [], []]
+    for line in text:
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        key, vals = words[0], words[1:]
+        if key == "modulus":
+            p = {"bls12_381_r": BLS12_381_R, "p64": P64}.get(vals[0]) or int(vals[0], 0)
+        elif key == "domain":
+            mont = 1 if vals[0] == "montgomery" else 0
+        elif key == "check":
+            check = int(vals[0])
+        elif key == "witness":
+            witness = {c: int(v, 0) % p for c, v in enumerate(vals)}
+            wit_len = len(vals)
+        elif key == "table":
+            table = {i: int(v, 0) % p for i, v in enumerate(vals)}
+            table_len = len(vals)
+        elif key in ("a", "b", "c"):
+            m = "abc".index(key)
+            row = []
+            for item in vals[1:]:
+                col, coef = item.split(":")
+                word = table_word(int(coef[1:])) if coef.startswith("t") else small_word(int(coef))
+                row.append((int(col), word))
+            r = int(vals[0])
+            while len(per_row[m]) <= r:
+                per_row[m].append([])
+            per_row[m][r] = row
+            rows = max(rows, r + 1)
+        elif key == "rows":
+            rows = max(rows, int(vals[0]))
+        else:
+            raise SystemExit(f"{args.file}: unknown key {key}")
+    for m in range(3):
+        per_row[m] += [[] for _ in range(rows - len(per_row[m]))]
+    case.contexts[0] = p
+    build_job(case, p, rows, wit_len, per_row, table_len=table_len, mont=mont, check=check,
+              witness=witness, table=table)
+
+
+SCENARIOS = {
+    "basic": sc_basic, "empty": sc_empty, "dup_column": sc_dup_column, "long_row": sc_long_row,
+    "neg_one_zero": sc_neg_one_zero, "dr3": sc_dr3, "errors": sc_errors, "two_errors": sc_two_errors,
+    "modulus": sc_modulus, "domains": sc_domains, "rows_zero": sc_rows_zero,
+    "check_fail": sc_check_fail, "dr1": sc_dr1, "dr2": sc_dr2, "dr4": sc_dr4, "stride": sc_stride,
+    "dr8": sc_dr8, "random": sc_random, "flow": sc_flow, "perf": sc_perf, "file": sc_file,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("scenario", choices=sorted(SCENARIOS))
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--where", default="mid")
+    parser.add_argument("--bits", type=int, default=255)
+    parser.add_argument("--rows", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--latency", type=int, default=60)
+    parser.add_argument("--flow", default="")
+    parser.add_argument("--workload", default="mixed")
+    parser.add_argument("--queued", action="store_true")
+    parser.add_argument("--file")
+    parser.add_argument("--knob", action="append", default=[], help="name=value override")
+    args = parser.parse_args()
+
+    case = Case(args.seed)
+    case.after_place = None
+    SCENARIOS[args.scenario](case, args)
+    for item in args.knob:
+        name, _, value = item.partition("=")
+        case.knobs[name] = int(value)
+    allocate(case)
+    if case.after_place:
+        case.after_place()
+    write_case(case, pathlib.Path(args.out))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,58 @@
+package ksv_tb_apb_pkg;
+  import ksv_reg_defs_pkg::*;
+
+  class ksv_tb_apb_host extends ksv_apb_access;
+    virtual ksv_tb_apb_if vif;
+    longint unsigned      last_access_cycle;  // cycle of the last access phase
+
+    function new(virtual ksv_tb_apb_if vif);
+      this.vif = vif;
+      vif.req = '0;
+    endfunction
+
+    task transfer(input logic [11:0] addr, input logic write_en, input logic [31:0] wdata,
+                  input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+      int waits = 0;
+
+      // setup phase
+      @(posedge vif.clk);
+      vif.req.psel    <= 1'b1;
+      vif.req.penable <= 1'b0;
+      vif.req.paddr   <= addr;
+      vif.req.pwrite  <= write_en;
+      vif.req.pwdata  <= write_en ? wdata : 32'h0;
+      vif.req.pstrb   <= write_en ? strb : 4'h0;
+      vif.req.pprot   <= 3'b000;
+
+      // access phase
+      @(posedge vif.clk);
+      vif.req.penable <= 1'b1;
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rsp.pready) break;
+        waits++;
+        if (waits > 16) begin
+          ksv_tb_pkg::tb_error($sformatf("APB: no PREADY at %03h", addr));
+          break;
+        end
+      end
+      if (waits != 0) ksv_tb_pkg::tb_error($sformatf("APB: %0d wait states at %03h", waits, addr));
+      rdata = vif.rsp.prdata;
+      err   = vif.rsp.pslverr;
+      last_access_cycle = ksv_tb_pkg::cycle;
+      vif.req.psel    <= 1'b0;
+      vif.req.penable <= 1'b0;
+    endtask
+
+    virtual task read(input logic [11:0] addr, output logic [31:0] data, output logic err);
+      transfer(addr, 1'b0, 32'h0, 4'h0, data, err);
+    endtask
+
+    virtual task write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                       output logic err);
+      logic [31:0] unused;
+      transfer(addr, 1'b1, data, strb, unused, err);
+    endtask
+  endclass
+
+endpackage

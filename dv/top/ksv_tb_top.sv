@@ -1,0 +1,805 @@
+`timescale 1ns / 1ps
+
+module ksv_tb_top;
+  import ksv_pkg::*;
+  import ksv_tb_pkg::*;
+  import ksv_reg_defs_pkg::*;
+  import ksv_reg_sweep_pkg::*;
+  import ksv_tb_apb_pkg::*;
+
+`ifdef KSV_LITE
+  localparam ksv_cfg_t Cfg = KsvLiteCfg;
+`else
+  localparam ksv_cfg_t Cfg = KsvFullCfg;
+`endif
+  localparam bit HasChecker = Cfg.SatChecker;
+  localparam int unsigned OutDepth = Cfg.OutDepth;
+  localparam int unsigned JobDepth = Cfg.JobDepth;
+  localparam int unsigned CmpDepth = 8;  // completion queue
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1.25 clk = ~clk;
+
+  always @(posedge clk) cycle++;
+
+  // DUT
+  ksv_tb_apb_if apb_if (.clk(clk));
+  axi_rd_req_t  axi_req[2];
+  axi_rd_rsp_t  axi_rsp[2];
+  axis_req_t    axis_req[3];
+  axis_rsp_t    axis_rsp[3];
+  logic         irq;
+
+  ksv_top #(
+    .Cfg (Cfg)
+  ) u_dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .apb_req_i    (apb_if.req),
+    .apb_rsp_o    (apb_if.rsp),
+    .irq_o        (irq),
+    .axi0_req_o   (axi_req[0]),
+    .axi0_rsp_i   (axi_rsp[0]),
+    .axi1_req_o   (axi_req[1]),
+    .axi1_rsp_i   (axi_rsp[1]),
+    .axis_a_req_o (axis_req[0]),
+    .axis_a_rsp_i (axis_rsp[0]),
+    .axis_b_req_o (axis_req[1]),
+    .axis_b_rsp_i (axis_rsp[1]),
+    .axis_c_req_o (axis_req[2]),
+    .axis_c_rsp_i (axis_rsp[2])
+  );
+
+  // MODELS
+  for (genvar p = 0; p < 2; p++) begin : gen_mem
+    ksv_tb_axi_mem #(
+      .Port         (p),
+      .WitnessCache (Cfg.WitnessCache)
+    ) u_mem (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .req_i  (axi_req[p]),
+      .rsp_o  (axi_rsp[p])
+    );
+  end
+
+  for (genvar s = 0; s < 3; s++) begin : gen_sink
+    ksv_tb_axis_sink #(
+      .Index (s)
+    ) u_sink (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .req_i  (axis_req[s]),
+      .rsp_o  (axis_rsp[s])
+    );
+  end
+
+  // PORT CHECKS
+  longint unsigned reset_cycle;
+  longint unsigned irq_rise_cycle;
+  logic            irq_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_cycle <= cycle;
+      irq_prev <= 1'b0;
+    end else begin
+      irq_prev <= irq;
+      if (irq && !irq_prev) irq_rise_cycle <= cycle;
+      if (cycle > reset_cycle + 3 && $isunknown(irq)) tb_error("irq_o unknown");
+      for (int i = 0; i < 3; i++) begin
+        for (int j = 0; j < 3; j++) begin
+          if (stream_count[i] > stream_count[j] + OutDepth) begin
+            tb_error($sformatf("stream %0d runs %0d rows ahead of stream %0d", i,
+                               stream_count[i] - stream_count[j], j));
+          end
+        end
+      end
+    end
+  end
+
+  a_irq_known : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
+    else tb_error("irq_o unknown");
+  a_apb_ready : assert property (@(posedge clk) disable iff (!rst_n)
+                                 apb_if.req.psel && apb_if.req.penable |-> apb_if.rsp.pready)
+    else tb_error("PREADY low in an access phase");
+
+  // REGISTER ACCESS
+  ksv_tb_apb_host host;
+
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data, bit expect_err = 1'b0,
+                           logic [3:0] strb = 4'hF);
+    logic err;
+    host.write(addr, data, strb, err);
+    if (err !== expect_err) begin
+      tb_error($sformatf("APB write %03h = %08h: PSLVERR %0b, expected %0b", addr, data, err, expect_err));
+    end
+  endtask
+
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] data, input bit expect_err = 1'b0);
+    logic err;
+    host.read(addr, data, err);
+    if (err !== expect_err) begin
+      tb_error($sformatf("APB read %03h: PSLVERR %0b, expected %0b", addr, err, expect_err));
+    end
+  endtask
+
+  task automatic reg_expect(logic [11:0] addr, logic [31:0] want, logic [31:0] mask, string what);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if ((data & mask) !== (want & mask)) begin
+      tb_error($sformatf("%s: register %03h reads %08h, expected %08h under mask %08h", what, addr,
+                         data, want, mask));
+    end
+  endtask
+
+  function automatic logic [11:0] ctx_offset(int k);
+    return CTX0_MOD_0_OFFSET + 12'(k * 'h40);
+  endfunction
+
+  task automatic write_context(int k, bit expect_err = 1'b0);
+    ksv_context_t ctx = contexts[k];
+    for (int w = 0; w < 8; w++) reg_write(ctx_offset(k) + 12'(4 * w), ctx.modulus[32*w +: 32], expect_err);
+    reg_write(ctx_offset(k) + 12'h20, ctx.mont_ninv[31:0], expect_err);
+    reg_write(ctx_offset(k) + 12'h24, ctx.mont_ninv[63:32], expect_err);
+    reg_write(ctx_offset(k) + 12'h28, ctx.barrett_mu[31:0], expect_err);
+    reg_write(ctx_offset(k) + 12'h2C, 32'(ctx.barrett_mu[32]), expect_err);
+    reg_write(ctx_offset(k) + 12'h30, 32'(ctx.nbits), expect_err);
+  endtask
+
+  task automatic write_contexts();
+    for (int k = 0; k < 4; k++) if (context_used[k]) write_context(k);
+  endtask
+
+  function automatic logic [31:0] job_cfg(ksv_desc_t d);
+    return {d.job_id, 10'd0, d.check_en, d.mont_domain, 2'd0, d.context_idx};
+  endfunction
+
+  task automatic write_desc(ksv_desc_t d);
+    for (int m = 0; m < NumMatrices; m++) begin
+      logic [11:0] base = A_PTR_LO_OFFSET + 12'(m * 'h10);
+      reg_write(base, d.matrix[m].ptr_base[31:0]);
+      reg_write(base + 12'h4, d.matrix[m].ptr_base[63:32]);
+      reg_write(base + 12'h8, d.matrix[m].entry_base[31:0]);
+      reg_write(base + 12'hC, d.matrix[m].entry_base[63:32]);
+    end
+    reg_write(WIT_BASE_LO_OFFSET, d.witness_base[31:0]);
+    reg_write(WIT_BASE_HI_OFFSET, d.witness_base[63:32]);
+    reg_write(WIT_LEN_LO_OFFSET, d.witness_len[31:0]);
+    reg_write(WIT_LEN_HI_OFFSET, 32'(d.witness_len[32]));
+    reg_write(NUM_ROWS_OFFSET, d.num_rows);
+    reg_write(TAB_BASE_LO_OFFSET, d.table_base[31:0]);
+    reg_write(TAB_BASE_HI_OFFSET, d.table_base[63:32]);
+    reg_write(TAB_LEN_OFFSET, 32'(d.table_len));
+    reg_write(JOB_CFG_OFFSET, job_cfg(d));
+  endtask
+
+  task automatic push_job(int k, bit expect_err = 1'b0);
+    write_desc(jobs[k]);
+    reg_write(JOB_PUSH_OFFSET, 32'h1, expect_err);
+  endtask
+
+  task automatic reset_dut(int cycles = 8);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    for (int s = 0; s < 3; s++) begin
+      stream_q[s].delete();
+      stream_count[s] = 0;
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    activity();
+  endtask
+
+  function automatic int unsigned field(logic [31:0] value, int lsb, int width);
+    return (value >> lsb) & ((1 << width) - 1);
+  endfunction
+
+  task automatic cmpq_count(output int unsigned count);
+    logic [31:0] status;
+    reg_read(STATUS_OFFSET, status);
+    count = field(status, STATUS_CMPQ_COUNT_LSB, STATUS_CMPQ_COUNT_WIDTH);
+  endtask
+
+  // Poll until count records wait, failing on a hang or a time-out
+  task automatic wait_records(int unsigned count, longint unsigned limit, string what);
+    longint unsigned start = cycle;
+    int unsigned     have = 0;
+    activity();
+    forever begin
+      cmpq_count(have);
+      if (have >= count) break;
+      if (cycle - last_activity > 40000) begin
+        logic [31:0] status;
+        reg_read(STATUS_OFFSET, status);
+        tb_error($sformatf("hang in %s: no AXI or stream transfer for 40000 cycles, %0d of %0d records, STATUS %08h, reads outstanding %0d on port 0 and %0d on port 1, rows out %0d/%0d/%0d",
+                           what, have, count, status, outstanding[0], outstanding[1], stream_count[0],
+                           stream_count[1], stream_count[2]));
+        finish_test();
+      end
+      if (cycle - start > limit) begin
+        tb_error($sformatf("time-out in %s after %0d cycles, %0d of %0d records", what, limit, have, count));
+        finish_test();
+      end
+      repeat (16) @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_rows(longint unsigned rows, bit reads_pending, string what);
+    longint unsigned start = cycle;
+    while (stream_count[0] < rows || reads_pending && outstanding[1] == 0) begin
+      @(posedge clk);
+      if (cycle - start > 200000) begin
+        tb_error($sformatf("time-out in %s: %0d rows out, waiting for %0d", what, stream_count[0], rows));
+        finish_test();
+      end
+    end
+  endtask
+
+  function automatic longint unsigned job_limit(int k);
+    return 100000 + 60 * longint'(jobs[k].num_rows) * 4 + 20000;
+  endfunction
+
+  // CHECKS AGAINST THE MODEL
+  typedef struct {
+    logic [31:0] info;
+    logic [31:0] row;
+    logic [31:0] check_row;
+  } record_t;
+
+  task automatic pop_record(output record_t rec);
+    reg_read(CMP_INFO_OFFSET, rec.info);
+    reg_read(CMP_ROW_OFFSET, rec.row);
+    reg_read(CMP_CHECK_ROW_OFFSET, rec.check_row);
+    reg_write(CMP_POP_OFFSET, 32'h1);
+  endtask
+
+  function automatic string stream_name(int s);
+    return s == 0 ? "A" : s == 1 ? "B" : "C";
+  endfunction
+
+  function automatic string status_name(int code);
+    status_e s = status_e'(code);
+    return s.name();
+  endfunction
+
+  function automatic void check_streams(int k, ksv_tb_result exp, bit finished);
+    ksv_desc_t d = jobs[k];
+    for (int s = 0; s < 3; s++) begin
+      for (longint unsigned r = 0; r < exp.emit; r++) begin
+        beat_t beat;
+        bit    last = finished && (r == d.num_rows - 1);
+        if (stream_q[s].size() == 0) begin
+          tb_error($sformatf("job %0d stream %s: %0d rows, expected %0d", d.job_id, stream_name(s), r, exp.emit));
+          break;
+        end
+        beat = stream_q[s].pop_front();
+        if (beat.user != r || beat.data != exp.sums[s][r] || beat.last != last) begin
+          tb_error($sformatf("job %0d row %0d stream %s: TUSER %0d TLAST %0b %0h, expected TUSER %0d TLAST %0b %0h",
+                             d.job_id, r, stream_name(s), beat.user, beat.last, beat.data, r, last, exp.sums[s][r]));
+        end
+      end
+    end
+  endfunction
+
+  // Compare a record and the rows on the streams with the model. An abort leaves the row
+  // to the engine, so the model is cut at the reported row.
+  task automatic check_job(int k, record_t rec, bit abort_allowed = 1'b0);
+    ksv_desc_t    d = jobs[k];
+    ksv_tb_result exp = ksv_tb_model::run(d, contexts[d.context_idx]);
+    int unsigned  status = field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH);
+    bit           check_on = HasChecker && d.check_en;
+    bit           finished;
+
+    if (abort_allowed && status == StatusAbort) begin
+      if (rec.row >= exp.row) begin
+        tb_error($sformatf("job %0d: ABORT at row %0d, at or above the model's end row %0d", d.job_id, rec.row, exp.row));
+      end
+      exp.truncate(rec.row);
+      exp.row = rec.row;
+      exp.status_mask = 1 << StatusAbort;
+    end
+    finished = exp.status_mask == (1 << StatusOk);
+
+    if (field(rec.info, CMP_INFO_JOB_ID_LSB, CMP_INFO_JOB_ID_WIDTH) != d.job_id ||
+        !rec.info[CMP_INFO_VALID_LSB]) begin
+      tb_error($sformatf("job %0d: CMP_INFO %08h", d.job_id, rec.info));
+    end
+    if (((exp.status_mask >> status) & 1) == 0) begin
+      tb_error($sformatf("job %0d: status %0d (%s), expected mask %0h", d.job_id, status, status_name(status), exp.status_mask));
+    end
+    if (rec.row != (finished ? 0 : exp.row)) begin
+      tb_error($sformatf("job %0d: CMP_ROW %0d, expected %0d", d.job_id, rec.row, finished ? 0 : exp.row));
+    end
+    if (rec.info[CMP_INFO_CHECK_EN_LSB] != check_on ||
+        rec.info[CMP_INFO_CHECK_FAIL_LSB] != (check_on && exp.check_fail) ||
+        rec.check_row != ((check_on && exp.check_fail) ? exp.check_row : 0)) begin
+      tb_error($sformatf("job %0d: checker CHECK_EN %0b CHECK_FAIL %0b CHECK_ROW %0d, expected %0b %0b %0d",
+                         d.job_id, rec.info[CMP_INFO_CHECK_EN_LSB], rec.info[CMP_INFO_CHECK_FAIL_LSB],
+                         rec.check_row, check_on, check_on && exp.check_fail,
+                         (check_on && exp.check_fail) ? exp.check_row : 0));
+    end
+    check_streams(k, exp, finished);
+    $display("job %0d: %0d rows, %0d nonzeros, status %s row %0d, check %0b:%0d", d.job_id,
+             d.num_rows, exp.nonzeros, status_name(status), rec.row, rec.info[CMP_INFO_CHECK_FAIL_LSB],
+             rec.check_row);
+  endtask
+
+  task automatic expect_drained(string what);
+    if (outstanding[0] != 0 || outstanding[1] != 0) begin
+      tb_error($sformatf("%s: record written with reads outstanding (%0d on port 0, %0d on port 1)",
+                         what, outstanding[0], outstanding[1]));
+    end
+  endtask
+
+  task automatic finish_test();
+    repeat (200) @(posedge clk);
+    for (int s = 0; s < 3; s++) begin
+      if (stream_q[s].size() != 0) begin
+        tb_error($sformatf("stream %s: %0d transfers beyond the expected rows", stream_name(s), stream_q[s].size()));
+      end
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  endtask
+
+  task automatic clear_irq(logic [31:0] bits);
+    reg_write(IRQ_STATUS_OFFSET, bits);
+  endtask
+
+  // FLOWS
+  task automatic run_one(int k);
+    record_t rec;
+    push_job(k);
+    wait_records(1, job_limit(k), $sformatf("job %0d", jobs[k].job_id));
+    expect_drained($sformatf("job %0d", jobs[k].job_id));
+    pop_record(rec);
+    check_job(k, rec);
+  endtask
+
+  task automatic flow_jobs();
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    for (int k = 0; k < jobs.size(); k++) run_one(k);
+  endtask
+
+  task automatic flow_queued();
+    int pushed = 0;
+    int done = 0;
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    while (done < jobs.size()) begin
+      record_t rec;
+      while (pushed < jobs.size() && pushed - done < JobDepth) begin
+        push_job(pushed);
+        pushed++;
+      end
+      wait_records(1, job_limit(done), $sformatf("queued job %0d", jobs[done].job_id));
+      pop_record(rec);
+      check_job(done, rec);
+      done++;
+    end
+  endtask
+
+  task automatic read_counter(logic [11:0] lo_offset, output longint unsigned value);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    reg_read(lo_offset, lo);
+    reg_read(lo_offset + 12'h4, hi);
+    value = {hi, lo};
+  endtask
+
+  task automatic flow_perf();
+    write_contexts();
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK);
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    for (int k = 0; k < jobs.size(); k++) perf_job(k);
+  endtask
+
+  task automatic perf_job(int k);
+    record_t         rec;
+    longint unsigned start;
+    longint unsigned cycles;
+    longint unsigned perf_cycles;
+    longint unsigned perf_nonzeros;
+    longint unsigned lookups;
+    longint unsigned hits;
+    ksv_tb_result    exp;
+    real             rate;
+    real             target = perf_target_milli / 1000.0;
+    string           name = jobs.size() > 1 ? $sformatf("%s job %0d", perf_name, jobs[k].job_id) : perf_name;
+
+    push_job(k);
+    start = host.last_access_cycle;
+    wait_records(1, job_limit(k) * 4, "performance job");
+    if (irq_rise_cycle <= start) tb_error("irq_o did not rise for the performance job");
+    cycles = irq_rise_cycle - start;
+    exp = ksv_tb_model::run(jobs[k], contexts[jobs[k].context_idx]);
+    read_counter(PERF_CYCLES_LO_OFFSET, perf_cycles);
+    read_counter(PERF_NONZEROS_LO_OFFSET, perf_nonzeros);
+    read_counter(PERF_CACHE_LOOKUPS_LO_OFFSET, lookups);
+    read_counter(PERF_CACHE_HITS_LO_OFFSET, hits);
+    pop_record(rec);
+    check_job(k, rec);
+    clear_irq(32'h7);
+    if (perf_nonzeros != exp.nonzeros) begin
+      tb_error($sformatf("PERF_NONZEROS %0d, expected %0d", perf_nonzeros, exp.nonzeros));
+    end
+    rate = real'(exp.nonzeros) / real'(cycles);
+    $display("PERF %s: %.3f nonzeros/cycle (target %.2f), %0d nonzeros in %0d cycles from push to irq, PERF_CYCLES %0d",
+             name, rate, target, exp.nonzeros, cycles, perf_cycles);
+    if (rate < target) tb_error($sformatf("PERF %s: %.3f nonzeros/cycle is below the target %.2f", name, rate, target));
+    if (perf_hit_pct != 0 && Cfg.WitnessCache) begin
+      real hit_rate = lookups == 0 ? 0.0 : 100.0 * real'(hits) / real'(lookups);
+      $display("PERF %s: %.1f%% witness-cache hits (target %0d%%), %0d of %0d lookups", name, hit_rate,
+               perf_hit_pct, hits, lookups);
+      if (hit_rate < perf_hit_pct) tb_error($sformatf("PERF %s: hit rate %.1f%% below %0d%%", name, hit_rate, perf_hit_pct));
+    end
+  endtask
+
+  task automatic flow_abort_running();
+    record_t rec;
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    push_job(0);
+    wait_rows(4, 1'b0, "abort");
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK);
+    wait_records(1, job_limit(0), "aborted job");
+    expect_drained("aborted job");
+    pop_record(rec);
+    if (field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH) != StatusAbort) begin
+      tb_error($sformatf("abort while running: status %0d", field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH)));
+    end
+    check_job(0, rec, 1'b1);
+    reg_expect(CTRL_OFFSET, CTRL_ENABLE_MASK, 32'hFFFF_FFFF, "CTRL after abort");
+    for (int k = 1; k < jobs.size(); k++) run_one(k);
+  endtask
+
+  task automatic flow_abort_idle();
+    int unsigned count;
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK);
+    repeat (200) @(posedge clk);
+    cmpq_count(count);
+    if (count != 0) tb_error("abort with no job running wrote a record");
+    reg_expect(IRQ_STATUS_OFFSET, 0, 32'hFFFF_FFFF, "IRQ_STATUS after an idle abort");
+    for (int k = 0; k < jobs.size(); k++) begin
+      run_one(k);
+      reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK);
+    end
+  endtask
+
+  task automatic flow_reset_traffic();
+    record_t rec;
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    push_job(0);
+    wait_rows(8, 1'b1, "reset under traffic");
+    $display("reset at cycle %0d with %0d and %0d reads outstanding", cycle, outstanding[0], outstanding[1]);
+    reset_dut(6);
+    for (int p = 0; p < 2; p++) if (axi_req[p].ar_valid !== 1'b0) tb_error($sformatf("ARVALID %0d after reset", p));
+    for (int s = 0; s < 3; s++) if (axis_req[s].tvalid !== 1'b0) tb_error($sformatf("TVALID %s after reset", stream_name(s)));
+    if (irq !== 1'b0) tb_error("irq_o high after reset");
+    reg_expect(STATUS_OFFSET, STATUS_RESET_FULL, 32'hFFFF_FFFF, "STATUS after reset");
+    reg_expect(CMP_INFO_OFFSET, 0, 32'hFFFF_FFFF, "CMP_INFO after reset");
+    reg_expect(CTRL_OFFSET, 0, 32'hFFFF_FFFF, "CTRL after reset");
+    reg_expect(CTX0_MOD_0_OFFSET, 0, 32'hFFFF_FFFF, "context after reset");
+    flow_jobs();
+  endtask
+
+  task automatic flow_hold_stream();
+    record_t         rec;
+    longint unsigned a_mid;
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    sink_hold[1] = 1'b1;
+    push_job(0);
+    repeat (3000) @(posedge clk);
+    a_mid = stream_count[0];
+    repeat (1000) @(posedge clk);
+    if (stream_count[1] != 0) tb_error("stream B took transfers while held");
+    if (stream_count[0] != a_mid || stream_count[2] != a_mid) begin
+      tb_error($sformatf("streams A and C kept moving with B held: A %0d then %0d, C %0d",
+                         a_mid, stream_count[0], stream_count[2]));
+    end
+    if (a_mid == 0 || a_mid > OutDepth) tb_error($sformatf("stream A took %0d rows with B held", a_mid));
+    $display("stream B held: A and C stopped after %0d rows", a_mid);
+    sink_hold[1] = 1'b0;
+    wait_records(1, job_limit(0), "job after the hold");
+    pop_record(rec);
+    check_job(0, rec);
+    for (int k = 1; k < jobs.size(); k++) run_one(k);
+  endtask
+
+  task automatic flow_regs_queue_full();
+    logic [31:0] status;
+    write_contexts();
+    for (int k = 0; k < JobDepth; k++) push_job(k);
+    reg_read(STATUS_OFFSET, status);
+    if (!status[STATUS_JOBQ_FULL_LSB] || status[STATUS_JOBQ_EMPTY_LSB] || status[STATUS_BUSY_LSB] ||
+        field(status, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH) != JobDepth) begin
+      tb_error($sformatf("STATUS %08h with %0d jobs queued and the engine disabled", status, JobDepth));
+    end
+    push_job(JobDepth, 1'b1);
+    reg_expect(STATUS_OFFSET, JobDepth << STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_MASK, "job count after a refused push");
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    for (int k = 0; k < JobDepth; k++) begin
+      record_t rec;
+      wait_records(1, job_limit(k), $sformatf("queued job %0d", k));
+      pop_record(rec);
+      check_job(k, rec);
+    end
+    for (int k = JobDepth; k < jobs.size(); k++) run_one(k);
+  endtask
+
+  task automatic flow_regs_ctx_named();
+    record_t     rec;
+    logic [31:0] saved;
+    write_contexts();
+    push_job(0);
+    reg_read(ctx_offset(0), saved);
+    reg_write(ctx_offset(0), ~saved, 1'b1);
+    reg_write(ctx_offset(0) + 12'h30, 32'h40, 1'b1);
+    reg_expect(ctx_offset(0), saved, 32'hFFFF_FFFF, "named context after a refused write");
+    reg_expect(ctx_offset(0) + 12'h30, 32'(contexts[0].nbits), 32'hFFFF_FFFF, "named context NBITS");
+    reg_write(ctx_offset(2), 32'h1234_5677);
+    reg_expect(ctx_offset(2), 32'h1234_5677, 32'hFFFF_FFFF, "context no job names");
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    wait_records(1, job_limit(0), "job 0");
+    pop_record(rec);
+    check_job(0, rec);
+    write_context(0);
+
+    // named while running
+    push_job(1);
+    wait_rows(stream_count[0] + 1, 1'b0, "context write while running");
+    write_context(jobs[1].context_idx, 1'b1);
+    wait_records(1, job_limit(1), "job 1");
+    pop_record(rec);
+    check_job(1, rec);
+    write_context(jobs[1].context_idx);
+    for (int k = 2; k < jobs.size(); k++) run_one(k);
+  endtask
+
+  task automatic flow_regs_flush();
+    record_t     rec;
+    int unsigned count;
+    longint unsigned beats;
+    write_contexts();
+    for (int k = 0; k < 3; k++) push_job(k);
+    reg_write(CTRL_OFFSET, CTRL_FLUSH_MASK);
+    reg_expect(STATUS_OFFSET, STATUS_JOBQ_EMPTY_MASK, STATUS_JOBQ_EMPTY_MASK | STATUS_JOBQ_COUNT_MASK,
+               "STATUS after a flush");
+    reg_write(ctx_offset(0), contexts[0].modulus[31:0]);
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    repeat (2000) @(posedge clk);
+    cmpq_count(count);
+    if (count != 0 || stream_count[0] != 0 || outstanding[0] != 0 || outstanding[1] != 0) begin
+      tb_error($sformatf("flushed jobs ran: %0d records, %0d rows", count, stream_count[0]));
+    end
+
+    // flush with a job running: the running job completes, the queued one goes
+    push_job(0);
+    push_job(1);
+    wait_rows(1, 1'b0, "flush while running");
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_FLUSH_MASK);
+    wait_records(1, job_limit(0), "running job across a flush");
+    pop_record(rec);
+    check_job(0, rec);
+    beats = stream_count[0];
+    repeat (3000) @(posedge clk);
+    cmpq_count(count);
+    if (count != 0 || stream_count[0] != beats) tb_error("a job flushed behind the running one still ran");
+    for (int k = 1; k < jobs.size(); k++) run_one(k);
+  endtask
+
+  task automatic flow_regs_cmpq_full();
+    logic [31:0]     status;
+    longint unsigned beats;
+    int unsigned     count;
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    for (int k = 0; k < CmpDepth; k++) push_job(k);
+    wait_records(CmpDepth, job_limit(0) * CmpDepth, "filling the completion queue");
+    reg_read(STATUS_OFFSET, status);
+    if (!status[STATUS_CMPQ_FULL_LSB] || field(status, STATUS_CMPQ_COUNT_LSB, STATUS_CMPQ_COUNT_WIDTH) != CmpDepth) begin
+      tb_error($sformatf("STATUS %08h with a full completion queue", status));
+    end
+    push_job(CmpDepth);
+    beats = stream_count[0];
+    repeat (3000) @(posedge clk);
+    reg_read(STATUS_OFFSET, status);
+    if (stream_count[0] != beats || outstanding[0] != 0 || outstanding[1] != 0 ||
+        field(status, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH) != 1) begin
+      tb_error($sformatf("a job started with the completion queue full (STATUS %08h)", status));
+    end
+    for (int k = 0; k <= CmpDepth; k++) begin
+      record_t rec;
+      wait_records(1, job_limit(k), $sformatf("record %0d", k));
+      pop_record(rec);
+      check_job(k, rec);
+    end
+    cmpq_count(count);
+    if (count != 0) tb_error("records left after popping every job");
+  endtask
+
+  task automatic flow_regs_irq();
+    record_t     rec;
+    int          n = jobs.size();
+    logic [31:0] check_bit = HasChecker ? IRQ_STATUS_CHECK_FAIL_MASK : 0;
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+
+    // done, masked
+    run_one(0);
+    reg_expect(IRQ_STATUS_OFFSET, IRQ_STATUS_DONE_MASK, 32'hFFFF_FFFF, "IRQ_STATUS after a clean job");
+    if (irq !== 1'b0) tb_error("irq_o high with every cause masked");
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK);
+    @(posedge clk);
+    if (irq !== 1'b1) tb_error("irq_o low with DONE pending and enabled");
+    clear_irq(IRQ_STATUS_DONE_MASK);
+    @(posedge clk);
+    if (irq !== 1'b0) tb_error("irq_o high after DONE was cleared");
+    reg_expect(IRQ_STATUS_OFFSET, 0, 32'hFFFF_FFFF, "IRQ_STATUS after W1C");
+
+    // check failure
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_CHECK_FAIL_MASK);
+    run_one(n - 2);
+    reg_expect(IRQ_STATUS_OFFSET, IRQ_STATUS_DONE_MASK | check_bit, 32'hFFFF_FFFF, "IRQ_STATUS after a failed check");
+    @(posedge clk);
+    if (irq !== HasChecker) tb_error("irq_o wrong after a failed check");
+    clear_irq(32'hFFFF_FFFF);
+
+    // error
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_ERROR_MASK);
+    run_one(n - 1);
+    reg_expect(IRQ_STATUS_OFFSET, IRQ_STATUS_DONE_MASK | IRQ_STATUS_ERROR_MASK, 32'hFFFF_FFFF,
+               "IRQ_STATUS after an error");
+    @(posedge clk);
+    if (irq !== 1'b1) tb_error("irq_o low with ERROR pending and enabled");
+    clear_irq(IRQ_STATUS_ERROR_MASK);
+    @(posedge clk);
+    if (irq !== 1'b0) tb_error("irq_o high after ERROR was cleared with DONE masked");
+    reg_expect(IRQ_STATUS_OFFSET, IRQ_STATUS_DONE_MASK, 32'hFFFF_FFFF, "IRQ_STATUS keeps DONE");
+    reg_write(IRQ_ENABLE_OFFSET, 32'hFFFF_FFFF);
+    reg_expect(IRQ_ENABLE_OFFSET, 32'h7, 32'hFFFF_FFFF, "IRQ_ENABLE unused bits");
+    @(posedge clk);
+    if (irq !== 1'b1) tb_error("irq_o low with DONE pending and every cause enabled");
+    clear_irq(32'h7);
+    for (int k = 1; k < n - 2; k++) run_one(k);
+  endtask
+
+  task automatic flow_regs_access();
+    logic [31:0] data;
+    record_t     rec;
+    write_contexts();
+
+    // identification and build
+    reg_expect(CAPS_OFFSET, {8'd0, 8'(CmpDepth), 8'(JobDepth), 4'(Cfg.NumContexts), 2'b0,
+                             Cfg.SatChecker, Cfg.WitnessCache}, 32'hFFFF_FFFF, "CAPS");
+
+    // refused accesses
+    reg_read(STATUS_OFFSET, data);
+    reg_write(STATUS_OFFSET, ~data, 1'b1);
+    reg_expect(STATUS_OFFSET, data, 32'hFFFF_FFFF, "STATUS after a refused write");
+    reg_write(12'h020, 32'hFFFF_FFFF, 1'b1);
+    reg_read(12'h020, data, 1'b1);
+    if (data != 0) tb_error("hole read returned data");
+    reg_write(CMP_POP_OFFSET, 32'h1, 1'b1);
+    reg_read(JOB_PUSH_OFFSET, data);
+    if (data != 0) tb_error("JOB_PUSH reads non-zero");
+    reg_read(CMP_POP_OFFSET, data);
+    if (data != 0) tb_error("CMP_POP reads non-zero");
+
+    // byte strobes and unused bits
+    reg_write(NUM_ROWS_OFFSET, 32'hFFFF_FFFF);
+    reg_write(NUM_ROWS_OFFSET, 32'h1234_5678, 1'b0, 4'b0101);
+    reg_expect(NUM_ROWS_OFFSET, 32'hFF34_FF78, 32'hFFFF_FFFF, "NUM_ROWS after a strobed write");
+    reg_write(NUM_ROWS_OFFSET, 32'h0, 1'b0, 4'b0000);
+    reg_expect(NUM_ROWS_OFFSET, 32'hFF34_FF78, 32'hFFFF_FFFF, "NUM_ROWS after a write with no strobe");
+    reg_write(JOB_CFG_OFFSET, 32'hFFFF_FFFF);
+    reg_expect(JOB_CFG_OFFSET, 32'hFFFF_0033, 32'hFFFF_FFFF, "JOB_CFG unused bits");
+    reg_write(WIT_LEN_HI_OFFSET, 32'hFFFF_FFFF);
+    reg_expect(WIT_LEN_HI_OFFSET, 32'h1, 32'hFFFF_FFFF, "WIT_LEN_HI unused bits");
+    reg_write(TAB_LEN_OFFSET, 32'hFFFF_FFFF);
+    reg_expect(TAB_LEN_OFFSET, 32'h1F_FFFF, 32'hFFFF_FFFF, "TAB_LEN unused bits");
+    reg_write(ctx_offset(3) + 12'h2C, 32'hFFFF_FFFF);
+    reg_expect(ctx_offset(3) + 12'h2C, 32'h1, 32'hFFFF_FFFF, "MU_HI unused bits");
+    reg_write(ctx_offset(3) + 12'h30, 32'hFFFF_FFFF);
+    reg_expect(ctx_offset(3) + 12'h30, 32'h1FF, 32'hFFFF_FFFF, "NBITS unused bits");
+    reg_write(CTRL_OFFSET, 32'hFFFF_FFF8);
+    reg_expect(CTRL_OFFSET, 32'h0, 32'hFFFF_FFFF, "CTRL unused bits");
+
+    // a push needs a strobe, and the staging registers keep their values
+    write_desc(jobs[0]);
+    reg_write(JOB_PUSH_OFFSET, 32'h1, 1'b0, 4'b0000);
+    reg_expect(STATUS_OFFSET, STATUS_JOBQ_EMPTY_MASK, STATUS_JOBQ_EMPTY_MASK | STATUS_JOBQ_COUNT_MASK,
+               "STATUS after a push with no strobe");
+    reg_write(JOB_PUSH_OFFSET, 32'h1);
+    reg_expect(STATUS_OFFSET, 1 << STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_MASK, "job count after a push");
+    reg_expect(NUM_ROWS_OFFSET, jobs[0].num_rows, 32'hFFFF_FFFF, "NUM_ROWS after a push");
+    reg_expect(JOB_CFG_OFFSET, job_cfg(jobs[0]), 32'hFFFF_FFFF, "JOB_CFG after a push");
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK | CTRL_FLUSH_MASK, 1'b0, 4'b0000);
+    reg_expect(CTRL_OFFSET, 0, 32'hFFFF_FFFF, "CTRL after a write with no strobe");
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    reg_expect(CTRL_OFFSET, CTRL_ENABLE_MASK, 32'hFFFF_FFFF, "CTRL after enable");
+    wait_records(1, job_limit(0), "job 0");
+    reg_expect(STATUS_OFFSET, 32'h0001_0004, 32'hFFFF_FFFF, "STATUS with one record");
+    pop_record(rec);
+    check_job(0, rec);
+    reg_expect(STATUS_OFFSET, STATUS_RESET_FULL, 32'hFFFF_FFFF, "STATUS after the pop");
+    reg_expect(CMP_INFO_OFFSET, 0, 32'(1) << CMP_INFO_VALID_LSB, "CMP_INFO VALID with an empty queue");
+
+    // counters hold after the record, and the high half comes from the low half's read
+    begin
+      longint unsigned first;
+      longint unsigned again;
+      read_counter(PERF_NONZEROS_LO_OFFSET, first);
+      repeat (50) @(posedge clk);
+      read_counter(PERF_NONZEROS_LO_OFFSET, again);
+      if (first != again || first == 0) tb_error($sformatf("PERF_NONZEROS %0d then %0d after the job", first, again));
+      read_counter(PERF_CYCLES_LO_OFFSET, first);
+      if (first == 0) tb_error("PERF_CYCLES is 0 after a job");
+    end
+    for (int k = 1; k < jobs.size(); k++) run_one(k);
+  endtask
+
+  task automatic flow_regs_sweep();
+    ksv_reg_sweep sweep = new(host, !Cfg.WitnessCache);
+    sweep.run();
+    if (sweep.checks == 0) tb_error("register sweep made no check");
+    if (sweep.errors != 0) tb_error($sformatf("register sweep: %0d errors", sweep.errors));
+    flow_jobs();
+  endtask
+
+  // MAIN
+  bit loaded;
+
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", name)) name = "unnamed";
+    host = new(apb_if);
+    load_case();
+    loaded = 1'b1;
+    cross_check_model();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    reset_dut(4);
+    $display("test %s: %s build, flow %s", name, Cfg.WitnessCache ? "full" : "lite", flow);
+    case (flow)
+      "jobs":           flow_jobs();
+      "queued":         flow_queued();
+      "perf":           flow_perf();
+      "abort_running":  flow_abort_running();
+      "abort_idle":     flow_abort_idle();
+      "reset_traffic":  flow_reset_traffic();
+      "hold_stream":    flow_hold_stream();
+      "regs_queue_full": flow_regs_queue_full();
+      "regs_ctx_named": flow_regs_ctx_named();
+      "regs_flush":     flow_regs_flush();
+      "regs_cmpq_full": flow_regs_cmpq_full();
+      "regs_irq":       flow_regs_irq();
+      "regs_access":    flow_regs_access();
+      "regs_sweep":     flow_regs_sweep();
+      default:          tb_error({"unknown flow ", flow});
+    endcase
+    finish_test();
+  end
+
+  // WATCHDOG
+  initial begin
+    longint unsigned limit;
+    wait (loaded);
+    limit = knob("max_cycles", 1_000_000);
+    while (cycle < limit) @(posedge clk);
+    tb_error($sformatf("watchdog: %0d cycles", limit));
+    $display("TEST FAILED (watchdog)");
+    $finish;
+  end
+
+endmodule
