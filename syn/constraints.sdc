@@ -1,0 +1,29 @@
+# One 400 MHz clock on clk_i, in ps, with a fifth of the period outside on every port.
+set clk_period 2500
+set io_fraction 0.2
+set io_delay [expr {$clk_period * $io_fraction}]
+
+create_clock -name clk -period $clk_period [get_ports clk_i]
+
+set data_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_full_name $port] ne "rst_ni"} {
+    lappend data_inputs $port
+  }
+}
+
+set_input_delay $io_delay -clock clk $data_inputs
+set_input_delay $io_delay -clock clk [get_ports rst_ni]
+set_output_delay $io_delay -clock clk [all_outputs]
+
+# RESET
+# The reset net is unbuffered until placement, so synthesis and floorplan time data pins only.
+# Set KSV_TIME_RESET=1 for the stages after the reset tree is built.
+if {![info exists ::env(KSV_TIME_RESET)] || !$::env(KSV_TIME_RESET)} {
+  set_false_path -from [get_ports rst_ni]
+  set async_pins [concat [get_pins -quiet -hierarchical */RESETN] \
+                    [get_pins -quiet -hierarchical */SETN]]
+  if {[llength $async_pins] > 0} {
+    set_false_path -to $async_pins
+  }
+}
