@@ -58,6 +58,7 @@ regs-check:
 
 -include model/model.mk
 -include syn/synth.mk
+-include formal/formal.mk
 
 clean:
 	rm -rf build

@@ -56,11 +56,16 @@ module ksv_acc_rows
   ksv_err_t                err_q;
   logic     [SlotBits-1:0] count_slot;
   logic                    head_below_limit;
+  logic                    open_killed;
 
+  // An open at or above kill_row is taken and dropped, even with the ring
+  // full. After an abort or an error at the head row nothing more is
+  // released, so a held open would otherwise wait for a slot forever.
   assign head_slot_o      = head_q[SlotBits-1:0];
   assign count_slot       = count_i.row[SlotBits-1:0];
-  assign row_open_ready_o = (occupancy_q != OccBits'(Slots));
-  assign open_o           = row_open_valid_i && row_open_ready_o;
+  assign open_killed      = (row_open_i.row >= kill_row_i);
+  assign row_open_ready_o = (occupancy_q != OccBits'(Slots)) || open_killed;
+  assign open_o           = row_open_valid_i && row_open_ready_o && !open_killed;
   assign open_slot_o      = row_open_i.row[SlotBits-1:0];
   assign head_below_limit = (head_q < num_rows_i) && (head_q < kill_row_i);
   assign active_o         = head_below_limit && !aborted_q && !stopped_q;

@@ -162,6 +162,7 @@ module tb_ksv_acc;
   int unsigned count_pct;
   int unsigned small_pct;  // dispatch probability per cycle
   int unsigned mont_disp_pct;
+  bit          hold_open;  // an open stays presented until taken, as in ksv_struct
 
   task automatic default_settings();
     empty_pct     = 15;
@@ -177,6 +178,7 @@ module tb_ksv_acc;
     count_pct     = 95;
     small_pct     = 100;
     mont_disp_pct = 100;
+    hold_open     = 1'b0;
   endtask
 
   // MODEL STATE
@@ -524,7 +526,7 @@ module tb_ksv_acc;
     end
 
     // Row opens, in order, holding valid until taken
-    if (open_taken || (row_open_valid && 32'(row_open.row) >= limit_rows())) begin
+    if (open_taken || (!hold_open && row_open_valid && 32'(row_open.row) >= limit_rows())) begin
       row_open_valid = 1'b0;
       open_taken     = 1'b0;
     end
@@ -917,6 +919,50 @@ module tb_ksv_acc;
     report("64-bit job after killed 255-bit job");
   endtask
 
+  // The ring is full and the next open is presented when the job stops at
+  // the head row. The open must still be taken, because ksv_struct never
+  // withdraws one.
+  task automatic test_killed_open();
+    hold_open = 1'b1;
+    build_rows(600);
+    rows[200].entries[MatB] = (rows[200].entries[MatB] == 0) ? 1 : rows[200].entries[MatB];
+    start_job(600, P255);
+    hold_row    = 200;
+    hold_active = 1'b1;
+    while (!(32'(head) == 200 && open_ptr == 200 + OpenRows && row_open_valid)) begin
+      tick();
+    end
+    repeat (50) tick();
+    if (row_open_ready) begin
+      fail("open taken with the ring full");
+    end
+    abort_after = 0;
+    tick();
+    hold_active = 1'b0;
+    finish_job();
+    if (err_count != 1 || err_row != 200 || next_row_out != 200) begin
+      fail($sformatf(
+           "abort with the ring full: %0d reports, row %0d, %0d rows out",
+           err_count,
+           err_row,
+           next_row_out
+           ));
+    end
+    if (open_ptr != 200 + OpenRows + 1) begin
+      fail("the open presented at the abort was not taken");
+    end
+    report("abort with the ring full");
+
+    kill_job(700, P255, 260, 0);
+    if (open_ptr != 260 + OpenRows + 1) begin
+      fail("the open presented at the kill was not taken");
+    end
+
+    hold_open = 1'b0;
+    run_job(3 * OpenRows, P64);
+    report("job after the held opens");
+  endtask
+
   task automatic test_ring_full();
     ready_pct = 3;
     lat_max   = 40;
@@ -979,6 +1025,7 @@ module tb_ksv_acc;
       "kill":                  test_kill();
       "abort":                 test_abort();
       "kill_then_new_modulus": test_kill_then_new_modulus();
+      "killed_open":           test_killed_open();
       "ring_full":             test_ring_full();
       "reset_traffic":         test_reset_traffic();
       default:                 fail($sformatf("unknown test %s", test));

@@ -1,0 +1,104 @@
+// Random-stimulus run of the gather tag harness, so its concurrent properties run in Verilator.
+module tb_ksv_fv_tags;
+  import ksv_pkg::*;
+
+  localparam int unsigned NumTags = 4;
+  localparam int unsigned Cycles = 20000;
+
+  logic          clk = 1'b0;
+  logic          rst_n;
+  logic [   2:0] witness_len;
+  logic [   2:0] kill_row;
+  logic [   1:0] entry_row;
+  matrix_e       entry_matrix;
+  logic [   2:0] entry_column;
+  logic          entry_is_table;
+  logic          entry_valid;
+  logic          ar_ready;
+  logic          r_valid;
+  logic [TagBits-1:0] r_id;
+  logic [   1:0] r_resp;
+  logic          small_credit;
+  logic          mont_credit;
+  int unsigned   dispatched;
+  int unsigned   returns;
+
+  initial forever #5 clk = ~clk;
+
+  ksv_fv_tags u_fv (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .witness_len_i   (witness_len),
+    .kill_row_i      (kill_row),
+    .entry_row_i     (entry_row),
+    .entry_matrix_i  (entry_matrix),
+    .entry_column_i  (entry_column),
+    .entry_is_table_i(entry_is_table),
+    .entry_valid_i   (entry_valid),
+    .ar_ready_i      (ar_ready),
+    .r_valid_i       (r_valid),
+    .r_id_i          (r_id),
+    .r_resp_i        (r_resp),
+    .small_credit_i  (small_credit),
+    .mont_credit_i   (mont_credit)
+  );
+
+  // STIMULUS
+  // Inputs change on the falling edge and follow the harness assumptions.
+  task automatic drive();
+    int unsigned pick;
+    r_valid = 1'b0;
+    r_id    = '0;
+    pick    = $urandom_range(NumTags - 1);
+    for (int k = 0; k < NumTags; k++) begin
+      int unsigned t = (pick + k) % NumTags;
+      if (!r_valid && u_fv.in_flight_q[t] && $urandom_range(2) == 0) begin
+        r_valid = 1'b1;
+        r_id    = TagBits'(t);
+      end
+    end
+    r_resp       = ($urandom_range(15) == 0) ? AxiRespSlverr : AxiRespOkay;
+    ar_ready     = $urandom_range(3) != 0;
+    small_credit = (u_fv.small_out_q != '0) && $urandom_range(1);
+    mont_credit  = (u_fv.mont_out_q != '0) && $urandom_range(1);
+    if (!u_fv.entry_hold_q) begin
+      entry_valid    = $urandom_range(1);
+      entry_row      = 2'($urandom);
+      entry_matrix   = matrix_e'($urandom_range(2));
+      entry_column   = 3'($urandom);
+      entry_is_table = $urandom_range(1);
+    end
+  endtask
+
+  initial begin
+    witness_len = 3'd6;
+    kill_row    = 3'd3;
+    entry_valid = 1'b0;
+    dispatched  = 0;
+    returns     = 0;
+    rst_n = 1'b0;
+    drive();
+    repeat (3) @(negedge clk);
+    drive();
+    rst_n = 1'b1;
+    for (int c = 0; c < Cycles; c++) begin
+      @(negedge clk);
+      drive();
+    end
+    if (dispatched == 0 || returns == 0) begin
+      $display("TEST FAILED: no traffic (%0d returns, %0d dispatches)", returns, dispatched);
+      $fatal(1);
+    end
+    $display("%0d returns, %0d dispatches", returns, dispatched);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      returns    <= returns + int'(r_valid);
+      dispatched <= dispatched + int'(u_fv.done[0]) + int'(u_fv.done[1]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,32 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 14
+cover: mode cover
+cover: depth 14
+
+[engines]
+bmc: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_tags ksv_pkg.sv ksv_fifo.sv ksv_ram_1r1w.sv ksv_credit.sv ksv_rr_arb.sv ksv_reg_slice.sv ksv_gather_tags.sv ksv_gather_lookup.sv ksv_gather_dispatch.sv ksv_gather_issue.sv ksv_gather_return.sv ksv_gather.sv ksv_fv_tags.sv
+prep -top ksv_fv_tags
+
+[files]
+../rtl/ksv_pkg.sv
+../rtl/ksv_fifo.sv
+../rtl/ksv_ram_1r1w.sv
+../rtl/ksv_credit.sv
+../rtl/ksv_rr_arb.sv
+../rtl/ksv_reg_slice.sv
+../rtl/ksv_gather_tags.sv
+../rtl/ksv_gather_lookup.sv
+../rtl/ksv_gather_dispatch.sv
+../rtl/ksv_gather_issue.sv
+../rtl/ksv_gather_return.sv
+../rtl/ksv_gather.sv
+ksv_fv_tags.sv
