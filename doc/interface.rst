@@ -432,8 +432,8 @@ reads. On both ports:
        c``. With the cache ``ARSIZE`` 6 at ``witness_base + 64 * (c >> 1)``
        for the line of elements 2k and 2k + 1. ``ARSIZE`` 5 reads one
        element when the other lies at or past ``witness_len``, and when the
-       element's cache line is busy with a read of other columns, so the
-       read does not fill the cache.
+       element's cache line was busy with a read of other columns at the
+       entry's lookup, so the read does not fill the cache.
 
 An element read with ``ARSIZE`` 5 is taken from byte lanes 0 to 31 of the
 beat when address bit 5 is clear and 32 to 63 when it is set.

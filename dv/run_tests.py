@@ -98,10 +98,19 @@ def compile_build(name, opts, jobs):
     cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "--top-module", opts["top"],
            "-Mdir", str(out / "obj"), "-o", "sim", "-f", str(ROOT / opts["files"])]
     cmd += [f"-D{d}" for d in opts["defines"]]
+    # Reuse a binary built by the same command after the newest source change
+    stamp = out / "stamp.txt"
+    binary = out / "obj" / "sim"
+    newest = max(f.stat().st_mtime for d in ("rtl", "dv") for f in (ROOT / d).rglob("*") if f.is_file())
+    if (binary.exists() and stamp.exists() and stamp.read_text() == " ".join(cmd)
+            and binary.stat().st_mtime > newest):
+        return name, True, "up to date"
     start = time.time()
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     log.write_text(" ".join(cmd) + "\n" + result.stdout + result.stderr)
-    ok = result.returncode == 0 and (out / "obj" / "sim").exists()
+    ok = result.returncode == 0 and binary.exists()
+    if ok:
+        stamp.write_text(" ".join(cmd))
     return name, ok, f"{time.time() - start:.0f} s"
 
 

@@ -34,6 +34,49 @@ module ksv_tb_axi_mem
 
   string name = $sformatf("axi%0d", Port);
 
+  // CACHE LINE OCCUPANCY
+  // A 32-byte read of an element whose partner is inside the witness is allowed
+  // when its cache line is busy with a read of other columns. Lines 64 KiB apart
+  // share a cache line. The engine decides at its lookup, and an entry can then
+  // wait for a free tag for as long as a read takes, so a line counts as busy
+  // until 1,024 cycles (over three times the longest latency) after its read
+  // returns.
+  localparam longint unsigned BusyGrace = 1024;
+
+  longint unsigned index_line[int unsigned];
+  longint unsigned index_cycle[int unsigned];
+
+  function automatic int unsigned cache_index(longint unsigned line);
+    return int'((line >> 6) & 1023);
+  endfunction
+
+  function automatic bit line_busy_elsewhere(longint unsigned line);
+    int unsigned     key;
+    longint unsigned other;
+    key = cache_index(line);
+    foreach (bursts[i]) begin
+      other = bursts[i].addr & ~64'd63;
+      if (other != line && cache_index(other) == key) return 1'b1;
+    end
+    if (index_line.exists(key) && index_line[key] != line && cycle - index_cycle[key] <= BusyGrace) begin
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  longint unsigned index_issue_line[int unsigned];
+  longint unsigned index_issue_cycle[int unsigned];
+
+  function automatic string last_use(longint unsigned line);
+    int unsigned key = cache_index(line);
+    string       text = "none returned";
+    if (index_line.exists(key)) text = $sformatf("%0h returned at cycle %0d", index_line[key], index_cycle[key]);
+    if (index_issue_line.exists(key)) begin
+      text = {text, $sformatf(", last issued %0h at cycle %0d", index_issue_line[key], index_issue_cycle[key])};
+    end
+    return text;
+  endfunction
+
   // AR CHECKS
   function automatic void check_ar(axi_ar_t ar);
     int unsigned     bytes = 1 << ar.size;
@@ -76,8 +119,9 @@ module ksv_tb_axi_mem
         tb_rule_error({name, "rule12"}, $sformatf("%s: read of %0h (ID %0d, ARSIZE %0d) outside the data the job needs",
                            name, addr, ar.id, ar.size));
       end
-      if (Port == 1 && WitnessCache && ar.size == 5 && have == 2'b11) begin
-        tb_rule_error({name, "rule13"}, $sformatf("%s: 32-byte witness read at %0h where both elements lie inside the witness", name, addr));
+      if (Port == 1 && WitnessCache && ar.size == 5 && have == 2'b11 && !line_busy_elsewhere(line)) begin
+        tb_rule_error({name, "rule13"}, $sformatf("%s: 32-byte witness read at %0h where both elements lie inside the witness (last read of its cache line: %s)",
+                                                   name, addr, last_use(line)));
       end
     end
   endfunction
@@ -132,6 +176,8 @@ module ksv_tb_axi_mem
     if (!rst_ni) begin
       bursts.delete();
       port1_ids.delete();
+      index_line.delete();
+      index_cycle.delete();
       active = 1'b0;
       ready_cycles = 0;
       ar_waiting = 1'b0;
@@ -165,7 +211,11 @@ module ksv_tb_axi_mem
         b.due   = cycle + lat_min[Port] + $urandom_range(lat_max[Port] - lat_min[Port]);
         b.sent  = 0;
         bursts.push_back(b);
-        if (Port == 1) port1_ids[b.id] = b.id;
+        if (Port == 1) begin
+          port1_ids[b.id] = b.id;
+          index_issue_line[cache_index(b.addr & ~64'd63)]  = b.addr;
+          index_issue_cycle[cache_index(b.addr & ~64'd63)] = cycle;
+        end
         outstanding[Port]++;
         activity();
       end
@@ -178,7 +228,13 @@ module ksv_tb_axi_mem
             active = !rsp_o.r.last;
             active_seq = bursts[i].seq;
             if (rsp_o.r.last) begin
-              if (Port == 1) port1_ids.delete(bursts[i].id);
+              if (Port == 1) begin
+                longint unsigned done_line;
+                done_line = bursts[i].addr & ~64'd63;
+                port1_ids.delete(bursts[i].id);
+                index_line[cache_index(done_line)]  = done_line;
+                index_cycle[cache_index(done_line)] = cycle;
+              end
               bursts.delete(i);
               outstanding[Port]--;
             end
