@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before design work began, by reviewers who had
 only the requirements and the plan. They worked concrete cases through the
 plan and reported the faults below, each with a failing case. The plan was
-fixed before the RTL was written. The last column names the test or run that
-covers each finding and its result in the current tree.
+fixed before the RTL was written. The last column names the tests and runs
+that cover each finding, with their result in the last full run of
+``make test`` and ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +28,10 @@ covers each finding and its result in the current tree.
        bypass. A link is counted when the state is read. A primary or fill
        register is freed only when no waiter and no lookup in flight holds
        it.
-     - pending
+     - ``make model`` (``gather_pipe``, no error or deadlock), the unit tests
+       ``gather_cache_starve`` and ``coef_fill_race``, and the top-level tests
+       ``top_full_dr1_return_race_50`` and ``top_full_dr1_return_race_143``
+       (pass)
    * - DR2
      - Row 45 parks on a cold table miss, row 55 becomes primary for column
        c, and row 45 links to it after its fill returns. Row 52 has an
@@ -38,14 +42,18 @@ covers each finding and its result in the current tree.
        dispatched or discarded by its own row, and a primary is freed only
        after its own entry and every waiter are done. An error reports the
        lowest row among the primary and its waiters.
-     - pending
+     - ``make model`` (``gather_msg``, no error or deadlock), the unit test
+       ``gather_cache_dr2`` and the top-level tests ``top_full_dr2_kill_waiter``
+       and ``top_lite_dr2_kill_waiter`` (pass)
    * - DR3
      - Job 1 (255-bit modulus) ends on an error in row 500 and leaves rows
        500 to 627 open. Job 2 (64-bit modulus) opens row 116 in slot 116 and
        adds to job 1's partial sum.
      - high
      - Opening a slot clears all of its state.
-     - pending
+     - the unit test ``acc_kill_then_new_modulus`` and the top-level tests
+       ``top_full_dr3_error_new_modulus`` and ``top_lite_dr3_error_new_modulus``
+       (pass)
    * - DR4
      - With the check enabled, an error at row 0 means no row is released,
        and a checker that waits for row N - 1 never finishes. N = 0 hangs
@@ -53,14 +61,15 @@ covers each finding and its result in the current tree.
      - high
      - The checker is done when it has checked every row below
        min(kill_row, N), and it joins the idle condition.
-     - pending
+     - the top-level tests ``top_full_dr4_check_kill`` (error at row 0 with
+       the check enabled) and ``top_full_rows_zero`` (N = 0) (pass)
    * - DR5
      - On banded rows a cache of 2,048 one-element lines hits about 89.5%,
        below the 90% target, because merges count as misses.
      - high
      - 1,024 lines of 64 bytes filled by one beat, with a 32-byte read when
        the second element lies past the witness end.
-     - pending
+     - the top-level test ``top_full_perf_banded_cache`` (94.0% hits, pass)
    * - DR6
      - 512 table values at random indices of a 2^20-entry table miss 21% in a
        direct-mapped cache, and eight fill registers cap the mixed workload
@@ -69,7 +78,9 @@ covers each finding and its result in the current tree.
      - high
      - 4 ways of 256 sets with an XOR-folded set index and pseudo-LRU, 16
        fill registers and a 64-entry miss buffer.
-     - pending
+     - the unit test ``coef_stride_1024`` (no misses after warm-up), the
+       top-level test ``top_full_dr6_table_stride`` and the performance tests
+       ``top_full_perf_mixed`` and ``top_full_perf_table_only`` (pass)
    * - DR7
      - A return write and a hit copy land in one witness RAM bank in the same
        cycle with RREADY tied high, so one write is lost. The two dispatch
@@ -78,7 +89,8 @@ covers each finding and its result in the current tree.
      - A hit takes no tag and goes through a hit FIFO of its path. The
        witness and context RAMs have two 1R1W copies, one per dispatcher,
        which every write updates.
-     - pending
+     - the top-level test ``top_full_dr7_banded_returns`` and the port
+       assertions on the witness and context RAMs of ``ksv_gather`` (pass)
    * - DR8
      - A standard-domain job of one-entry rows with the check enabled needs
        MontMul(Az, Bz) and MontMul(Cz, 1) per row, 4 cycles of the checker's
@@ -86,7 +98,9 @@ covers each finding and its result in the current tree.
      - medium
      - The checker's accumulator is preloaded with p - Cz, so one product
        per row gives zero exactly when the row is satisfied.
-     - pending
+     - the top-level test ``top_full_dr8_standard_checker`` (0.918 nonzeros
+       per cycle with the check on, pass), ``top_full_check_fail`` and the unit
+       tests ``out_check_mont`` and ``out_check_std`` (pass)
    * - DR9
      - The first row needs a pointer, entry, table and witness read in series
        (about 880 cycles), and 512 cold table misses cost about 8,000 cycles
@@ -94,4 +108,5 @@ covers each finding and its result in the current tree.
      - medium
      - 16 fill registers and a 64-entry miss buffer, and the budget counts
        both.
-     - pending
+     - the performance tests, which count each job from its push to its
+       completion (pass)

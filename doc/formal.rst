@@ -19,10 +19,6 @@ checked as assertions. The concurrent form of the modulus invariant of the
 adder is ``p_sum_below_modulus`` in ``ksv_modadd``, which its unit tests run.
 The accumulator also carries ``p_rows_in_order`` of its own.
 
-Note that the test runner rebuilds a simulation only when a file under
-``rtl/`` or ``dv/`` changes, so a change to a harness alone needs its build
-directory under ``build/sim/`` removed.
-
 Harnesses
 ---------
 

@@ -78,7 +78,9 @@ Structure to accumulator
 - ``row_open`` (valid/ready) opens rows 0, 1, 2 and so on in order, each in
   ring slot ``row mod NumOpenRows``. Its ``empty`` bits mark the matrices
   with no entry in the row, which are closed at once. ``ksv_acc`` drops
-  ready while the ring is full. The open of row r is accepted in an earlier
+  ready while the ring is full, except for an open at or above
+  ``kill_row``, which it takes and drops. A kill at the head row would
+  otherwise leave such an open waiting for a slot that never frees. The open of row r is accepted in an earlier
   cycle than the first count of row r.
 - ``count`` (valid only) is sent in the cycle an entry is taken by
   ``ksv_coef``, one per entry. ``last`` marks the last entry of the row in

@@ -101,7 +101,7 @@ def compile_build(name, opts, jobs):
     # Reuse a binary built by the same command after the newest source change
     stamp = out / "stamp.txt"
     binary = out / "obj" / "sim"
-    newest = max(f.stat().st_mtime for d in ("rtl", "dv") for f in (ROOT / d).rglob("*") if f.is_file())
+    newest = max(f.stat().st_mtime for d in ("rtl", "dv", "formal") for f in (ROOT / d).rglob("*") if f.is_file())
     if (binary.exists() and stamp.exists() and stamp.read_text() == " ".join(cmd)
             and binary.stat().st_mtime > newest):
         return name, True, "up to date"
