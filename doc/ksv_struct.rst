@@ -27,8 +27,8 @@ unit and the table fills of ``ksv_coef`` on one port.
    * - ``ksv_struct_open``
      - pointer walk, pointer checks, open queue, ``row_open``
    * - ``ksv_struct_rowq``
-     - RAM-backed row queue with a flop head, used for the open queue and
-       the emitter queue (256 rows each)
+     - RAM-backed row queue with a flop head, used for the open queue
+       (256 rows) and the emitter queue (512 rows)
    * - ``ksv_struct_emit``
      - entry emitter, counts, entry errors, output register slice
    * - ``ksv_axi_rd_mux``
@@ -128,8 +128,15 @@ two queues in the same cycle:
 
 The opener takes a row only while both queues have room for the rows still
 in its pipeline. Because P moves when a row is checked rather than when it is
-opened, entry reads run up to 256 rows ahead of the emitter even while the
-accumulator ring is full.
+opened, entry reads run up to 512 rows ahead of the emitter while opens are
+accepted, and up to 256 rows ahead while the accumulator ring is full.
+
+The emitter queue sets how far P runs ahead when every row is short. An entry
+burst goes out only once P passes its block end, and its data arrives one
+latency later, so the queue must hold the latency plus one block of rows. With
+one entry per row in a single matrix that is about 128 + 200 + 25 rows at 200
+cycles, which 512 rows cover. The queue is a ``ksv_ram_1r1w`` of 512 x 227
+bits.
 
 The head of the open queue is offered on ``row_open``. Once offered, a row
 stays offered until it is accepted, even if ``kill_row`` falls below it. A row
@@ -282,6 +289,9 @@ by a pointer already returned without error.
 The rate tests use fixed latency and 4,096 rows, and measure between the
 10th and the 90th percentile of the events. They fail below 0.95, except the
 one-entry rows under the ring model, which fail below 0.75.
+``struct_rate_short`` also prints the cycles in which the emitter had no
+entry to send, split by cause: no queued row, a row waiting on its beat with
+the emitter queue full, and a row waiting on its beat with room in the queue.
 
 .. list-table::
    :header-rows: 1
@@ -305,13 +315,12 @@ one-entry rows under the ring model, which fail below 0.75.
      - 1.000 entries per cycle
      - not run
    * - 1 entry per row in A only
-     - 0.723 entries per cycle (fails)
-     - 0.562 entries per cycle (run by hand)
+     - 1.000 entries per cycle
+     - 0.892 entries per cycle (run by hand)
 
 Known limits:
 
-- The entry limit runs at most 256 rows ahead of the emitter. When a single
-  matrix has one entry per row, 256 entries do not cover the latency and the
-  1 KiB block granularity, and the rate is 0.723 (``struct_rate_short``
-  fails). A deeper emitter queue would fix it at 227 bits per row.
+- The entry limit runs at most 512 rows ahead of the emitter. At 300 cycles
+  of latency, one entry per row in a single matrix needs about 455 rows of
+  lookahead, and the rate falls to 0.892.
 - Rows of 2^32 entries or more are handled by the logic but not simulated.

@@ -29,7 +29,7 @@ package ksv_struct_pkg;
   localparam logic [3:0] ArCache = 4'b0000;
 
   // ROW DESCRIPTORS
-  localparam int unsigned RowQueueDepth = 256;
+  localparam int unsigned RowQueueDepth = 512;  // latency plus one block of one-entry rows
   localparam int unsigned OpenQueueDepth = 256;
 
   typedef logic [WordBits-1:0] word_t;

@@ -169,6 +169,9 @@ module tb_ksv_struct;
   longint                 first_entry_cycle;
   longint                 entry_cycle_mark                                 [       $];
   longint                 open_cycle_mark                                  [       $];
+  int                     starve_no_row;  // emitter queue empty
+  int                     starve_beat_full;  // waiting on a beat, emitter queue full
+  int                     starve_beat;  // waiting on a beat, emitter queue has room
 
   // ROW OPEN AND ENTRY CHECKERS
   always @(posedge clk) begin
@@ -193,6 +196,14 @@ module tb_ksv_struct;
           late_opens++;
         end
         got_opens++;
+      end
+
+      // EMITTER STARVATION
+      if (got_entries > 0 && got_entries < exp_entries.size() && entry_ready
+          && !(entry_valid && entry_ready)) begin
+        if (!u_dut.emit_desc_valid) starve_no_row++;
+        else if (!u_dut.open_desc_room) starve_beat_full++;
+        else starve_beat++;
       end
 
       if (count_valid != (entry_valid && entry_ready)) begin
@@ -772,6 +783,9 @@ module tb_ksv_struct;
     open_cycle.delete();
     entry_cycle_mark.delete();
     open_cycle_mark.delete();
+    starve_no_row    = 0;
+    starve_beat_full = 0;
+    starve_beat      = 0;
 
     job = '0;
     for (int m = 0; m < NumMat; m++) begin
@@ -1145,6 +1159,8 @@ module tb_ksv_struct;
         hi   = entry_cycle_mark.size() - 1 - lo;
         rate = real'(hi - lo) / real'(entry_cycle_mark[hi] - entry_cycle_mark[lo]);
         $display("RATE A only, 1 per row: %0.3f entries per cycle", rate);
+        $display("starved cycles: no row %0d, beat with emitter queue full %0d, beat %0d",
+                 starve_no_row, starve_beat_full, starve_beat);
         if (rate < 0.95) begin
           fail($sformatf("one-entry-row rate %0.3f is below 0.95", rate));
         end
