@@ -78,12 +78,15 @@ def parse_manifests():
 
 
 def known_issues():
-    """Test names in backticks that open a bullet of the README's known-issues list."""
+    """Test names in backticks, before the colon, that open a bullet of the README's known-issues list."""
     readme = (ROOT / "README.md").read_text()
     match = re.search(r"^## Known issues\s*$(.*?)(?=^## |\Z)", readme, re.M | re.S)
     if not match:
         sys.exit("README.md has no '## Known issues' section")
-    return set(re.findall(r"^- `([A-Za-z0-9_]+)`", match.group(1), re.M))
+    names = set()
+    for lead in re.findall(r"^- ((?:`[A-Za-z0-9_]+`(?:, )?)+):", match.group(1), re.M):
+        names.update(re.findall(r"`([A-Za-z0-9_]+)`", lead))
+    return names
 
 
 def compile_build(name, opts, jobs):

@@ -750,6 +750,10 @@ def sc_flow(case, args):
     case.contexts[1] = P64
     case.flow = args.flow or "jobs"
     values = list(range(20))
+    if args.flow == "abort_drain":
+        # column errors below and far above the output buffer depth, ahead of the clean jobs
+        make_error_job(case, "column", 10, args.rows)
+        make_error_job(case, "column", args.rows - 40, args.rows)
     for k in range(args.jobs):
         rows = args.rows
         per_row = random_rows(case, rows, 512, [1, 2, 4], 0.25, values)

@@ -460,6 +460,126 @@ module ksv_tb_top;
     for (int k = 1; k < jobs.size(); k++) run_one(k);
   endtask
 
+  task automatic hold_sinks(bit hold);
+    for (int s = 0; s < 3; s++) sink_hold[s] = hold;
+  endtask
+
+  task automatic flow_abort_drain();
+    record_t rec;
+    int unsigned status;
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+
+    // abort at the error row
+    // Hold the sinks so that the job cannot end while the engine finds the column error. The
+    // rows below it then sit in the output buffers, so the abort reports the same row and loses.
+    hold_sinks(1'b1);
+    push_job(0);
+    repeat (3000) @(posedge clk);
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK);
+    repeat (200) @(posedge clk);
+    if (stream_count[0] != 0) tb_error("stream A moved while held");
+    hold_sinks(1'b0);
+    wait_records(1, job_limit(0), "abort at the error row");
+    expect_drained("abort at the error row");
+    pop_record(rec);
+    check_job(0, rec);
+
+    // abort below the error row
+    hold_sinks(1'b1);
+    push_job(1);
+    repeat (3000) @(posedge clk);
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK);
+    repeat (200) @(posedge clk);
+    hold_sinks(1'b0);
+    wait_records(1, job_limit(1), "abort below the error row");
+    expect_drained("abort below the error row");
+    pop_record(rec);
+    status = field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH);
+    if (status != StatusAbort || rec.row > OutDepth) begin
+      tb_error($sformatf("abort with the buffers full: status %0d row %0d, expected ABORT at or below row %0d",
+                         status, rec.row, OutDepth));
+    end
+    check_job(1, rec, 1'b1);
+    for (int k = 2; k < jobs.size(); k++) run_one(k);
+  endtask
+
+  task automatic flow_abort_push();
+    record_t rec;
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    push_job(0);
+    push_job(1);
+    write_desc(jobs[2]);
+    wait_rows(4, 1'b0, "abort before a push");
+
+    // the push follows the abort in the next APB transfer
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK);
+    reg_write(JOB_PUSH_OFFSET, 32'h1);
+    wait_records(1, job_limit(0), "aborted job");
+    expect_drained("aborted job");
+    pop_record(rec);
+    if (field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH) != StatusAbort) begin
+      tb_error($sformatf("abort before a push: status %0d", field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH)));
+    end
+    check_job(0, rec, 1'b1);
+
+    // the queued job and the pushed one run untouched
+    for (int k = 1; k < 3; k++) begin
+      wait_records(1, job_limit(k), $sformatf("job %0d after the abort", jobs[k].job_id));
+      expect_drained($sformatf("job %0d after the abort", jobs[k].job_id));
+      pop_record(rec);
+      check_job(k, rec);
+    end
+    for (int k = 3; k < jobs.size(); k++) run_one(k);
+  endtask
+
+  task automatic flow_enable_clear();
+    record_t         rec;
+    logic [31:0]     status;
+    int unsigned     count;
+    longint unsigned rows_out[3];
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    push_job(0);
+    push_job(1);
+    wait_rows(4, 1'b0, "disable while running");
+    reg_write(CTRL_OFFSET, 32'h0);
+    reg_read(STATUS_OFFSET, status);
+    if (field(status, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH) != 1) begin
+      tb_error($sformatf("STATUS %08h after clearing ENABLE, expected one job queued", status));
+    end
+
+    // the running job completes
+    wait_records(1, job_limit(0), "running job with ENABLE clear");
+    expect_drained("running job with ENABLE clear");
+    pop_record(rec);
+    check_job(0, rec);
+
+    // the queued job waits
+    for (int s = 0; s < 3; s++) rows_out[s] = stream_count[s];
+    repeat (4000) @(posedge clk);
+    cmpq_count(count);
+    reg_read(STATUS_OFFSET, status);
+    if (count != 0 || outstanding[0] != 0 || outstanding[1] != 0 ||
+        field(status, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH) != 1) begin
+      tb_error($sformatf("a job started with ENABLE clear: %0d records, reads outstanding %0d/%0d, STATUS %08h",
+                         count, outstanding[0], outstanding[1], status));
+    end
+    for (int s = 0; s < 3; s++) begin
+      if (stream_count[s] != rows_out[s] || stream_q[s].size() != 0) begin
+        tb_error($sformatf("stream %s: %0d transfers with ENABLE clear", stream_name(s), stream_count[s] - rows_out[s]));
+      end
+    end
+
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    wait_records(1, job_limit(1), "queued job after ENABLE");
+    expect_drained("queued job after ENABLE");
+    pop_record(rec);
+    check_job(1, rec);
+    for (int k = 2; k < jobs.size(); k++) run_one(k);
+  endtask
+
   task automatic flow_abort_idle();
     int unsigned count;
     write_contexts();
@@ -777,6 +897,9 @@ module ksv_tb_top;
       "perf":           flow_perf();
       "abort_running":  flow_abort_running();
       "abort_idle":     flow_abort_idle();
+      "abort_drain":    flow_abort_drain();
+      "abort_push":     flow_abort_push();
+      "enable_clear":   flow_enable_clear();
       "reset_traffic":  flow_reset_traffic();
       "hold_stream":    flow_hold_stream();
       "regs_queue_full": flow_regs_queue_full();

@@ -91,11 +91,19 @@ of the three correctness invariants at 4 tags and 4 open rows
 The test runner reads the test names in this list. A listed test that fails
 is reported and does not fail `make test`.
 
-- `struct_rate_short`: the structure unit sustains 0.723 entries per cycle
-  on rows of one entry in one matrix at 200 cycles of latency, below the 0.95
-  that its unit testbench asks for. Its 256-row lookahead does not cover the
-  latency plus the 1 KiB burst granularity. This rate is not one of the
-  specification's targets, and the target workloads run at full rate.
+- `top_full_abort_drain`, `top_lite_abort_drain`: with every stream
+  stalled, an abort below an earlier error reports row 36, where the
+  specification allows at most row 32. The accumulator counts a row as
+  released when it enters its own four-row output stage ahead of the stream
+  buffers, so up to 36 rows leave before the abort row. The emitted rows and
+  their data match the model.
+- The structure unit sustains 0.892 entries per cycle on rows of one entry
+  in one matrix at 300 cycles of latency (1.000 at 200 cycles), measured by
+  hand in its unit testbench. The cause of the remaining stalls, likely the
+  slot cap on entry streams, has not been found.
+- The memory self-test `tb_selftest_odd` does not check interleaved read
+  data, because its tiny image seldom has two bursts of several beats in
+  flight together. The other self-tests check it.
 - Only `ksv_mont`, `ksv_small` and `ksv_modadd` have been synthesized and
   timed. The other units and the whole block have not been run through
   `make synth`, and the RAM wrappers are not yet mapped to the platform's
@@ -108,10 +116,12 @@ is reported and does not fail `make test`.
   cache and job changes (`doc/formal.rst`).
 - The cycle-by-cycle Murphi model of the cache lookup covers one path and
   one line. A copy with four entries did not finish within ten minutes.
-- These cases of the specification have no top-level test yet: an abort
-  while a job drains after an error, `CTRL.ENABLE` cleared while a job runs,
-  and an abort followed by `JOB_PUSH`. The `_LO`/`_HI` counter shadow across
-  a carry is tested only in the `ksv_regs` unit testbench.
+- No top-level test measures the rate at which one row takes every
+  product. The `ksv_acc` unit test `acc_stream_one_row` measures 1.000
+  products per cycle into one row, and the top-level `long_row` tests check
+  the values of rows longer than all 256 tags.
+- The `_LO`/`_HI` counter shadow across a carry is tested only in the
+  `ksv_regs` unit testbench.
 - The top-level testbench varies its data only through the case builder's
   seed. The simulator's own seed is the same for every test.
 - After a kill, `ksv_struct` can still read entries up to the last row it
