@@ -1,5 +1,5 @@
 MODEL_DIR   := model
-MODEL_BUILD := build/gather/model
+MODEL_BUILD := build/model
 MODELS      := gather_msg gather_pipe
 
 .PHONY: model
