@@ -126,5 +126,6 @@ is reported and does not fail `make test`.
   seed. The simulator's own seed is the same for every test.
 - After a kill, `ksv_struct` can still read entries up to the last row it
   had checked before the kill reached it.
-- The `ksv_acc` unit testbench takes about nine minutes to compile on a
-  loaded machine, which weighs on the ten-minute aim for `make ci`.
+- A clean run of `.ci/run` took 17 minutes on 8 cores, over the ten-minute
+  aim. The `ksv_acc` unit testbench alone takes about 14 minutes to compile
+  and sets that time.
