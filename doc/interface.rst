@@ -284,7 +284,7 @@ Errors, kill and drain
      - the lowest row among the entries that need data from that read
    * - 10
      - ``ABORT``
-     - software abort while the job runs
+     - software abort that names the running job
      - the first row not yet released to the output buffers
 
 A row "needs" a pointer beat when it holds ``ptr[r]`` or ``ptr[r+1]``, and
@@ -319,11 +319,24 @@ every row has been released leaves the job with status OK.
 Abort
 ~~~~~
 
-A write of 1 to ``CTRL.ABORT`` while a job runs reports ``ABORT`` at the
-first row not yet released to the output buffers. Rows already released
-still leave on the streams. When an error has already been reported, the
-abort's row is at or below it, so the abort wins only when it is strictly
-lower. With no job running an abort does nothing.
+An abort is a write to ``CTRL`` with ``ABORT`` set. It names its job in
+``CTRL.ABORT_JOB`` of the same write, and it acts only when a job with that
+job id is running, from its start until its completion record is written.
+The job id is compared when the write takes effect, so an abort meant for a
+job that has just ended never reaches the job after it. Software that aborts
+jobs must give consecutive jobs different ids.
+
+A row is released when it enters the three output buffers. An abort that
+acts reports ``ABORT`` at the first row of the job not yet released. Rows
+released before it still leave on the streams, and no later row is emitted.
+When every row of the job has already been released, the report is at or
+above N and is ignored like any other, so the job finishes with status OK
+and row N - 1 carries ``tlast``. A job whose abort is recorded sends no
+``tlast``.
+
+When an error has already been reported, the abort's row is at or below it,
+so the abort wins only when it is strictly lower. An abort that names no
+running job, or is written with no job running, does nothing.
 
 Satisfiability checker
 ----------------------
@@ -457,9 +470,9 @@ Every register is 32 bits wide at a 4-byte aligned offset.
 - A write to an RO register returns PSLVERR and changes nothing.
 - A read of a WO register returns 0.
 - ``PSTRB`` selects the bytes written in RW registers. A write with ``PSTRB``
-  of 0 changes nothing, and pushes and pops nothing. The fields of ``CTRL``,
-  ``IRQ_STATUS`` and ``IRQ_ENABLE`` lie in byte 0, so their writes need
-  ``PSTRB[0]``.
+  of 0 changes nothing, and pushes and pops nothing. The fields of ``CTRL``
+  other than ``ABORT_JOB``, and those of ``IRQ_STATUS`` and ``IRQ_ENABLE``,
+  lie in byte 0, so their writes need ``PSTRB[0]``.
 - A write to an unmapped address or an RO register returns PSLVERR whatever
   ``PSTRB`` holds. The refusals below apply only to writes with a nonzero
   ``PSTRB``.
@@ -474,6 +487,8 @@ Every register is 32 bits wide at a 4-byte aligned offset.
   requires. ``PADDR[1:0]`` is ignored.
 - Bits of a register that hold no field read 0 and ignore writes.
 - ``CTRL.ABORT`` and ``CTRL.FLUSH`` act on a write of 1 and always read 0.
+  ``CTRL.ABORT_JOB`` is taken from the write that sets ``ABORT`` and always
+  reads 0. A byte of it whose ``PSTRB`` bit is clear is taken as 0.
 
 Refused requests
 ~~~~~~~~~~~~~~~~
@@ -517,6 +532,13 @@ Where requests meet
        otherwise the record keeps the earlier cause
    * - abort with no job running
      - nothing happens
+   * - abort whose ``ABORT_JOB`` differs from the running job's id
+     - nothing happens, the running job is not affected
+   * - abort after every row of the job has been released
+     - ignored. The job finishes with status OK and ``tlast`` on row N - 1
+   * - abort written as the job ends and the next job starts
+     - acts on the job whose id it names if that job is still running at
+       the write, and on no other
    * - abort and ``JOB_PUSH`` in one write sequence
      - the abort acts on the running job only. A job pushed afterwards
        runs normally.

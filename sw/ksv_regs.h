@@ -30,7 +30,7 @@
 #define KSV_CAPS_CMP_DEPTH_WIDTH 8u
 #define KSV_CAPS_CMP_DEPTH_MASK 0x00FF0000u
 
-/* CTRL: Enable job start, abort the running job, flush the job queue (RW) */
+/* CTRL: Enable job start, abort the running job named by ABORT_JOB, flush the job queue (RW) */
 #define KSV_CTRL_OFFSET 0x008u
 #define KSV_CTRL_RESET_FULL 0x00000000u
 #define KSV_CTRL_RESET_LITE 0x00000000u
@@ -43,6 +43,9 @@
 #define KSV_CTRL_FLUSH_SHIFT 2u
 #define KSV_CTRL_FLUSH_WIDTH 1u
 #define KSV_CTRL_FLUSH_MASK 0x00000004u
+#define KSV_CTRL_ABORT_JOB_SHIFT 16u
+#define KSV_CTRL_ABORT_JOB_WIDTH 16u
+#define KSV_CTRL_ABORT_JOB_MASK 0xFFFF0000u
 
 /* STATUS: Engine and queue state (RO) */
 #define KSV_STATUS_OFFSET 0x00Cu

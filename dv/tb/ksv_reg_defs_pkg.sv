@@ -74,6 +74,9 @@ package ksv_reg_defs_pkg;
   localparam int unsigned CTRL_FLUSH_LSB = 2;
   localparam int unsigned CTRL_FLUSH_WIDTH = 1;
   localparam logic [31:0] CTRL_FLUSH_MASK = 32'h00000004;
+  localparam int unsigned CTRL_ABORT_JOB_LSB = 16;
+  localparam int unsigned CTRL_ABORT_JOB_WIDTH = 16;
+  localparam logic [31:0] CTRL_ABORT_JOB_MASK = 32'hFFFF0000;
 
   // STATUS
   localparam logic [11:0] STATUS_OFFSET = 12'h00C;
@@ -1020,7 +1023,7 @@ package ksv_reg_defs_pkg;
   localparam reg_info_t REGS[NUM_REGS] = '{
     '{12'h000, AccessRO, 32'h4B535601, 32'h4B535601, 32'hFFFFFFFF, 32'h00000000},
     '{12'h004, AccessRO, 32'h00080843, 32'h00080840, 32'h00FFFFF3, 32'h00000000},
-    '{12'h008, AccessRW, 32'h00000000, 32'h00000000, 32'h00000007, 32'h00000006},
+    '{12'h008, AccessRW, 32'h00000000, 32'h00000000, 32'hFFFF0007, 32'hFFFF0006},
     '{12'h00C, AccessRO, 32'h00000014, 32'h00000014, 32'h000F0F1F, 32'h00000000},
     '{12'h010, AccessW1C, 32'h00000000, 32'h00000000, 32'h00000007, 32'h00000000},
     '{12'h014, AccessRW, 32'h00000000, 32'h00000000, 32'h00000007, 32'h00000000},
