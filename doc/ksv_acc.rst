@@ -93,8 +93,15 @@ is complete, the head row is below both ``num_rows`` and ``kill_row``, no
 abort has been seen and the output buffer has room. The release reads the
 one valid lane of each matrix (or gives zero for a matrix with none) and the
 row enters a 4-entry output buffer the next cycle, so ``row_o`` comes from
-flops. Row r can be released two cycles after its last product issued at the
-earliest.
+flops. Row r can leave the ring two cycles after its last product issued at
+the earliest.
+
+The row counts as released only when ``ksv_out`` takes it from the output
+buffer, because that is where it enters the stream buffers. ``row_valid_o``
+is the buffer's valid gated by ``row_ready_i``, so a row is offered only in
+a cycle in which it is taken. ``ksv_out`` computes ready from flops, so the
+gating adds no loop. A counter of taken rows gives the first unreleased row
+of the job, which is what an abort reports.
 
 Bank ports
 ----------
@@ -139,11 +146,17 @@ Kill, abort and job start
 - Merges run only while the head is below the limit and no abort has been
   seen, and only on slots opened in this job. The open bits are cleared at
   ``job_start``.
-- ``abort_i`` suppresses a release in the same cycle and raises ``err_o`` for
-  one cycle in the next, with the row equal to ``head_o`` and
-  ``StatusAbort``. It is reported once per job. After it every product is
-  dropped and nothing more is released. Rows already in the output buffer
-  still leave, and they are below the reported row.
+- ``abort_i`` stops the ring and the output buffer in the same cycle. No
+  row leaves the ring, no row is offered to ``ksv_out``, and the output
+  buffer is cleared together with the row arriving from the banks. Up to
+  four rows that had left the ring are dropped this way. ``err_o`` is raised
+  for one cycle in the next cycle, with ``StatusAbort`` and the row equal to
+  the number of rows ``ksv_out`` has taken. It is reported once per job.
+  After it every product is dropped and nothing more is released.
+- With every stream stalled, ``ksv_out`` holds rows 0 to 31 and the output
+  buffer rows 32 to 35. An abort then reports row 32 and drops rows 32 to
+  35. An abort after the last row was taken reports ``num_rows``, which
+  ``ksv_regs`` ignores.
 - ``job_start_i`` clears the head, the open count and the per-slot open and
   completion bits. It must come while ``idle_o`` is high, which an assertion
   checks.
@@ -166,8 +179,9 @@ checked against sums kept as wide integers and reduced modulo p only at the
 release, together with the release order, the limit, and that every product
 of the row was delivered. It also checks that ``idle_o`` stays low while a
 delivered product has not been popped, and that no product of a killed row
-or of an aborted job enters a lane. Tests run on a 128-slot ring and on an
-8-slot ring.
+or of an aborted job enters a lane, and that no row is offered while
+``row_ready_i`` is low or in the cycle of an abort. Tests run on a 128-slot
+ring and on an 8-slot ring.
 
 .. list-table::
    :header-rows: 1
@@ -189,8 +203,12 @@ or of an aborted job enters a lane. Tests run on a 128-slot ring and on an
      - kill above and at a held row, then a job that reuses every slot
    * - ``acc_abort``
      - abort while rows flow with ``kill_row`` left alone, abort while the
-       head waits, abort with the output blocked and complete rows queued.
-       The reported row is checked against the rows that came out
+       head waits, abort with the output blocked and complete rows queued,
+       abort with a sink that holds 32 rows and a full output buffer
+       (reports row 32), abort in the cycle the last row would be taken
+       (reports N - 1), abort after the last row (reports N), abort in the
+       first cycle of a job, then a clean job. The reported row must equal
+       the rows the sink had taken, and no row may follow it
    * - ``acc_kill_then_new_modulus``
      - a killed 255-bit job followed by a 64-bit job over every slot
    * - ``acc_ring_full``

@@ -22,9 +22,18 @@ Admission
 ---------
 
 A row is written into all three stream buffers in the cycle of its
-handshake. ``row_ready_o`` is high only when every stream holds fewer than
+handshake, and that cycle is when the row is released in the sense of the
+abort rule. ``row_ready_o`` is high only when every stream holds fewer than
 ``Cfg.OutDepth`` rows and, for a checked job, the checker input RAM has a
-free entry. It is computed from flops only. TLAST is set when the row
+free entry. It is computed from flops only.
+
+``ksv_acc`` raises ``row_valid_i`` only while ``row_ready_o`` is high, so
+every offer is taken in its cycle, and an assertion checks it. This is not
+an AXI4-Stream handshake. It lets ``ksv_acc`` drop the rows it still holds
+on an abort, so with every stream held the last row released is row 31 and
+an abort reports row 32.
+
+TLAST is set when the row
 equals ``num_rows - 1``, which is registered at ``job_start_i``. Because
 ``ksv_acc`` never releases a row at or above ``kill_row``, a job that ends
 early sends no TLAST, and nothing else is needed for that rule.
@@ -134,9 +143,16 @@ form) and chosen rows given a wrong Cz.
    * - ``killed``
      - 120 of 500 rows released, no rows, N = 0: no TLAST, the checker
        finishes
+   * - ``abort``
+     - every stream held: exactly 32 rows taken, ready low, then the source
+       stops as an aborted ``ksv_acc`` does and rows 0 to 31 leave with no
+       TLAST and are checked. Then all 40 rows of a job taken with the
+       streams held part of the time, so TLAST is on row 39
    * - ``rate``, ``rate_check``
      - one row per cycle without the checker, one per two cycles with it
 
-Every cycle the testbench also checks that TVALID does not change when
+The source offers a row only while ``row_ready_o`` is high and may take an
+offer back in the next cycle, as ``ksv_acc`` does. Every cycle the testbench
+also checks that TVALID does not change when
 TREADY changes within the cycle, that a stalled transfer holds, and that
 ``idle_o`` is low while any row is still in a stream.

@@ -94,11 +94,33 @@ with N = 0 ends four cycles after its start pulse. The completion queue
 cannot overflow, because a job starts only with a free record and nothing
 else writes records.
 
-An abort written during Run gives a one-cycle ``abort_o`` from a flop. An
-abort written during Fetch, Setup or Start is held and sent in the first Run
-cycle, because ``ksv_acc`` clears its state on ``job_start``. An abort with
-no job, or in the Done cycle, is dropped. A write of ``ENABLE`` and
-``ABORT`` together does not abort the job that this write lets start.
+Abort
+-----
+
+An abort write carries the job id in ``CTRL.ABORT_JOB``. A byte of the id
+whose ``PSTRB`` bit is clear is taken as 0, and the field always reads 0.
+The id is compared in the setup cycle of the write, against the job that
+holds the sequencer in that cycle. In Fetch that job is still at the output
+of the queue RAM, so the compare uses the RAM output there and the job
+register in the later states. An abort that names another job, or comes
+with no job, is dropped at once and leaves nothing behind.
+
+- A matching abort in Run gives a one-cycle ``abort_o`` from a flop in the
+  next cycle.
+- A matching abort in Fetch, Setup or Start is held and sent in the first
+  Run cycle, because ``ksv_acc`` clears its state on ``job_start``.
+- A matching abort in the Run cycle that detects the end, or in Done, is
+  dropped. The end condition already holds there, so every row below
+  ``kill_row`` has been released and the report would be ignored.
+- A write of ``ENABLE`` and ``ABORT`` together does not abort the job that
+  this write lets start, because the sequencer is still in Idle.
+
+Because ``abort_o`` is only raised in Run and only from a Run cycle without
+the end condition, the pulse always lands in the job it was compared
+against. ``ksv_acc`` reports the first row that ``ksv_out`` has not taken.
+Its report reaches ``kill_row`` before the job can end, because the
+unreleased row keeps either ``head`` below ``kill_row`` or ``ksv_acc``
+busy.
 
 Kill row
 --------
@@ -147,7 +169,12 @@ the other units mocked by the testbench:
      - refusal while queued and while running, release after the record
        and after a flush
    * - ``abort``
-     - abort with no job, abort while running and while starting
+     - abort with no job, naming another job, with the id bytes or the
+       ``ABORT`` byte strobed off, while running, while starting, together
+       with the ``ENABLE`` write that starts the job, after the last row
+       (ignored), below an earlier error, and an abort of job 27 written in
+       each of 34 cycles around its end and the start of job 28, which
+       never reaches job 28
    * - ``flush``
      - queued jobs removed, the running job finishes, queue usable again
    * - ``cmp_full``

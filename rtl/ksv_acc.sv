@@ -184,6 +184,7 @@ module ksv_acc
       .num_rows_i      (job_i.desc.num_rows),
       .kill_row_i      (kill_row_i),
       .abort_i         (abort_i),
+      .released_i      (released_q),
       .row_open_i      (row_open_i),
       .row_open_valid_i(row_open_valid_i),
       .row_open_ready_o(row_open_ready_o),
@@ -294,8 +295,11 @@ module ksv_acc
   // Room is reserved when the release read issues, so the buffer never
   // refuses the data that arrives from the banks a cycle later.
   row_t                            release_row_q;
+  row_t                            released_q;  // rows taken by ksv_out in this job
   ksv_row_out_t                    out_push;
   logic                            out_ready;
+  logic                            out_valid;
+  logic                            out_take;
   logic         [OutCountBits-1:0] out_count;
 
   always_ff @(posedge clk_i) begin
@@ -311,23 +315,39 @@ module ksv_acc
           cz: elem_t'(release_sum[MatC])
       };
 
+  // A row is released only when ksv_out takes it. It is offered only while
+  // ksv_out has room, so an abort can drop every row held here, and the row
+  // in flight from the banks, without breaking the handshake.
+  assign out_take = out_valid && row_ready_i && !abort_i;
+  assign row_valid_o = out_take;
+
   ksv_fifo #(
       .T    (ksv_row_out_t),
       .Depth(OutDepth)
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .clear_i    (abort_i),
       .in_i       (out_push),
       .in_valid_i (release_valid),
       .in_ready_o (out_ready),
       .out_o      (row_o),
-      .out_valid_o(row_valid_o),
-      .out_ready_i(row_ready_i),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_take),
       .count_o    (out_count)
   );
 
   assign out_space = (out_count + OutCountBits'(release_valid)) < OutCountBits'(OutDepth);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= '0;
+    end else if (job_start_i) begin
+      released_q <= '0;
+    end else if (out_take) begin
+      released_q <= released_q + 1'b1;
+    end
+  end
 
   // IDLE
   assign idle_o = small_empty && mont_empty && !prod_valid && loop_empty && (out_count == '0)
@@ -335,22 +355,26 @@ module ksv_acc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  row_t rows_out_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rows_out_q <= '0;
-    end else if (job_start_i) begin
-      rows_out_q <= '0;
-    end else if (row_valid_o && row_ready_i) begin
-      rows_out_q <= rows_out_q + 1'b1;
-    end
-  end
-
   property p_rows_in_order;
-    @(posedge clk_i) disable iff (!rst_ni) row_valid_o && row_ready_i |-> row_o.row == rows_out_q;
+    @(posedge clk_i) disable iff (!rst_ni) row_valid_o |-> row_o.row == released_q;
   endproperty
   assert property (p_rows_in_order);
+
+  property p_offer_with_room;
+    @(posedge clk_i) disable iff (!rst_ni) row_valid_o |-> row_ready_i;
+  endproperty
+  assert property (p_offer_with_room);
+
+  property p_nothing_after_abort;
+    @(posedge clk_i) disable iff (!rst_ni) aborted |-> !out_valid && !release_valid;
+  endproperty
+  assert property (p_nothing_after_abort);
+
+  property p_release_count;
+    @(posedge clk_i) disable iff (!rst_ni)
+      released_q + row_t'(out_count) + row_t'(release_valid) == head_o || aborted;
+  endproperty
+  assert property (p_release_count);
 
   property p_out_never_refuses;
     @(posedge clk_i) disable iff (!rst_ni) release_valid |-> out_ready;
@@ -372,12 +396,6 @@ module ksv_acc
   endproperty
   assert property (p_start_when_idle);
 
-  property p_row_out_stable;
-    @(posedge clk_i) disable iff (!rst_ni) row_valid_o && !row_ready_i |=> row_valid_o && $stable(
-        row_o
-    );
-  endproperty
-  assert property (p_row_out_stable);
 `endif
 
 endmodule

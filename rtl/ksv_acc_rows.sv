@@ -14,6 +14,7 @@ module ksv_acc_rows
     input row_t num_rows_i,
     input row_t kill_row_i,
     input logic abort_i,
+    input row_t released_i,   // first row not yet taken by ksv_out
 
     input  ksv_row_open_t row_open_i,
     input  logic          row_open_valid_i,
@@ -214,6 +215,8 @@ module ksv_acc_rows
   assign ring_idle_o   = (occupancy_q == '0) || !active_o;
 
   // ABORT
+  // The report names the first row that ksv_out has not taken. Rows between
+  // it and the head are dropped from the output buffer in the same cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aborted_q <= 1'b0;
@@ -225,7 +228,7 @@ module ksv_acc_rows
       end else if (abort_i && !aborted_q) begin
         aborted_q   <= 1'b1;
         err_q.valid <= 1'b1;
-        err_q.row   <= head_q;
+        err_q.row   <= released_i;
         err_q.code  <= StatusAbort;
       end
     end

@@ -32,7 +32,8 @@ module ksv_out
 
   // ADMISSION
   // A row enters all three buffers, and the checker when it is on, in one
-  // cycle. Ready depends on flops only.
+  // cycle. Ready depends on flops only, because ksv_acc raises valid only
+  // while ready is high.
   row_t                   last_row_q;
   logic                   check_on;
   logic                   accept;
@@ -137,10 +138,11 @@ module ksv_out
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  property p_row_ready_stable;
-    @(posedge clk_i) disable iff (!rst_ni) row_valid_i && !row_ready_o |=> row_valid_i;
+  // ksv_acc offers a row only while ready is high, and drops its rows on an abort
+  property p_offer_with_room;
+    @(posedge clk_i) disable iff (!rst_ni) row_valid_i |-> row_ready_o;
   endproperty
-  assert property (p_row_ready_stable);
+  assert property (p_offer_with_room);
 
   // Rows arrive in order from 0 within a job
   row_t next_row_q;

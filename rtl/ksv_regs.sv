@@ -136,16 +136,19 @@ module ksv_regs
   end
 
   // CONTROL, INTERRUPTS
-  logic                    enable_q;
-  logic                    abort_req;
-  logic                    flush_req;
-  logic [NumIrqCauses-1:0] irq_status_q;
-  logic [NumIrqCauses-1:0] irq_enable_q;
-  logic [NumIrqCauses-1:0] irq_set;
-  logic [NumIrqCauses-1:0] irq_clear;
-  logic                    irq_q;
+  logic                       enable_q;
+  logic                       abort_req;
+  job_id_t                    abort_job;
+  logic                       flush_req;
+  logic    [NumIrqCauses-1:0] irq_status_q;
+  logic    [NumIrqCauses-1:0] irq_enable_q;
+  logic    [NumIrqCauses-1:0] irq_set;
+  logic    [NumIrqCauses-1:0] irq_clear;
+  logic                       irq_q;
 
   assign abort_req = wr && (sel == SelCtrl) && apb_req_i.pstrb[0] && apb_req_i.pwdata[CtrlAbortBit];
+  assign abort_job = apb_req_i.pwdata[CtrlAbortJobLsb+:JobIdBits] &
+                     byte_mask[CtrlAbortJobLsb+:JobIdBits];
   assign flush_req = wr && (sel == SelCtrl) && apb_req_i.pstrb[0] && apb_req_i.pwdata[CtrlFlushBit];
   assign irq_clear = (wr && (sel == SelIrqStatus) && apb_req_i.pstrb[0]) ?
                      apb_req_i.pwdata[NumIrqCauses-1:0] : '0;
@@ -363,6 +366,7 @@ module ksv_regs
     .rst_ni        (rst_ni),
     .enable_i      (enable_q),
     .abort_req_i   (abort_req),
+    .abort_job_i   (abort_job),
     .job_valid_i   (jq_count_q != '0),
     .job_ctx_i     (jq_ctx_q[jq_rd_ptr_q]),
     .cmp_room_i    (cmp_room),

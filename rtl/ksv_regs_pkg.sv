@@ -20,6 +20,7 @@ package ksv_regs_pkg;
   localparam int unsigned CtrlEnableBit = 0;
   localparam int unsigned CtrlAbortBit = 1;
   localparam int unsigned CtrlFlushBit = 2;
+  localparam int unsigned CtrlAbortJobLsb = 16;
 
   localparam int unsigned CapsWitnessCacheBit = 0;
   localparam int unsigned CapsSatCheckerBit = 1;

@@ -12,6 +12,7 @@ module ksv_regs_seq
   // Queues and control
   input logic enable_i,
   input logic abort_req_i,
+  input job_id_t abort_job_i,  // ABORT_JOB of the same write
   input logic job_valid_i,  // job queue not empty
   input logic [CtxBits-1:0] job_ctx_i,  // context of the head job
   input logic cmp_room_i,  // completion queue not full
@@ -123,16 +124,26 @@ module ksv_regs_seq
   end
 
   // ABORT
-  // An abort written while the job is being launched waits for the first
-  // run cycle, because ksv_acc clears its state on job_start.
+  // The job id is compared in the cycle of the write, against the job that
+  // holds the sequencer then. In SeqFetch that job is still on the queue
+  // output. An abort that hits a job being launched waits for its first run
+  // cycle, because ksv_acc clears its state on job_start. Past the end of the
+  // job nothing is sent, so a pulse can never reach the next job.
+  job_id_t run_id;
+  logic    abort_hit;
+
+  assign run_id = (state_q == SeqFetch) ? desc_i.job_id : job_q.desc.job_id;
+  assign abort_hit = abort_req_i && (abort_job_i == run_id) &&
+                     (state_q inside {SeqFetch, SeqSetup, SeqStart, SeqRun});
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       abort_pend_q <= 1'b0;
       abort_q      <= 1'b0;
     end else begin
-      abort_q <= (state_q == SeqRun) && !job_end && (abort_req_i || abort_pend_q);
+      abort_q <= (state_q == SeqRun) && !job_end && (abort_hit || abort_pend_q);
       if (state_q inside {SeqFetch, SeqSetup, SeqStart}) begin
-        abort_pend_q <= abort_pend_q || abort_req_i;
+        abort_pend_q <= abort_pend_q || abort_hit;
       end else begin
         abort_pend_q <= 1'b0;
       end

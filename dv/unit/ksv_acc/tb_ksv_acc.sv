@@ -201,7 +201,7 @@ module tb_ksv_acc;
   int unsigned next_row_out;
   int unsigned err_count;
   row_t        err_row;
-  row_t        head_at_abort;
+  int unsigned released_at_abort;  // rows taken by the sink before the abort
   longint      kill_at;
   row_t        kill_next;
 
@@ -211,6 +211,7 @@ module tb_ksv_acc;
   int          abort_after;  // pulse abort once this many rows are out
   bit          abort_sent;
   bit          kill_on_abort;  // lower kill_row to the reported row, as ksv_regs does
+  int unsigned sink_limit;  // the sink takes no row past this many, like full stream buffers
   bit          gate_dispatch;  // gather holds every entry back
   longint      credit_dry;  // cycles with a path out of credits
 
@@ -355,6 +356,7 @@ module tb_ksv_acc;
     abort_after   = -1;
     abort_sent    = 1'b0;
     kill_on_abort = 1'b1;
+    sink_limit    = '1;
     gate_dispatch = 1'b0;
     credit_dry    = 0;
     first_pop     = -1;
@@ -437,7 +439,6 @@ module tb_ksv_acc;
     credit_small = small_credit;
     credit_mont  = mont_credit;
     open_ready   = row_open_ready;
-    out_valid    = row_valid;
 
     if (idle && delivered != returned) begin
       fail($sformatf("idle with %0d products in the intakes", delivered - returned));
@@ -453,8 +454,9 @@ module tb_ksv_acc;
       if (!abort_sent) begin
         fail("error report without an abort");
       end
-      if (err.row != head_at_abort || head != err.row) begin
-        fail($sformatf("abort reported row %0d, head was %0d", err.row, head_at_abort));
+      if (32'(err.row) != released_at_abort) begin
+        fail($sformatf("abort reported row %0d, the sink had taken %0d rows", err.row,
+                       released_at_abort));
       end
       err_row   = err.row;
       kill_at   = kill_on_abort ? cycle + 2 : -1;
@@ -564,13 +566,22 @@ module tb_ksv_acc;
     // Abort once enough rows are out
     abort = 1'b0;
     if (abort_after >= 0 && !abort_sent && next_row_out >= abort_after) begin
-      abort         = 1'b1;
-      abort_sent    = 1'b1;
-      head_at_abort = head;
+      abort             = 1'b1;
+      abort_sent        = 1'b1;
+      released_at_abort = next_row_out;
     end
 
-    // Sink
-    row_ready = ($urandom_range(99) < ready_pct);
+    // Sink. The DUT offers a row only while ready is high, so valid is read
+    // after ready has been set.
+    row_ready = ($urandom_range(99) < ready_pct) && (next_row_out < sink_limit);
+    #1;
+    out_valid = row_valid;
+    if (out_valid && !row_ready) begin
+      fail("row offered while ready was low");
+    end
+    if (out_valid && abort) begin
+      fail("row offered in the cycle of an abort");
+    end
 
     // Handshakes of this cycle
     if (row_open_valid && open_ready) begin
@@ -578,7 +589,7 @@ module tb_ksv_acc;
       open_taken    = 1'b1;
       last_progress = cycle;
     end
-    if (out_valid && row_ready) begin
+    if (out_valid) begin
       check_row();
     end
     if (credit_small || credit_mont) begin
@@ -638,8 +649,11 @@ module tb_ksv_acc;
         end
       end
     end
-    if (32'(head) != limit_rows()) begin
-      fail($sformatf("head %0d at the end of the job, %0d expected", head, limit_rows()));
+    // An abort drops the rows that had left the ring but not reached the
+    // sink, at most the four of the output buffer
+    if (err_count == 0 ? (32'(head) != limit_rows())
+                       : (32'(head) < limit_rows() || 32'(head) > limit_rows() + 4)) begin
+      fail($sformatf("head %0d at the end of the job, limit %0d", head, limit_rows()));
     end
     repeat (40) begin
       tick();
@@ -887,7 +901,10 @@ module tb_ksv_acc;
     build_rows(500);
     start_job(500, P255);
     kill_on_abort = 1'b0;
-    ready_pct     = 0;
+    while (next_row_out < 50) begin
+      tick();
+    end
+    ready_pct = 0;
     repeat (3000) tick();
     abort_after = 0;
     ready_pct   = 100;
@@ -901,6 +918,69 @@ module tb_ksv_acc;
            ));
     end
     report("abort with the output blocked");
+
+    // The sink holds 32 rows, as three full stream buffers do, and the
+    // output buffer behind it fills. The abort reports row 32 and drops the
+    // rows that had left the ring after it.
+    build_rows(400);
+    start_job(400, P255);
+    sink_limit = 32;
+    while (!(next_row_out == 32 && 32'(head) == 36)) begin
+      tick();
+    end
+    repeat (200) tick();
+    abort_after = 0;
+    tick();
+    sink_limit = '1;
+    finish_job();
+    if (err_count != 1 || err_row != 32 || next_row_out != 32) begin
+      fail($sformatf("abort with the sink full: %0d reports, row %0d, %0d rows out", err_count,
+                     err_row, next_row_out));
+    end
+    report("abort with the sink full");
+
+    // The abort meets the handshake of the last row, which is not released
+    build_rows(60);
+    start_job(60, P64);
+    sink_limit = 59;
+    while (!(next_row_out == 59 && 32'(head) == 60)) begin
+      tick();
+    end
+    repeat (20) tick();
+    sink_limit  = '1;
+    abort_after = 0;
+    tick();
+    finish_job();
+    if (err_count != 1 || err_row != 59 || next_row_out != 59) begin
+      fail($sformatf("abort at the last handshake: %0d reports, row %0d, %0d rows out",
+                     err_count, err_row, next_row_out));
+    end
+    report("abort at the last handshake");
+
+    // Abort after the last row was taken reports N, which ksv_regs ignores
+    build_rows(60);
+    start_job(60, P255);
+    while (next_row_out != 60) begin
+      tick();
+    end
+    repeat (5) tick();
+    abort_after = 0;
+    finish_job();
+    if (err_count != 1 || err_row != 60 || next_row_out != 60) begin
+      fail($sformatf("abort after the last row: %0d reports, row %0d, %0d rows out", err_count,
+                     err_row, next_row_out));
+    end
+    report("abort after the last row");
+
+    // Abort in the first cycle of a job, then a clean job over every slot
+    build_rows(100);
+    start_job(100, P64);
+    abort_after = 0;
+    finish_job();
+    if (err_count != 1 || err_row != 0 || next_row_out != 0) begin
+      fail($sformatf("abort at the start: %0d reports, row %0d, %0d rows out", err_count,
+                     err_row, next_row_out));
+    end
     run_job(2 * OpenRows, P255);
     report("job after aborts");
   endtask

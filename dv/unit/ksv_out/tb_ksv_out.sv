@@ -185,15 +185,16 @@ module tb_ksv_out;
   // there takes place at the next rising edge.
   always @(negedge clk) begin
     if (rst_n && !job_start) begin
-      // Source
-      if (row_valid && row_ready_q) begin
+      // Source. Like ksv_acc it offers a row only while ready is high, and
+      // it need not offer the same row again in the next cycle.
+      if (row_valid) begin
+        expect_true(row_ready_q, "row offered while row_ready_o was low");
         sent++;
       end
-      if (!row_valid || row_ready_q) begin
-        row_valid = source_on && (sent < rows.size()) && ($urandom_range(0, 99) < valid_percent);
-        if (row_valid) begin
-          row = rows[sent];
-        end
+      row_valid = source_on && (sent < rows.size()) && row_ready &&
+                  ($urandom_range(0, 99) < valid_percent);
+      if (row_valid) begin
+        row = rows[sent];
       end
 
       // Sinks
@@ -408,6 +409,35 @@ module tb_ksv_out;
     run_job(0, 0, Bls12Order, 1'b0, 1'b1, 0);
   endtask
 
+  // An aborted ksv_acc stops offering rows. With every stream held exactly
+  // 32 rows have been taken, and they all leave.
+  task automatic test_abort();
+    hold = '{1'b1, 1'b1, 1'b1};
+    make_rows(100, Bls12Order, 1'b1, 5);
+    start_job(100, Bls12Order, 1'b1, 1'b1);
+    repeat (400) @(negedge clk);
+    expect_true(sent == OutDepth && got[0] == 0 && got[1] == 0 && got[2] == 0 && !row_ready,
+                $sformatf("with every stream held: sent %0d, got %0d %0d %0d, ready %b", sent,
+                          got[0], got[1], got[2], row_ready));
+    source_on = 1'b0;
+    rows      = rows[0:sent-1];
+    row_fails = row_fails[0:sent-1];
+    hold      = '{1'b0, 1'b0, 1'b0};
+    wait_done(2000);
+    expect_check(1'b1);
+    // Every row taken before the source stops, so row 39 carries TLAST
+    valid_percent = 80;
+    hold = '{1'b1, 1'b0, 1'b0};
+    make_rows(40, Bls12Order, 1'b0, 5);
+    start_job(40, Bls12Order, 1'b0, 1'b1);
+    repeat (200) @(negedge clk);
+    expect_true(sent == OutDepth, $sformatf("with stream A held: sent %0d", sent));
+    hold = '{1'b0, 1'b0, 1'b0};
+    wait_done(2000);
+    source_on = 1'b0;
+    expect_check(1'b1);
+  endtask
+
   task automatic test_rate(input bit check_en);
     longint unsigned span;
     valid_percent = 100;
@@ -458,6 +488,7 @@ module tb_ksv_out;
         test_check(1'b0, Prime64);
       end
       "killed":      test_killed();
+      "abort":       test_abort();
       "rate":        test_rate(1'b0);
       "rate_check":  test_rate(1'b1);
       default: begin

@@ -131,6 +131,9 @@ module tb_ksv_regs;
   bit          mock_active = 1'b0;
   bit          mock_aborted;
   int unsigned abort_pulses = 0;
+  int unsigned abort_pulse_ids [$];  // job id of the job running at each pulse
+  row_t        abort_report_row;     // row the mocked ksv_acc reported
+  bit          job_open = 1'b0;  // from job_start_o until the record is written
   ksv_job_t    started [$];
   longint unsigned start_cycle;
   ksv_job_t    job_at_start;
@@ -143,7 +146,8 @@ module tb_ksv_regs;
       err[3] = test_err[3];
       if (abort) begin
         abort_pulses++;
-        expect_true(mock_active, "abort_o pulsed with no job running");
+        abort_pulse_ids.push_back(job_at_start.desc.job_id);
+        expect_true(job_open, "abort_o pulsed with no job running");
       end
       if (job_start) begin
         expect_true(!mock_active, "job_start_o while the previous job runs");
@@ -152,6 +156,7 @@ module tb_ksv_regs;
         job_at_start = job;
         start_cycle  = cycle;
         mock_active  = 1'b1;
+        job_open     = 1'b1;
         mock_aborted = 1'b0;
         mock_left    = mock_busy_cycles;
         head         = '0;
@@ -161,6 +166,7 @@ module tb_ksv_regs;
         if (abort && !mock_aborted) begin
           mock_aborted = 1'b1;
           err[3]       = '{valid: 1'b1, row: head, code: StatusAbort};
+          abort_report_row = head;
           mock_left    = (mock_left > 3) ? 3 : mock_left;
         end
         if (!mock_aborted && head < kill_row) begin
@@ -173,12 +179,16 @@ module tb_ksv_regs;
           mock_active = 1'b0;
         end
       end
+      if (u_dut.record_valid) begin
+        job_open = 1'b0;
+      end
       err[0] = test_err[0];
       err[1] = test_err[1];
       err[2] = test_err[2];
       perf   = mock_active ? event_level : 8'h00;
     end else begin
       mock_active = 1'b0;
+      job_open    = 1'b0;
       idle        = '1;
       head        = '0;
     end
@@ -450,34 +460,153 @@ module tb_ksv_regs;
     mock_busy_cycles = 20;
   endtask
 
+  function automatic logic [31:0] abort_word(int unsigned id, bit enable);
+    return (32'(id) << CTRL_ABORT_JOB_LSB) | CTRL_ABORT_MASK | (32'(enable) << CTRL_ENABLE_LSB);
+  endfunction
+
+  // Cycle and mocked head of the last CTRL write that sets ABORT, taken at
+  // the edge that ends its setup phase
+  longint unsigned abort_write_cycle;
+  row_t            head_at_abort_write;
+  int              job_at_abort_write;  // id of the mocked running job, -1 for none
+
+  always @(posedge clk) begin
+    if (apb.req.psel && !apb.req.penable && apb.req.pwrite && apb.req.paddr == CTRL_OFFSET &&
+        apb.req.pstrb[0] && apb.req.pwdata[CTRL_ABORT_LSB]) begin
+      abort_write_cycle   <= cycle;
+      head_at_abort_write <= head;
+      job_at_abort_write  <= mock_active ? int'(job_at_start.desc.job_id) : -1;
+    end
+  end
+
   task automatic test_abort();
+    int unsigned pulses;
     set_enable(1'b1);
+
     // No job: nothing happens
-    wr(CTRL_OFFSET, (32'h1 << CTRL_ABORT_LSB) | 32'h1);
+    wr(CTRL_OFFSET, abort_word(0, 1'b1));
     wait_cycles(20);
     expect_true(abort_pulses == 0, "abort with no job pulsed abort_o");
     rd_expect(CMP_INFO_OFFSET, 32'h0, "abort with no job wrote a record");
-    // Running job
+
+    // Running job: another id does nothing, its own id aborts it
     mock_busy_cycles = 400;
     push_job(make_desc(21, 0, 1000), 1'b0);
     wait (mock_active);
     wait_cycles(50);
-    wr(CTRL_OFFSET, (32'h1 << CTRL_ABORT_LSB) | 32'h1);
+    wr(CTRL_OFFSET, abort_word(22, 1'b1));
+    wr(CTRL_OFFSET, abort_word(21 + 'h100, 1'b1));
+    wait_cycles(20);
+    expect_true(abort_pulses == 0, "abort naming another job pulsed abort_o");
+    rd_expect(CTRL_OFFSET, CTRL_ENABLE_MASK, "CTRL reads ABORT_JOB as 0");
+    wr(CTRL_OFFSET, abort_word(21, 1'b1));
     wait_idle_engine(2000);
     expect_true(abort_pulses == 1, $sformatf("%0d abort pulses, expected 1", abort_pulses));
-    pop_record(21, StatusAbort, head, 1'b0, 1'b0, 0);
+    pop_record(21, StatusAbort, abort_report_row, 1'b0, 1'b0, 0);
+
     // A job pushed afterwards runs normally
     push_job(make_desc(22, 0, 30), 1'b0);
     wait_idle_engine(2000);
     pop_record(22, StatusOk, 0, 1'b0, 1'b0, 0);
     expect_true(abort_pulses == 1, "abort reached the next job");
+
     // An abort written while the job is being launched still reaches it
     push_job(make_desc(23, 0, 1000), 1'b0);
-    wr(CTRL_OFFSET, (32'h1 << CTRL_ABORT_LSB) | 32'h1);
+    wr(CTRL_OFFSET, abort_word(23, 1'b1));
     wait_idle_engine(2000);
     expect_true(abort_pulses == 2, $sformatf("%0d abort pulses, expected 2", abort_pulses));
-    pop_record(23, StatusAbort, head, 1'b0, 1'b0, 0);
+    pop_record(23, StatusAbort, abort_report_row, 1'b0, 1'b0, 0);
+
+    // ENABLE and ABORT in one write do not abort the job the write lets start
+    set_enable(1'b0);
+    push_job(make_desc(24, 0, 100), 1'b0);
+    wr(CTRL_OFFSET, abort_word(24, 1'b1));
+    wait_idle_engine(2000);
+    expect_true(abort_pulses == 2, "the write that set ENABLE aborted the job it started");
+    pop_record(24, StatusOk, 0, 1'b0, 1'b0, 0);
+
+    // ABORT_JOB bytes with PSTRB clear are taken as 0
+    push_job(make_desc('h1234, 0, 1000), 1'b0);
+    wait (mock_active);
+    wait_cycles(20);
+    wr_strb(CTRL_OFFSET, abort_word('h1234, 1'b1), 4'b0011, 1'b0, "abort with the id bytes off");
+    wr_strb(CTRL_OFFSET, abort_word('h1234, 1'b1), 4'b1110, 1'b0, "abort with byte 0 off");
+    wait_cycles(20);
+    expect_true(abort_pulses == 2, "abort acted with its id bytes or ABORT bit strobed off");
+    wr_strb(CTRL_OFFSET, abort_word('hFF34, 1'b1), 4'b0111, 1'b0, "abort with byte 3 off");
+    wr_strb(CTRL_OFFSET, abort_word('h1234, 1'b1), 4'b0111, 1'b0, "abort with byte 3 off");
+    wait_cycles(20);
+    expect_true(abort_pulses == 2, "abort acted on an id whose byte 3 was strobed off");
+    wait_idle_engine(2000);
+    pop_record('h1234, StatusOk, 0, 1'b0, 1'b0, 0);
+    push_job(make_desc('h0034, 0, 1000), 1'b0);
+    wait (mock_active);
+    wait_cycles(20);
+    wr_strb(CTRL_OFFSET, abort_word('hAB34, 1'b1), 4'b0111, 1'b0,
+            "abort of job 'h34 with byte 3 off");
+    wait_idle_engine(2000);
+    expect_true(abort_pulses == 3, "abort with byte 3 off did not reach job 'h34");
+    pop_record('h0034, StatusAbort, abort_report_row, 1'b0, 1'b0, 0);
+
+    // Abort after every row has been released: the report is at N and ignored
+    mock_busy_cycles = 300;
+    push_job(make_desc(25, 0, 40), 1'b0);
+    wait (mock_active);
+    wait (head == 40);
+    wait_cycles(10);
+    wr(CTRL_OFFSET, abort_word(25, 1'b1));
+    wait_idle_engine(2000);
+    expect_true(abort_pulses == 4, "abort after the last release did not reach the job");
+    expect_true(abort_report_row == 40, $sformatf("mocked report at row %0d", abort_report_row));
+    pop_record(25, StatusOk, 0, 1'b0, 1'b0, 0);
+
+    // Abort below an earlier error row wins, with the abort's row
+    mock_busy_cycles = 400;
+    push_job(make_desc(26, 0, 1000), 1'b0);
+    wait (mock_active);
+    report(rep(900, StatusColumnRange), '0, '0, '0);
+    wait_cycles(30);
+    wr(CTRL_OFFSET, abort_word(26, 1'b1));
+    wait_idle_engine(2000);
+    pop_record(26, StatusAbort, abort_report_row, 1'b0, 1'b0, 0);
+    expect_true(abort_report_row < 900, "the abort was not below the error row");
     check_started();
+    pulses = abort_pulses;
+
+    // Abort of job 27 written in each cycle around its end and the start of
+    // job 28. It acts on job 27 only, and job 28 always finishes with OK.
+    mock_busy_cycles = 12;
+    for (int delay = 0; delay < 34; delay++) begin
+      bit acted;
+      abort_pulse_ids.delete();
+      abort_report_row = '1;
+      set_enable(1'b0);
+      push_job(make_desc(27, 0, 12), 1'b0);
+      push_job(make_desc(28, 0, 12), 1'b0);
+      set_enable(1'b1);
+      wait (job_start);
+      @(posedge clk);
+      wait_cycles(delay);
+      wr(CTRL_OFFSET, abort_word(27, 1'b1));
+      wait_idle_engine(2000);
+      acted = abort_pulse_ids.size() != 0;
+      foreach (abort_pulse_ids[i]) begin
+        expect_true(abort_pulse_ids[i] == 27,
+                    $sformatf("abort of job 27 written %0d cycles after its start reached job %0d",
+                              delay, abort_pulse_ids[i]));
+      end
+      if (job_at_abort_write == 27 && head_at_abort_write + 2 < 12) begin
+        expect_true(acted, $sformatf("abort written %0d cycles after the start, at head %0d, %s",
+                                     delay, head_at_abort_write, "did not act"));
+      end
+      if (acted && abort_report_row < 12) begin
+        pop_record(27, StatusAbort, abort_report_row, 1'b0, 1'b0, 0);
+      end else begin
+        pop_record(27, StatusOk, 0, 1'b0, 1'b0, 0);
+      end
+      pop_record(28, StatusOk, 0, 1'b0, 1'b0, 0);
+      check_started();
+    end
     mock_busy_cycles = 20;
   endtask
 
