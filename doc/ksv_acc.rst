@@ -183,6 +183,11 @@ or of an aborted job enters a lane, and that no row is offered while
 ``row_ready_i`` is low or in the cycle of an abort. Tests run on a 128-slot
 ring and on an 8-slot ring.
 
+The testbench runs its per-cycle model in one process that the scenario
+code hands each cycle to. Verilator inlines every task call, and with the
+model called directly from each of its many call sites the testbench
+compiled to one C++ function of about 120,000 lines.
+
 .. list-table::
    :header-rows: 1
 

@@ -421,7 +421,7 @@ module tb_ksv_acc;
     last_progress = cycle;
   endtask
 
-  task automatic tick();
+  task automatic tick_body();
     bit     credit_small;
     bit     credit_mont;
     bit     open_ready;
@@ -619,6 +619,27 @@ module tb_ksv_acc;
            limit_rows()
            ));
     end
+  endtask
+
+  // One process runs every tick, so the body is compiled once and not
+  // inlined at each of the many call sites. Scenario code asks for a tick
+  // and waits until it is done.
+  bit   tick_request;
+  event tick_done;
+
+  initial begin
+    tick_request = 1'b0;
+    forever begin
+      wait (tick_request);
+      tick_body();
+      tick_request = 1'b0;
+      ->tick_done;
+    end
+  end
+
+  task automatic tick();
+    tick_request = 1'b1;
+    @(tick_done);
   endtask
 
   // Runs until every row below the limit is out, the upstream is drained,
