@@ -1094,6 +1094,10 @@ module tb_ksv_acc;
   initial begin
     string test;
     int    seed;
+    // The reset falls after time 0, so the asynchronous reset sees an edge
+    // whatever the random initial value of every flop is.
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));

@@ -459,7 +459,11 @@ module tb_ksv_out;
   // MAIN
   initial begin
     string name;
-    rst_n     = 1'b0;
+    // The reset falls after time 0, so the asynchronous reset sees an edge
+    // whatever the random initial value of every flop is.
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
     job       = '0;
     job_start = 1'b0;
     row       = '0;

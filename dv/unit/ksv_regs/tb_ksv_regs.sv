@@ -1005,7 +1005,11 @@ module tb_ksv_regs;
   // MAIN
   initial begin
     string name;
-    rst_n    = 1'b0;
+    // The reset falls after time 0, so the asynchronous reset sees an edge
+    // whatever the random initial value of every flop is.
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
     apb.req  = '0;
     head     = '0;
     idle     = '1;
