@@ -220,6 +220,8 @@ Assertions
 - Credits never go below zero or above their start value.
 - A return and a miss never write the same line in one cycle, a return finds
   its line pending, and a miss never allocates a pending line.
+- The line valid and pending flops change only at the line of that cycle's
+  allocation and the line of that cycle's return.
 - The ksv_mont output never pulses in two consecutive cycles.
 
 Verification
@@ -260,12 +262,25 @@ beat. With no kill, the lookup, hit, merge and read counts must add up.
    * - ``starve``
      - every tag busy while a waiter for a pending line waits for a tag
        past its primary's return
+   * - ``merge_half``
+     - waiters on the other half of a pending beat in both orders and on
+       both paths, waiters on a 32-byte read at the witness end, and
+       waiters held in the merge queue while their primary's line is
+       replaced (cache build only), with the read, merge and hit counts
    * - ``rate_small``, ``rate_mont``
      - back-to-back entries of one path, with a minimum rate
+   * - ``miss_stream``
+     - uniform columns over a 2^20-element witness, so nearly every lookup
+       misses and allocates while a return updates another line (cache
+       build only), with a minimum lookup rate
 
-The rate tests send entries on 64 columns with no input or AR stalls, a
+The ``rate`` tests send entries on 64 columns with no input or AR stalls, a
 read latency of 20 cycles and credits returned within 8 cycles. The rate is
-counted from the first entry taken to the last pair sent.
+counted from the first entry taken to the last pair sent. ``miss_stream``
+sends 20,000 small-coefficient entries with a read latency of 100 cycles,
+so a read returns in almost every cycle, and also counts lookups from the
+first to the last. It fails below 0.95 lookups per cycle, when fewer than
+99% of lookups miss, or when no allocation meets a return.
 
 .. list-table::
    :header-rows: 1
@@ -285,13 +300,21 @@ counted from the first entry taken to the last pair sent.
      - 4,027
      - 4,027
      - 0.475 per cycle
+   * - ``miss_stream``
+     - 20,000
+     - 20,000 lookups in 20,000 cycles
+     -
+     - 0.95 per cycle
 
-We applied six one-line faults to copies of the RTL and ran the cache-build
-tests against each: no lookup bypass, a link counted only with the tag, a
-release that ignores the waiter count, line state read at the decision
-instead of with the RAMs, a fixed witness half, and no kill check at the
-dispatcher. Every fault fails at least one test. The late-count fault was
-caught only after ``starve`` was added.
+We applied eight one-line faults to copies of the RTL and ran the
+cache-build tests against each: no lookup bypass, a link counted only with
+the tag, a release that ignores the waiter count, line state read at the
+decision instead of with the RAMs, a fixed witness half, no kill check at
+the dispatcher, a witness word holding only the primary's own element, and
+an allocation that waits while a return updates the line state. Every fault
+fails at least one test. The late-count fault was caught only after
+``starve`` was added. The own-element fault fails ``merge_half``, and the
+waiting allocation drops ``miss_stream`` to 0.52 lookups per cycle.
 
 Known limits
 ------------

@@ -290,6 +290,39 @@ module ksv_gather_lookup
       @(posedge clk_i) disable iff (!rst_ni) (line_valid_q & line_pending_q) == '0;
     endproperty
     assert property (p_state_exclusive);
+
+    // Line state changes only at the one line of each update port
+    logic [NumLines-1:0] line_written;
+    logic [NumLines-1:0] line_written_q;
+    logic [NumLines-1:0] line_valid_past_q;
+    logic [NumLines-1:0] line_pending_past_q;
+    logic                job_start_past_q;
+    logic [NumLines-1:0] line_changed;
+
+    always_comb begin
+      line_written = '0;
+      if (line_ret_i) begin
+        line_written[line_ret_line_i] = 1'b1;
+      end
+      if (alloc_line) begin
+        line_written[s1_line] = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      line_written_q      <= line_written;
+      line_valid_past_q   <= line_valid_q;
+      line_pending_past_q <= line_pending_q;
+      job_start_past_q    <= job_start_i;
+    end
+
+    assign line_changed = (line_valid_q ^ line_valid_past_q) | (line_pending_q ^ line_pending_past_q);
+
+    property p_line_ports;
+      @(posedge clk_i) disable iff (!rst_ni)
+        !job_start_past_q |-> (line_changed & ~line_written_q) == '0;
+    endproperty
+    assert property (p_line_ports);
 `endif
   end else begin : gen_no_cache
     // Every entry reads its own element and no line is kept

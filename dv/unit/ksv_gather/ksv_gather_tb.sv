@@ -104,6 +104,7 @@ module ksv_gather_tb;
   int unsigned credit_max;
   int unsigned window;
   int unsigned min_rate;
+  int unsigned min_lookup_rate;
   bit          in_order;
 
   int          failures = 0;
@@ -165,6 +166,14 @@ module ksv_gather_tb;
   // RATE
   longint first_accept;
   longint last_dispatch;
+  longint first_lookup;
+  longint last_lookup;
+  int     both_ports;  // cycles with an allocation and a return on the line state
+
+  // Reads, merges and hits a directed job must produce, or -1
+  int     expect_reads = -1;
+  int     expect_merges = -1;
+  int     expect_hits = -1;
 
   // ENTRY SOURCE
   item_t source_q[$];
@@ -377,7 +386,12 @@ module ksv_gather_tb;
         check_pair("ksv_mont", 1'b1, mont_meta, mont_coef, mont_elem);
       end
       if (perf_wit_read) perf_read_count++;
-      if (perf_cache_lookup) lookups++;
+      if (perf_cache_lookup) begin
+        if (lookups == 0) first_lookup = cycle;
+        last_lookup = cycle;
+        lookups++;
+      end
+      if (u_dut.alloc && u_dut.alloc_primary && u_dut.line_ret) both_ports++;
       if (perf_cache_hit) hits++;
       if (perf_cache_merge) merges++;
       if (Cfg.WitnessCache == 1'b0 && (perf_cache_lookup || perf_cache_hit || perf_cache_merge)) begin
@@ -603,12 +617,79 @@ module ksv_gather_tb;
     end
   endtask
 
+  // Waiters on the other half of a pending beat, on both paths and in both
+  // orders, waiters on a 32-byte read at the witness end, and a waiter held
+  // in its merge queue while its primary's line is replaced. Each waiter must
+  // get its own half of the primary's beat, never the line's later contents.
+  task automatic build_merge_half();
+    col_t last;
+    col_t slow;
+    col_t held;
+    col_t other;
+    last  = col_t'(job.desc.witness_len - 1);
+    slow  = 40;
+    held  = 18;
+    other = held + 2 * NumLines;
+
+    // Column 0 of a beat is primary, column 1 waits
+    lat_override_q.push_back(60);
+    add_entry(0, 6, 1'b0, 10);
+    add_entry(1, 7, 1'b0, 20);
+    add_entry(2, 7, 1'b1, 21);
+
+    // Column 1 is primary, column 0 waits
+    lat_override_q.push_back(60);
+    add_entry(3, 11, 1'b1, 30);
+    add_entry(4, 10, 1'b0, 40);
+    add_entry(5, 10, 1'b1, 41);
+
+    // The last column alone is read, with 32 bytes, then hits
+    lat_override_q.push_back(60);
+    add_entry(6, last, 1'b0, 50);
+    add_entry(7, last, 1'b0, 60);
+    add_entry(8, last, 1'b1, 61);
+
+    // A slow primary holds its waiters at the head of both merge queues
+    lat_override_q.push_back(400);
+    add_entry(9, slow, 1'b0, 100);
+    add_entry(10, slow + 1, 1'b0, 105);
+    add_entry(11, slow + 1, 1'b1, 106);
+
+    // Waiters behind them on both paths, whose primary returns early
+    lat_override_q.push_back(40);
+    add_entry(12, held, 1'b0, 110);
+    add_entry(13, held + 1, 1'b0, 115);
+    add_entry(14, held + 1, 1'b1, 116);
+
+    // The line is replaced by another line tag before the waiters leave
+    lat_override_q.push_back(40);
+    add_entry(15, other, 1'b0, 200);
+    add_entry(16, last, 1'b1, 300);
+    add_entry(17, other + 1, 1'b0, 320);
+    add_entry(18, other, 1'b1, 321);
+
+    expect_reads  = 6;
+    expect_merges = 10;
+    expect_hits   = 3;
+  endtask
+
+  // Uniform columns over a large witness, so nearly every lookup misses and
+  // allocates while a return updates another line in the same cycle
+  task automatic build_miss_stream(int count);
+    for (int i = 0; i < count; i++) begin
+      add_entry(row_t'(i / 4), col_t'($urandom_range(job.desc.witness_len - 1)), 1'b0, 0);
+    end
+  endtask
+
   // JOB SEQUENCE
   task automatic start_job(int index);
     job = '0;
     job.desc.witness_base = {16'd0, 32'($urandom()), 10'($urandom()), 6'd0};
     job.desc.witness_len = wit_len_t'(mode == "long_row" ? 4096 : 3000 + $urandom_range(2000));
     if (index % 2 == 1) job.desc.witness_len[0] = 1'b1;
+    if (mode == "miss_stream") job.desc.witness_len = wit_len_t'(1) << 20;
+    // The last line must stay clear of the lines the directed waiters use
+    if (mode == "merge_half") job.desc.witness_len = wit_len_t'(3001 + 2 * $urandom_range(400));
     job.desc.num_rows = 32'd1 << 20;
     salt              = {$urandom(), $urandom()};
     @(posedge clk);
@@ -642,6 +723,34 @@ module ksv_gather_tb;
              ));
       end
       $display("rate: %0d pairs in %0d cycles", dispatched, span);
+    end
+
+    // Lookups per cycle from the first lookup to the last, against one per cycle
+    if (min_lookup_rate != 0) begin
+      longint span;
+      span = last_lookup - first_lookup + 1;
+      if (longint'(lookups) * 1000 < longint'(min_lookup_rate) * span) begin
+        fail($sformatf("%0d lookups in %0d cycles, below %0d per thousand", lookups, span,
+                       min_lookup_rate));
+      end
+      if (longint'(ar_count) * 100 < longint'(lookups) * 99) begin
+        fail($sformatf("only %0d of %0d lookups missed", ar_count, lookups));
+      end
+      if (both_ports == 0) fail("no allocation met a return");
+      $display("lookup rate: %0d lookups in %0d cycles (%0.3f per cycle, unit rate 1.000)",
+               lookups, span, real'(lookups) / real'(span));
+      $display("misses: %0d reads for %0d lookups, %0d cycles with an allocation and a return",
+               ar_count, lookups, both_ports);
+    end
+
+    if (expect_reads >= 0 && ar_count != expect_reads) begin
+      fail($sformatf("%0d reads, expected %0d", ar_count, expect_reads));
+    end
+    if (expect_merges >= 0 && merges != expect_merges) begin
+      fail($sformatf("%0d merges, expected %0d", merges, expect_merges));
+    end
+    if (expect_hits >= 0 && hits != expect_hits) begin
+      fail($sformatf("%0d hits, expected %0d", hits, expect_hits));
     end
 
     // Every entry below the final kill row left exactly once
@@ -696,6 +805,7 @@ module ksv_gather_tb;
     merges          = 0;
     reports_range   = 0;
     reports_witness = 0;
+    both_ports      = 0;
   endtask
 
   initial begin
@@ -712,6 +822,7 @@ module ksv_gather_tb;
     if (!$value$plusargs("credit_max=%d", credit_max)) credit_max = 30;
     if (!$value$plusargs("window=%d", window)) window = 64;
     if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 0;
+    if (!$value$plusargs("min_lookup_rate=%d", min_lookup_rate)) min_lookup_rate = 0;
     in_order     = $test$plusargs("in_order");
 
     job          = '0;
@@ -732,6 +843,11 @@ module ksv_gather_tb;
         "window":    build_window(int'(num_entries));
         "starve":    build_starve();
         "rate":      build_rate(int'(num_entries));
+        "merge_half": begin
+          if (Cfg.WitnessCache) build_merge_half();
+          else fail("merge_half needs the witness cache");
+        end
+        "miss_stream": build_miss_stream(int'(num_entries));
         default:     fail($sformatf("unknown mode %s", mode));
       endcase
       drain_and_check(index);
