@@ -179,8 +179,9 @@ failed is discarded and reported with its own row and
 ``kill_row_i`` is discarded silently and takes no credit. Any other entry
 takes a credit and is sent in the next cycle. Credits start at
 ``SmallIntakeDepth`` and ``MontIntakeDepth`` and return on each
-``small_credit_i`` and ``mont_credit_i`` pulse. A hit is sent with tag 0 in
-its metadata.
+``small_credit_i`` and ``mont_credit_i`` pulse. The metadata sent with each
+pair is its row and matrix, and no tag leaves the unit, because a hit holds
+none.
 
 Up to three reports can meet in one cycle (a range error and one per
 dispatcher). Only the one with the lowest row is sent on ``err_o``, one cycle

@@ -118,7 +118,7 @@ Gather and multipliers
 - ``ksv_small`` takes one pair in any cycle. ``ksv_mont`` takes one pair at
   most every second cycle. Neither stalls, and both have a fixed latency
   (``ksv_small`` at most 24 cycles, ``ksv_mont`` at most 64). The metadata
-  (row, matrix, tag) comes out with the product.
+  (row, matrix) comes out with the product.
 - ``ksv_mont`` computes ``(a * b + addend) * 2^-256 mod p`` for ``a < p``
   and ``addend < p``, with any ``b`` below 2^256. The two operands are not
   interchangeable. ``ksv_gather`` passes the table element as ``a`` and the

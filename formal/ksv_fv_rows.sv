@@ -74,8 +74,8 @@ module ksv_fv_rows
     job.ctx.modulus      = elem_t'(modulus_i);
     row_open             = '{row: opened_q, empty: open_empty_i};
     count                = '{row: count_row, matrix: count_matrix_i, last: count_last_i};
-    small_meta           = '{row: small_row, matrix: small_matrix_i, tag: '0};
-    mont_meta            = '{row: mont_row, matrix: mont_matrix_i, tag: '0};
+    small_meta           = '{row: small_row, matrix: small_matrix_i};
+    mont_meta            = '{row: mont_row, matrix: mont_matrix_i};
   end
 
   ksv_acc #(

@@ -20,15 +20,10 @@ module ksv_acc
 
     input  logic          small_valid_i,
     input  elem_t         small_value_i,
-    // The gather tag comes back with the product but is not needed here.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  ksv_mul_meta_t small_meta_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          mont_valid_i,
     input  elem_t         mont_value_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  ksv_mul_meta_t mont_meta_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic          small_credit_o,
     output logic          mont_credit_o,
 

@@ -390,7 +390,7 @@ module ksv_gather_dispatch
       if (take) begin
         mul_coef_o <= d1_coef;
         mul_elem_o <= d1_elem;
-        mul_meta_o <= '{row: d1_row, matrix: d1_matrix, tag: d1_from_tag ? tag_t'(d1_tag_q) : '0};
+        mul_meta_o <= '{row: d1_row, matrix: d1_matrix};
       end
     end
   end

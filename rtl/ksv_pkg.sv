@@ -91,7 +91,6 @@ package ksv_pkg;
   typedef logic [AddrBits-1:0]     addr_t;
   typedef logic [WitLenBits-1:0]   wit_len_t;
   typedef logic [TableLenBits-1:0] table_len_t;
-  typedef logic [TagBits-1:0]      tag_t;
   typedef logic [JobIdBits-1:0]    job_id_t;
   typedef logic signed [SmallBits-1:0] small_coef_t;
 
@@ -184,7 +183,6 @@ package ksv_pkg;
   typedef struct packed {
     row_t    row;
     matrix_e matrix;
-    tag_t    tag;
   } ksv_mul_meta_t;
 
   typedef struct packed {

@@ -471,8 +471,8 @@ module tb_ksv_acc;
     mont_valid  = 1'b0;
     small_value = random_value();
     mont_value  = random_value();
-    small_meta  = '{row: row_t'($urandom()), matrix: MatA, tag: tag_t'($urandom())};
-    mont_meta   = '{row: row_t'($urandom()), matrix: MatA, tag: tag_t'($urandom())};
+    small_meta  = '{row: row_t'($urandom()), matrix: MatA};
+    mont_meta   = '{row: row_t'($urandom()), matrix: MatA};
     if (small_pipe.size() != 0 && small_pipe[0].due == cycle) begin
       flight_t flight;
       flight      = small_pipe.pop_front();
@@ -504,7 +504,7 @@ module tb_ksv_acc;
         pool.delete(index);
         small_pipe.push_back(
             '{due: cycle + longint'(SmallLatency),
-            meta: '{row: entry.row, matrix: entry.matrix, tag: tag_t'($urandom())},
+            meta: '{row: entry.row, matrix: entry.matrix},
             value: entry.value});
         small_credits--;
       end
@@ -518,7 +518,7 @@ module tb_ksv_acc;
         pool.delete(index);
         mont_pipe.push_back(
             '{due: cycle + longint'(MontLatency),
-            meta: '{row: entry.row, matrix: entry.matrix, tag: tag_t'($urandom())},
+            meta: '{row: entry.row, matrix: entry.matrix},
             value: entry.value});
         mont_credits--;
         mont_last = cycle;
