@@ -128,6 +128,7 @@ class Job:
 
 class Case:
     def __init__(self, seed):
+        self.seed = seed
         self.rng = random.Random(seed)
         self.knobs = {}
         self.flow = "jobs"
@@ -311,6 +312,7 @@ def write_case(case, out):
     nnz = sum(len(m.indices) for j in case.jobs for m in j.matrices)
     use_galois = case.galois and nnz <= GALOIS_LIMIT
     with open(out / "case.txt", "w") as f:
+        f.write(f"seed {case.seed}\n")
         f.write(f"flow {case.flow}\n")
         for name, value in sorted(case.knobs.items()):
             f.write(f"knob {name} {value}\n")
@@ -754,12 +756,18 @@ def sc_flow(case, args):
         # column errors below and far above the output buffer depth, ahead of the clean jobs
         make_error_job(case, "column", 10, args.rows)
         make_error_job(case, "column", args.rows - 40, args.rows)
+    # job ids that the abort flows name
+    ids = {"abort_other": [0x0105, 0x0002, 0x0003, 0x0005], "abort_end": [5, 6]}.get(args.flow, [])
+    if args.flow == "abort_end":
+        case.knob(lat_min0=args.latency, lat_max0=args.latency, lat_min1=args.latency,
+                  lat_max1=args.latency, reorder=0, interleave=0)
     for k in range(args.jobs):
         rows = args.rows
         per_row = random_rows(case, rows, 512, [1, 2, 4], 0.25, values)
         index = k % 2
         build_job(case, case.contexts[index], rows, 512, per_row, table_len=20, ctx_index=index,
-                  mont=1, check=0 if args.flow == "regs_irq" else k % 2)
+                  mont=1, check=0 if args.flow == "regs_irq" else k % 2,
+                  job_id=ids[k] if k < len(ids) else None)
     if args.flow == "regs_irq":
         # job 2 fails its check, job 3 ends on a column error
         per_row = sat_rows(case, 16, 32, 1, [])
@@ -800,6 +808,92 @@ def sc_perf(case, args):
         case.flow = "jobs"
         case.perf = None
     build_job(case, p, rows, wit_len, per_row, table_len=table_len, mont=1, check=0)
+
+
+def perf_word(rng, values):
+    """A coefficient of the first target's mix."""
+    if rng.random() < 0.25:
+        return table_word(rng.choice(values))
+    return small_word(rng.randrange(-(1 << 30), 1 << 30))
+
+
+def sc_rate(case, args):
+    """Rows of other shapes than the targets' matrices, with the first target's coefficients.
+    With --window the columns of row r lie in a 1,024-element window that moves by 16 per row."""
+    latency = args.latency
+    case.knob(lat_min0=latency, lat_max0=latency, lat_min1=latency, lat_max1=latency, reorder=0,
+              interleave=0, arready_pct=100, sink_pct=100, max_cycles=4_000_000)
+    case.flow = "perf"
+    rng = case.rng
+    p = BLS12_381_R
+    case.contexts[0] = p
+    wit_len = table_len = 1 << 20
+    values = rng.sample(range(table_len), 512)
+    if args.workload == "one_entry":
+        lengths = lambda: 1
+    elif args.workload == "long_row":
+        lengths = lambda: args.entries
+    elif args.workload == "wide_rows":
+        lengths = lambda: rng.randint(256, 1024)
+    elif args.workload == "varied":
+        lengths = lambda: rng.randint(0, 8)
+    else:
+        raise SystemExit(f"rate: unknown workload {args.workload}")
+    base = rng.randrange(wit_len - 16 * args.rows - 1024) if args.window else 0
+    per_row = [[], [], []]
+    for m in range(3):
+        for r in range(args.rows):
+            if args.window:
+                cols = [base + 16 * r + rng.randrange(1024) for _ in range(lengths())]
+            else:
+                cols = [rng.randrange(wit_len) for _ in range(lengths())]
+            per_row[m].append([(c, perf_word(rng, values)) for c in cols])
+    name = args.workload + ("_window" if args.window else "")
+    target = 950 if args.window else 850
+    case.perf = (name, target, 0)
+    build_job(case, p, args.rows, wit_len, per_row, table_len=table_len, mont=1, check=0)
+
+
+def sc_line_race(case, args):
+    """Both elements of one 64-byte witness line, the second asked for by another row while the
+    first one's read is pending. Witness reads take 300 cycles and structure reads 50, so entries
+    a few dozen rows apart reach the cache well inside one witness read."""
+    case.knob(lat_min0=50, lat_max0=50, lat_min1=300, lat_max1=300, reorder=0, interleave=0)
+    rng = case.rng
+    p = BLS12_381_R
+    case.contexts[0] = p
+    rows, wit_len = 200, 1 << 16
+    values = list(range(16))
+    gaps = [1, 1, 2, 3, 5, 8, 13, 21, 34, 55]
+    for mirrored in (0, 1):
+        # fillers on lines whose cache index (column bits 10:1) lies above every pair's line
+        per_row = [[[(2048 * rng.randrange(1, 32) + 1024 + rng.randrange(1024),
+                      small_word(rng.randrange(-1000, 1000)))] for _ in range(rows)] for _ in range(3)]
+        # column 0 at row 0, then column 1 at row 1, or the reverse
+        first, second = (1, 0) if mirrored else (0, 1)
+        per_row[0][0] = [(first, small_word(rng.randrange(-1000, 1000)))]
+        per_row[0][1] = [(second, small_word(rng.randrange(-1000, 1000)))]
+        claimed = {(0, 0), (0, 1)}
+
+        def put(m, r, entry):
+            if (m, r) in claimed:
+                per_row[m][r].append(entry)
+            else:
+                per_row[m][r] = [entry]
+                claimed.add((m, r))
+
+        row, line = 4, 1
+        for gap in gaps:
+            for order in (0, 1):
+                m1, m2 = rng.randrange(3), rng.randrange(3)
+                col = 2 * line
+                a, b = (col + 1, col) if order else (col, col + 1)
+                # the first entry has a small coefficient so that no table miss holds it back
+                put(m1, row, (a, small_word(rng.randrange(-1000, 1000))))
+                put(m2, row + gap, (b, table_word(rng.choice(values)) if rng.random() < 0.5 else small_word(7)))
+                row += 2
+                line += 1
+        build_job(case, p, rows, wit_len, per_row, table_len=16, mont=1, check=0)
 
 
 def sc_file(case, args):
@@ -855,6 +949,7 @@ SCENARIOS = {
     "modulus": sc_modulus, "domains": sc_domains, "rows_zero": sc_rows_zero,
     "check_fail": sc_check_fail, "dr1": sc_dr1, "dr2": sc_dr2, "dr4": sc_dr4, "stride": sc_stride,
     "dr8": sc_dr8, "random": sc_random, "flow": sc_flow, "perf": sc_perf, "file": sc_file,
+    "rate": sc_rate, "line_race": sc_line_race,
 }
 
 
@@ -872,6 +967,8 @@ def main():
     parser.add_argument("--workload", default="mixed")
     parser.add_argument("--queued", action="store_true")
     parser.add_argument("--file")
+    parser.add_argument("--entries", type=int, default=4096)
+    parser.add_argument("--window", action="store_true")
     parser.add_argument("--knob", action="append", default=[], help="name=value override")
     args = parser.parse_args()
 

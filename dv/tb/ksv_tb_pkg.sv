@@ -269,6 +269,8 @@ package ksv_tb_pkg;
   ksv_context_t contexts[4];
   bit           context_used[4];
   ksv_desc_t    jobs[$];
+  int unsigned  case_seed;       // the case builder's data seed
+  int unsigned  sim_seed;        // +verilator+seed, which seeds $urandom
   string        perf_name;
   int unsigned  perf_target_milli;
   int unsigned  perf_hit_pct;
@@ -292,6 +294,7 @@ package ksv_tb_pkg;
     logic [63:0] f[15];
 
     if (!$value$plusargs("test_dir=%s", test_dir)) test_dir = ".";
+    if (!$value$plusargs("verilator+seed+%d", sim_seed)) sim_seed = 0;
 
     fd = $fopen({test_dir, "/case.txt"}, "r");
     if (fd == 0) begin
@@ -303,6 +306,7 @@ package ksv_tb_pkg;
       if (code != 1 || word == "end") break;
       case (word)
         "flow": code = $fscanf(fd, "%s", flow);
+        "seed": code = $fscanf(fd, "%d", case_seed);
         "knob": begin
           code = $fscanf(fd, "%s %d", word, value);
           knobs[word] = value;
@@ -390,6 +394,8 @@ package ksv_tb_pkg;
     apply_knobs();
     $display("case %s: flow %s, %0d jobs, %0d image lines, %0d galois results", test_dir, flow,
              jobs.size(), mem_data.size(), expected.size());
+    $display("seeds: case builder --seed %0d, simulator +verilator+seed+%0d%s", case_seed, sim_seed,
+             sim_seed == 0 ? " (none given, so the run cannot be repeated)" : "");
   endfunction
 
   // Model against the builder's galois results, before the design is involved

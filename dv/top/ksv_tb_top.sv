@@ -177,8 +177,13 @@ module ksv_tb_top;
     reg_write(JOB_CFG_OFFSET, job_cfg(d));
   endtask
 
+  // Stream counts at each push. They give the rows of job k out so far only while job k runs
+  // and was pushed onto an idle engine, which the abort flows arrange.
+  longint unsigned push_count[int][3];
+
   task automatic push_job(int k, bit expect_err = 1'b0);
     write_desc(jobs[k]);
+    for (int s = 0; s < 3; s++) push_count[k][s] = stream_count[s];
     reg_write(JOB_PUSH_OFFSET, 32'h1, expect_err);
   endtask
 
@@ -286,22 +291,81 @@ module ksv_tb_top;
     end
   endfunction
 
-  // Compare a record and the rows on the streams with the model. An abort leaves the row
-  // to the engine, so the model is cut at the reported row.
-  task automatic check_job(int k, record_t rec, bit abort_allowed = 1'b0);
+  // ABORT
+  // An abort that names the running job reports the first row not yet released. Rows that had
+  // left a stream before the write were released, and no more rows than the output buffers hold
+  // can have been released beyond the rows out of every stream.
+  typedef struct {
+    longint unsigned low;   // rows out of some stream before the write
+    longint unsigned high;  // rows out of every stream a little after the write, plus OutDepth
+  } abort_note_t;
+
+  abort_note_t abort_note[int];
+
+  function automatic logic [31:0] abort_word(logic [15:0] id);
+    return CTRL_ENABLE_MASK | CTRL_ABORT_MASK | (32'(id) << CTRL_ABORT_JOB_LSB);
+  endfunction
+
+  function automatic longint unsigned rows_out(int k, bit most);
+    longint unsigned count = most ? 0 : '1;
+    for (int s = 0; s < 3; s++) begin
+      longint unsigned out = stream_count[s] - push_count[k][s];
+      count = most ? (out > count ? out : count) : (out < count ? out : count);
+    end
+    return count;
+  endfunction
+
+  // Abort job k while it runs, noting the rows that bound its report
+  task automatic abort_running_job(int k, logic [31:0] word = abort_word(jobs[k].job_id),
+                                   logic [3:0] strb = 4'hF);
+    abort_note[k].low = rows_out(k, 1'b1);
+    abort_note[k].high = '1;
+    reg_write(CTRL_OFFSET, word, 1'b0, strb);
+    fork
+      automatic int job = k;
+      begin
+        repeat (32) @(posedge clk);
+        abort_note[job].high = rows_out(job, 1'b0) + OutDepth;
+      end
+    join_none
+  endtask
+
+  // An abort that must do nothing
+  task automatic abort_no_job(logic [15:0] id);
+    reg_write(CTRL_OFFSET, abort_word(id));
+  endtask
+
+  // Compare a record and the rows on the streams with the model. After an abort of job k the
+  // model is cut at the reported row, which must lie within the note's bounds.
+  task automatic check_job(int k, record_t rec);
     ksv_desc_t    d = jobs[k];
     ksv_tb_result exp = ksv_tb_model::run(d, contexts[d.context_idx]);
     int unsigned  status = field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH);
     bit           check_on = HasChecker && d.check_en;
     bit           finished;
 
-    if (abort_allowed && status == StatusAbort) begin
-      if (rec.row >= exp.row) begin
-        tb_error($sformatf("job %0d: ABORT at row %0d, at or above the model's end row %0d", d.job_id, rec.row, exp.row));
+    if (abort_note.exists(k)) begin
+      abort_note_t note = abort_note[k];
+      abort_note.delete(k);
+      if (status == StatusAbort) begin
+        if (rec.row >= exp.row) begin
+          tb_error($sformatf("job %0d: ABORT at row %0d, at or above the model's end row %0d", d.job_id, rec.row, exp.row));
+        end
+        if (rec.row < note.low) begin
+          tb_error($sformatf("job %0d: ABORT at row %0d, but %0d rows had left a stream before the abort",
+                             d.job_id, rec.row, note.low));
+        end
+        if (rec.row > note.high) begin
+          tb_error($sformatf("job %0d: ABORT at row %0d, above the %0d rows that can have been released",
+                             d.job_id, rec.row, note.high));
+        end
+        exp.truncate(rec.row);
+        exp.row = rec.row;
+        exp.status_mask = 1 << StatusAbort;
+      end else if (note.high < exp.row) begin
+        tb_error($sformatf("job %0d: abort while row %0d was not yet released, but the record has status %0d (%s) row %0d",
+                           d.job_id, note.high, status, status_name(status), rec.row));
       end
-      exp.truncate(rec.row);
-      exp.row = rec.row;
-      exp.status_mask = 1 << StatusAbort;
     end
     finished = exp.status_mask == (1 << StatusOk);
 
@@ -448,14 +512,14 @@ module ksv_tb_top;
     reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
     push_job(0);
     wait_rows(4, 1'b0, "abort");
-    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK);
+    abort_running_job(0);
     wait_records(1, job_limit(0), "aborted job");
     expect_drained("aborted job");
     pop_record(rec);
     if (field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH) != StatusAbort) begin
       tb_error($sformatf("abort while running: status %0d", field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH)));
     end
-    check_job(0, rec, 1'b1);
+    check_job(0, rec);
     reg_expect(CTRL_OFFSET, CTRL_ENABLE_MASK, 32'hFFFF_FFFF, "CTRL after abort");
     for (int k = 1; k < jobs.size(); k++) run_one(k);
   endtask
@@ -476,7 +540,7 @@ module ksv_tb_top;
     hold_sinks(1'b1);
     push_job(0);
     repeat (3000) @(posedge clk);
-    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK);
+    reg_write(CTRL_OFFSET, abort_word(jobs[0].job_id));
     repeat (200) @(posedge clk);
     if (stream_count[0] != 0) tb_error("stream A moved while held");
     hold_sinks(1'b0);
@@ -489,7 +553,7 @@ module ksv_tb_top;
     hold_sinks(1'b1);
     push_job(1);
     repeat (3000) @(posedge clk);
-    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK);
+    abort_running_job(1);
     repeat (200) @(posedge clk);
     hold_sinks(1'b0);
     wait_records(1, job_limit(1), "abort below the error row");
@@ -500,8 +564,169 @@ module ksv_tb_top;
       tb_error($sformatf("abort with the buffers full: status %0d row %0d, expected ABORT at or below row %0d",
                          status, rec.row, OutDepth));
     end
-    check_job(1, rec, 1'b1);
+    check_job(1, rec);
     for (int k = 2; k < jobs.size(); k++) run_one(k);
+  endtask
+
+  task automatic wait_busy(string what);
+    logic [31:0] status;
+    for (int i = 0; i < 20; i++) begin
+      reg_read(STATUS_OFFSET, status);
+      if (status[STATUS_BUSY_LSB]) return;
+    end
+    tb_error($sformatf("%s: STATUS.BUSY not set after the push", what));
+  endtask
+
+  function automatic int unsigned record_status(record_t rec);
+    return field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH);
+  endfunction
+
+  // An abort after every row was released
+  task automatic flow_abort_released();
+    record_t     rec;
+    int unsigned count;
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    for (int k = 0; k < jobs.size(); k++) begin
+      // Hold the sinks so that the job cannot end, and wait far longer than its rows take to
+      // reach the output buffers, which hold all of them.
+      if (jobs[k].num_rows > OutDepth) tb_error("abort_released needs jobs that fit in the output buffers");
+      hold_sinks(1'b1);
+      push_job(k);
+      repeat (8000) @(posedge clk);
+      cmpq_count(count);
+      if (count != 0) tb_error($sformatf("job %0d wrote its record with every stream held", jobs[k].job_id));
+      reg_write(CTRL_OFFSET, abort_word(jobs[k].job_id));
+      repeat (200) @(posedge clk);
+      hold_sinks(1'b0);
+      wait_records(1, job_limit(k), "job aborted after its last release");
+      expect_drained("job aborted after its last release");
+      pop_record(rec);
+      check_job(k, rec);
+    end
+  endtask
+
+  // Aborts that name no running job
+  task automatic flow_abort_other();
+    record_t rec;
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+
+    // another id, the queued job's id, and the running id with its upper byte unstrobed
+    push_job(0);
+    push_job(1);
+    wait_rows(4, 1'b0, "abort of another id");
+    abort_no_job(jobs[0].job_id ^ 16'h8000);
+    abort_no_job(jobs[0].job_id ^ 16'h0100);
+    abort_no_job(jobs[0].job_id ^ 16'h0001);
+    abort_no_job(jobs[1].job_id);
+    if (jobs[0].job_id[15:8] != 0) reg_write(CTRL_OFFSET, abort_word(jobs[0].job_id), 1'b0, 4'b0111);
+    else tb_error("abort_other needs a first job id with a nonzero upper byte");
+    for (int k = 0; k < 2; k++) begin
+      wait_records(1, job_limit(k), $sformatf("job %0d after aborts of other ids", jobs[k].job_id));
+      expect_drained("aborts of other ids");
+      pop_record(rec);
+      check_job(k, rec);
+    end
+
+    // ENABLE and ABORT in the write that lets the job start
+    reg_write(CTRL_OFFSET, 32'h0);
+    push_job(2);
+    repeat (100) @(posedge clk);
+    reg_write(CTRL_OFFSET, abort_word(jobs[2].job_id));
+    wait_records(1, job_limit(2), "job started by an enabling abort");
+    pop_record(rec);
+    check_job(2, rec);
+
+    // an unstrobed upper byte is taken as 0, so this abort names the running job
+    if (jobs[3].job_id[15:8] != 0) tb_error("abort_other needs a fourth job id with a zero upper byte");
+    push_job(3);
+    wait_rows(stream_count[0] + 2, 1'b0, "abort with a strobed id");
+    abort_running_job(3, abort_word({8'hA5, jobs[3].job_id[7:0]}), 4'b0101);
+    wait_records(1, job_limit(3), "job aborted with a strobed id");
+    expect_drained("abort with a strobed id");
+    pop_record(rec);
+    if (record_status(rec) != StatusAbort) begin
+      tb_error($sformatf("abort with ABORT_JOB[15:8] unstrobed: status %0d, expected ABORT", record_status(rec)));
+    end
+    check_job(3, rec);
+    for (int k = 4; k < jobs.size(); k++) run_one(k);
+  endtask
+
+  // An abort before any row is released
+  task automatic flow_abort_row0();
+    record_t rec;
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    for (int k = 0; k < jobs.size() - 1; k++) begin
+      push_job(k);
+      wait_busy("abort at row 0");
+      if (stream_count[0] != push_count[k][0]) tb_error("a row left before the abort at row 0");
+      abort_running_job(k);
+      wait_records(1, job_limit(k), "job aborted at row 0");
+      expect_drained("job aborted at row 0");
+      pop_record(rec);
+      if (record_status(rec) != StatusAbort || rec.row != 0) begin
+        tb_error($sformatf("job %0d aborted before any release: status %0d row %0d, expected ABORT at row 0",
+                           jobs[k].job_id, record_status(rec), rec.row));
+      end
+      check_job(k, rec);
+    end
+    run_one(jobs.size() - 1);
+  endtask
+
+  // An abort of the first job written in each cycle around its end, while the second job
+  // waits to start behind it. Memory latency is fixed, so every pair runs alike and the
+  // write moves by one cycle per pair.
+  task automatic flow_abort_end();
+    record_t         rec;
+    longint unsigned start;
+    longint unsigned span;
+    longint          offset;
+    longint          earliest = 0;
+    longint          latest = 0;
+    write_contexts();
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK);
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    if (jobs.size() != 2) tb_error("abort_end needs two jobs");
+
+    // pair without an abort, to find the end
+    push_job(0);
+    start = host.last_access_cycle;
+    push_job(1);
+    wait_records(2, 2 * job_limit(0), "pair without an abort");
+    span = irq_rise_cycle - start;
+    for (int k = 0; k < 2; k++) begin
+      pop_record(rec);
+      check_job(k, rec);
+    end
+    clear_irq(32'h7);
+    $display("job %0d: record seen %0d cycles after its push", jobs[0].job_id, span);
+
+    for (int delay = -16; delay <= 12; delay++) begin
+      longint unsigned write_cycle;
+      push_job(0);
+      start = host.last_access_cycle;
+      push_job(1);
+      while (longint'(cycle) + 2 < longint'(start + span) + delay) @(posedge clk);
+      abort_running_job(0);
+      write_cycle = host.last_access_cycle - 1;
+      wait_records(2, 2 * job_limit(0), "pair with an abort at the end");
+      expect_drained("pair with an abort at the end");
+      offset = longint'(write_cycle) - longint'(irq_rise_cycle);
+      if (offset < earliest) earliest = offset;
+      if (offset > latest) latest = offset;
+      pop_record(rec);
+      $display("abort of job %0d about %0d cycles from its record: status %0d row %0d", jobs[0].job_id, offset,
+               record_status(rec), rec.row);
+      check_job(0, rec);
+      pop_record(rec);
+      check_job(1, rec);
+      clear_irq(32'h7);
+    end
+    if (earliest > -4 || latest < 4) begin
+      tb_error($sformatf("the aborts fell %0d to %0d cycles from the record, not around it", earliest, latest));
+    end
   endtask
 
   task automatic flow_abort_push();
@@ -514,7 +739,7 @@ module ksv_tb_top;
     wait_rows(4, 1'b0, "abort before a push");
 
     // the push follows the abort in the next APB transfer
-    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK);
+    abort_running_job(0);
     reg_write(JOB_PUSH_OFFSET, 32'h1);
     wait_records(1, job_limit(0), "aborted job");
     expect_drained("aborted job");
@@ -522,7 +747,7 @@ module ksv_tb_top;
     if (field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH) != StatusAbort) begin
       tb_error($sformatf("abort before a push: status %0d", field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH)));
     end
-    check_job(0, rec, 1'b1);
+    check_job(0, rec);
 
     // the queued job and the pushed one run untouched
     for (int k = 1; k < 3; k++) begin
@@ -583,14 +808,14 @@ module ksv_tb_top;
   task automatic flow_abort_idle();
     int unsigned count;
     write_contexts();
-    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK);
+    reg_write(CTRL_OFFSET, abort_word(jobs[0].job_id));
     repeat (200) @(posedge clk);
     cmpq_count(count);
     if (count != 0) tb_error("abort with no job running wrote a record");
     reg_expect(IRQ_STATUS_OFFSET, 0, 32'hFFFF_FFFF, "IRQ_STATUS after an idle abort");
     for (int k = 0; k < jobs.size(); k++) begin
       run_one(k);
-      reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK);
+      abort_no_job(jobs[k].job_id);
     end
   endtask
 
@@ -899,6 +1124,10 @@ module ksv_tb_top;
       "abort_idle":     flow_abort_idle();
       "abort_drain":    flow_abort_drain();
       "abort_push":     flow_abort_push();
+      "abort_released": flow_abort_released();
+      "abort_other":    flow_abort_other();
+      "abort_row0":     flow_abort_row0();
+      "abort_end":      flow_abort_end();
       "enable_clear":   flow_enable_clear();
       "reset_traffic":  flow_reset_traffic();
       "hold_stream":    flow_hold_stream();
