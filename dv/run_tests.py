@@ -12,23 +12,36 @@ fail the run.
 """
 
 import argparse
-import concurrent.futures
+import heapq
+import json
 import os
 import pathlib
 import re
 import shlex
+import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
+import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "sim"
+RESULTS = BUILD / "results.json"
+COVER_BINDS = sorted((ROOT / "dv" / "cover").glob("*.sv"))
 
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2",
     "-CFLAGS", "-O1", "--output-split", "20000",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+# Expected seconds for a clean run, used only to start the slowest work first
+# when no earlier results exist. Builds and tests not named here sort by
+# their manifest timeout.
+FIRST = {"build:acc": 900, "build:acc_ring8": 900, "build:top_full": 400, "build:top_lite": 300}
 
 
 def parse_manifests():
@@ -89,121 +102,260 @@ def known_issues():
     return names
 
 
-def compile_build(name, opts, jobs):
+def test_seed(name):
+    """Simulator seed of a test, from the CRC-32 of its name. Zero would ask Verilator for a random seed."""
+    return zlib.crc32(name.encode()) % (2**31 - 1) + 1
+
+
+def newest_source():
+    return max(f.stat().st_mtime for d in ("rtl", "dv", "formal") for f in (ROOT / d).rglob("*") if f.is_file())
+
+
+def run_timed(cmd, log, timeout=None, shell=False, mode="w"):
+    """Run a command with its output in log. Returns exit code (None on time-out) and CPU seconds of the whole tree."""
+    with open(log, mode) as out:
+        out.write((cmd if shell else " ".join(map(str, cmd))) + "\n")
+        out.flush()
+        proc = subprocess.Popen(cmd, shell=shell, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL, start_new_session=True)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            os.killpg(proc.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, expire) if timeout else None
+        if timer:
+            timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        if timer:
+            timer.cancel()
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else proc.returncode), cpu
+
+
+def listed_files(file_list):
+    """Source files named by a Verilator file list, following nested -f lists."""
+    files = set()
+    for line in (ROOT / file_list).read_text().splitlines():
+        words = line.split("//", 1)[0].split()
+        if len(words) == 2 and words[0] == "-f":
+            files |= listed_files(words[1])
+        elif len(words) == 1 and not words[0].startswith(("-", "+")):
+            files.add(pathlib.Path(words[0]).name)
+    return files
+
+
+def cover_binds(file_list):
+    """Bind files under dv/cover whose every bound module is in the build."""
+    present = listed_files(file_list)
+    chosen = []
+    for bind in COVER_BINDS:
+        targets = re.findall(r"^bind\s+(\w+)", bind.read_text(), re.M)
+        if targets and all(f"{t}.sv" in present for t in targets):
+            chosen.append(str(bind.relative_to(ROOT)))
+    return chosen
+
+
+def compile_build(name, opts, jobs, coverage, newest):
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
     log = out / "compile.log"
-    if opts["pre"]:
-        pre = subprocess.run(opts["pre"], shell=True, cwd=ROOT, capture_output=True, text=True)
-        if pre.returncode != 0:
-            log.write_text(pre.stdout + pre.stderr)
-            return name, False, f"pre-build step failed, see {log.relative_to(ROOT)}"
-    cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "--top-module", opts["top"],
+    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
+    cmd = ["verilator", *flags, "-j", str(jobs), "--top-module", opts["top"],
            "-Mdir", str(out / "obj"), "-o", "sim", "-f", str(ROOT / opts["files"])]
     cmd += [f"-D{d}" for d in opts["defines"]]
+    if coverage:
+        cmd += cover_binds(opts["files"])
+
     # Reuse a binary built by the same command after the newest source change
     stamp = out / "stamp.txt"
     binary = out / "obj" / "sim"
-    newest = max(f.stat().st_mtime for d in ("rtl", "dv", "formal") for f in (ROOT / d).rglob("*") if f.is_file())
     if (binary.exists() and stamp.exists() and stamp.read_text() == " ".join(cmd)
             and binary.stat().st_mtime > newest):
-        return name, True, "up to date"
+        return {"ok": True, "note": "up to date", "wall": 0.0, "cpu": 0.0, "fresh": False, "coverage": coverage}
+    stamp.unlink(missing_ok=True)
     start = time.time()
-    result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
-    log.write_text(" ".join(cmd) + "\n" + result.stdout + result.stderr)
-    ok = result.returncode == 0 and binary.exists()
+    cpu = 0.0
+    if opts["pre"]:
+        code, cpu = run_timed(opts["pre"], log, shell=True)
+        if code != 0:
+            return {"ok": False, "note": f"pre-build step failed, see {log.relative_to(ROOT)}",
+                    "wall": time.time() - start, "cpu": cpu, "fresh": True}
+    code, more = run_timed(cmd, log, mode="a" if opts["pre"] else "w")
+    cpu += more
+    ok = code == 0 and binary.exists()
     if ok:
         stamp.write_text(" ".join(cmd))
-    return name, ok, f"{time.time() - start:.0f} s"
+    wall = time.time() - start
+    return {"ok": ok, "note": f"{wall:.0f} s, cpu {cpu:.0f} s", "wall": wall, "cpu": cpu, "fresh": True,
+            "coverage": coverage}
 
 
-def run_test(name, opts, seed):
+def run_test(name, opts, seed, coverage):
     build = BUILD / opts["build"]
     log = build / f"{name}.log"
     test_dir = BUILD / "tests" / name
-    test_dir.mkdir(parents=True, exist_ok=True)
+    if test_dir.exists():
+        shutil.rmtree(test_dir)
+    test_dir.mkdir(parents=True)
+    cover_file = test_dir / "coverage.dat"
     cmd = [str(build / "obj" / "sim"), f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
            f"+test={name}", f"+test_dir={test_dir}", *opts["plusargs"]]
+    if coverage:
+        cmd.append(f"+verilator+coverage+file+{cover_file}")
     start = time.time()
+    cpu = 0.0
     if "gen" in opts:
-        gen = subprocess.run(opts["gen"].replace("{dir}", str(test_dir)), shell=True, cwd=ROOT,
-                             capture_output=True, text=True)
-        if gen.returncode != 0:
-            log.write_text(opts["gen"] + "\n" + gen.stdout + gen.stderr)
-            return name, False, "input generation failed", time.time() - start, log
-    try:
-        result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
-                                timeout=int(opts["timeout"]))
-        text = result.stdout + result.stderr
-        ok = result.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-        why = "" if ok else f"exit {result.returncode}"
-    except subprocess.TimeoutExpired as exc:
-        text = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+        code, cpu = run_timed(opts["gen"].replace("{dir}", str(test_dir)), log, shell=True)
+        if code != 0:
+            return {"ok": False, "why": "input generation failed", "wall": time.time() - start, "cpu": cpu}
+    code, more = run_timed(cmd, log, timeout=int(opts["timeout"]), mode="a" if "gen" in opts else "w")
+    cpu += more
+    text = log.read_text(errors="replace")
+    if code is None:
         ok, why = False, f"wall-clock time-out after {opts['timeout']} s"
-    log.write_text(" ".join(cmd) + "\n" + text)
-    return name, ok, why, time.time() - start, log
+    else:
+        ok = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+        why = "" if ok else f"exit {code}"
+    return {"ok": ok, "why": why, "wall": time.time() - start, "cpu": cpu,
+            "coverage": str(cover_file.relative_to(ROOT)) if cover_file.exists() else None}
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-k", "--filter", default="", help="run tests whose name or build contains this")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--rerun", metavar="NAME", help="run exactly this test")
+    parser.add_argument("--seed", type=int, help="simulator seed for every selected test, instead of the seed from its name")
+    parser.add_argument("--no-coverage", action="store_true", help="build without coverage (no data for make coverage)")
     parser.add_argument("--list", action="store_true")
     args = parser.parse_args()
+    coverage = not args.no_coverage
 
     builds, tests = parse_manifests()
     known = known_issues()
-    selected = [(n, o) for n, o in tests if args.filter in n or args.filter in o["build"]]
+    if args.rerun:
+        selected = [(n, o) for n, o in tests if n == args.rerun]
+    else:
+        selected = [(n, o) for n, o in tests if args.filter in n or args.filter in o["build"]]
+    seeds = {n: args.seed if args.seed is not None else test_seed(n) for n, _ in selected}
     if args.list:
         for name, opts in selected:
-            print(f"{name:40s} {opts['build']}")
+            print(f"{name:40s} {opts['build']:16s} seed {seeds[name]}")
         return 0
     if not selected:
         print("no test selected")
         print("0 passed, 1 failed")
         return 1
+    if shutil.which("ccache") and "OBJCACHE" not in os.environ:
+        os.environ["OBJCACHE"] = "ccache"
+        os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    print(f"C++ object cache: {os.environ.get('OBJCACHE') or 'none'}", flush=True)
+
+    # Earlier run times, if any, order the work slowest first
+    try:
+        history = json.loads(RESULTS.read_text())
+    except (OSError, ValueError):
+        history = {"builds": {}, "tests": {}}
+
+    def expected(kind, name, opts):
+        past = history.get(kind + "s", {}).get(name, {})
+        if past.get("fresh", True) and past.get("wall"):
+            return past["wall"]
+        return FIRST.get(f"{kind}:{name}", int(opts.get("timeout", 900)) / 10)
 
     needed = sorted({o["build"] for _, o in selected})
-    build_ok = {}
-    per_build_jobs = max(1, args.jobs // max(1, min(len(needed), args.jobs)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=min(len(needed), args.jobs)) as pool:
-        for name, ok, note in pool.map(lambda b: compile_build(b, builds[b], per_build_jobs), needed):
-            build_ok[name] = ok
-            print(f"{'BUILT' if ok else 'BUILD-FAIL':10s} {name} ({note})", flush=True)
+    tests_of = {b: [(n, o) for n, o in selected if o["build"] == b] for b in needed}
+    newest = newest_source()
+    results = {"builds": {}, "tests": {}, "coverage": coverage, "sources": newest}
+    lock = threading.Condition()
+    ready = []  # heap of (-expected seconds, order, kind, name)
+    order = iter(range(1 << 30))
+    for b in needed:
+        heapq.heappush(ready, (-expected("build", b, builds[b]), next(order), "build", b))
+    waiting = len(needed) + len(selected)
+    counts = {"passed": 0, "failed": 0, "known": 0}
+    run_start = time.time()
 
-    passed = failed = known_failed = 0
-    runnable = [(n, o) for n, o in selected if build_ok[o["build"]]]
-    for name, opts in selected:
-        if not build_ok[opts["build"]]:
-            if name in known:
-                known_failed += 1
-                print(f"KNOWN      {name} (build failed, listed in known issues)")
-            else:
-                failed += 1
-                print(f"FAIL       {name} (build {opts['build']} failed, "
-                      f"see build/sim/{opts['build']}/compile.log)")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_test, n, o, args.seed) for n, o in runnable]
-        for future in concurrent.futures.as_completed(futures):
-            name, ok, why, secs, log = future.result()
-            rel = log.relative_to(ROOT)
-            if ok:
-                passed += 1
-                tag = "PASS (listed in known issues)" if name in known else "PASS"
-                print(f"{tag:10s} {name} ({secs:.0f} s)", flush=True)
-            elif name in known:
-                known_failed += 1
-                print(f"KNOWN      {name} ({why}, listed in known issues, see {rel})", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL       {name} ({why}, see {rel})", flush=True)
-                for line in log.read_text().splitlines()[-15:]:
-                    print(f"    {line}")
+    def report_test(name, opts, res):
+        res.update(build=opts["build"], seed=seeds[name], known=name in known, sources=newest)
+        results["tests"][name] = res
+        rel = f"build/sim/{opts['build']}/{name}.log"
+        timing = f"{res['wall']:.0f} s, cpu {res['cpu']:.0f} s, seed {seeds[name]}"
+        if res["ok"]:
+            counts["passed"] += 1
+            tag = "PASS (listed in known issues)" if name in known else "PASS"
+            print(f"{tag:10s} {name} ({timing})", flush=True)
+            return
+        if name in known:
+            counts["known"] += 1
+            print(f"KNOWN      {name} ({res['why']}, {timing}, listed in known issues, see {rel})", flush=True)
+            return
+        counts["failed"] += 1
+        print(f"FAIL       {name} ({res['why']}, {timing}, see {rel})", flush=True)
+        if (BUILD / opts["build"] / f"{name}.log").exists():
+            for line in (BUILD / opts["build"] / f"{name}.log").read_text(errors="replace").splitlines()[-15:]:
+                print(f"    {line}")
+        print(f"    rerun: python3 dv/run_tests.py --rerun {name} --seed {seeds[name]}", flush=True)
 
-    print(f"known issues: {known_failed} listed tests failed")
-    print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+    def worker():
+        nonlocal waiting
+        while True:
+            with lock:
+                while not ready and waiting:
+                    lock.wait()
+                if not ready:
+                    return
+                _, _, kind, name = heapq.heappop(ready)
+            if kind == "build":
+                res = compile_build(name, builds[name], 1, coverage, newest)
+                with lock:
+                    results["builds"][name] = res
+                    print(f"{'BUILT' if res['ok'] else 'BUILD-FAIL':10s} {name} ({res['note']})", flush=True)
+                    for tname, topts in tests_of[name]:
+                        if res["ok"]:
+                            heapq.heappush(ready, (-expected("test", tname, topts), next(order), "test", tname))
+                        else:
+                            waiting -= 1
+                            report_test(tname, topts, {"ok": False, "wall": 0.0, "cpu": 0.0,
+                                                       "why": f"build {name} failed, see build/sim/{name}/compile.log"})
+                    waiting -= 1
+                    lock.notify_all()
+            else:
+                opts = dict(selected)[name]
+                res = run_test(name, opts, seeds[name], coverage)
+                with lock:
+                    report_test(name, opts, res)
+                    waiting -= 1
+                    lock.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for t in threads:
+        t.start()
+    for t in threads:
+        t.join()
+
+    # Keep earlier results of tests not run this time, so make coverage can judge them
+    merged = {"builds": {**history.get("builds", {}), **results["builds"]},
+              "tests": {**history.get("tests", {}), **results["tests"]},
+              "coverage": coverage, "sources": newest}
+    for name, res in results["builds"].items():
+        if res["fresh"]:
+            for tname, tres in list(merged["tests"].items()):
+                if tres.get("build") == name and tname not in results["tests"]:
+                    del merged["tests"][tname]
+    BUILD.mkdir(parents=True, exist_ok=True)
+    RESULTS.write_text(json.dumps(merged, indent=1, sort_keys=True))
+
+    build_cpu = sum(r["cpu"] for r in results["builds"].values())
+    test_cpu = sum(r["cpu"] for r in results["tests"].values())
+    print(f"time: wall {time.time() - run_start:.0f} s, build cpu {build_cpu:.0f} s, "
+          f"test cpu {test_cpu:.0f} s, {args.jobs} jobs")
+    print(f"known issues: {counts['known']} listed tests failed")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 0 if counts["failed"] == 0 else 1
 
 
 if __name__ == "__main__":
