@@ -6,11 +6,24 @@ BUILDS      := full lite
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang test elab regs regs-check model synth clean
+.PHONY: all ci lint lint-verilator lint-slang test coverage elab regs regs-check model synth clean
 
 all: lint test elab
 
-ci: lint elab test
+# Every check runs even after one fails, so that every figure is printed.
+# The summary gives each target's result and wall time.
+CI_TARGETS := lint elab test coverage formal mutants
+
+ci:
+	@mkdir -p build
+	@: > build/ci_summary.txt
+	@for target in $(CI_TARGETS); do \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$target; then result=PASS; else result=FAIL; fi; \
+	  printf 'ci %-9s %s %5d s\n' $$target $$result $$(( $$(date +%s) - start )) >> build/ci_summary.txt; \
+	done
+	@cat build/ci_summary.txt
+	@! grep -q ' FAIL ' build/ci_summary.txt
 
 # LINT
 lint: lint-verilator lint-slang regs-check
@@ -30,8 +43,14 @@ lint-slang:
 	done
 
 # TESTS
+# The test binaries carry line and cover-point coverage, so make test also
+# leaves the data that make coverage reads.
 test:
 	python3 dv/run_tests.py -j $(JOBS)
+
+# COVERAGE
+coverage:
+	python3 dv/cover/coverage.py
 
 # ELABORATION
 elab:
@@ -59,6 +78,7 @@ regs-check:
 -include model/model.mk
 -include syn/synth.mk
 -include formal/formal.mk
+-include dv/mutants/mutants.mk
 
 clean:
 	rm -rf build

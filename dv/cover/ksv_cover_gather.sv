@@ -1,0 +1,105 @@
+module ksv_cover_gather_lookup #(
+  parameter bit Cache = 1'b1
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic hit,
+  input logic merge,
+  input logic alloc,
+  input logic primary,
+  input logic issue,
+  input logic range_err,
+  input logic stall
+);
+
+  // WITNESS CACHE
+  if (Cache) begin : gen_cache
+    cov_cache_hit:   cover property (@(posedge clk_i) disable iff (!rst_ni) hit);
+    cov_cache_merge: cover property (@(posedge clk_i) disable iff (!rst_ni) merge);
+    cov_cache_miss:  cover property (@(posedge clk_i) disable iff (!rst_ni) alloc && primary);
+    cov_cache_no_alloc_read: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issue && !primary);
+  end
+
+  cov_column_range: cover property (@(posedge clk_i) disable iff (!rst_ni) range_err);
+  cov_lookup_stall: cover property (@(posedge clk_i) disable iff (!rst_ni) stall);
+
+endmodule
+
+module ksv_cover_gather_tags #(
+  parameter int unsigned NumTags = 256
+) (
+  input logic               clk_i,
+  input logic               rst_ni,
+  input logic [NumTags-1:0] used
+);
+
+  // EVERY TAG HELD
+  cov_tags_full: cover property (@(posedge clk_i) disable iff (!rst_ni) &used);
+
+endmodule
+
+module ksv_cover_gather_dispatch #(
+  parameter bit Cache = 1'b1,
+  parameter bit Table = 1'b0
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic from_hit,
+  input logic from_ready,
+  input logic from_merge,
+  input logic no_credit
+);
+
+  // DISPATCH SOURCES ON EACH PATH
+  if (Table) begin : gen_table
+    cov_from_ready: cover property (@(posedge clk_i) disable iff (!rst_ni) from_ready);
+    cov_credit_stall: cover property (@(posedge clk_i) disable iff (!rst_ni) no_credit);
+    if (Cache) begin : gen_cache
+      cov_from_hit:   cover property (@(posedge clk_i) disable iff (!rst_ni) from_hit);
+      cov_from_merge: cover property (@(posedge clk_i) disable iff (!rst_ni) from_merge);
+    end
+  end else begin : gen_small
+    cov_from_ready: cover property (@(posedge clk_i) disable iff (!rst_ni) from_ready);
+    cov_credit_stall: cover property (@(posedge clk_i) disable iff (!rst_ni) no_credit);
+    if (Cache) begin : gen_cache
+      cov_from_hit:   cover property (@(posedge clk_i) disable iff (!rst_ni) from_hit);
+      cov_from_merge: cover property (@(posedge clk_i) disable iff (!rst_ni) from_merge);
+    end
+  end
+
+endmodule
+
+bind ksv_gather_lookup ksv_cover_gather_lookup #(
+  .Cache(Cache)
+) u_cover (
+  .clk_i    (clk_i),
+  .rst_ni   (rst_ni),
+  .hit      (perf_hit_o),
+  .merge    (perf_merge_o),
+  .alloc    (alloc_o),
+  .primary  (alloc_primary_o),
+  .issue    (issue_o),
+  .range_err(range_err_o),
+  .stall    (entry_valid_i && !entry_ready_o)
+);
+
+bind ksv_gather_tags ksv_cover_gather_tags #(
+  .NumTags(NumTags)
+) u_cover (
+  .clk_i (clk_i),
+  .rst_ni(rst_ni),
+  .used  (used_q)
+);
+
+bind ksv_gather_dispatch ksv_cover_gather_dispatch #(
+  .Cache(Cache),
+  .Table(CoefBits > SmallBits)
+) u_cover (
+  .clk_i     (clk_i),
+  .rst_ni    (rst_ni),
+  .from_hit  (hit_pop),
+  .from_ready(ready_pop),
+  .from_merge(merge_pop),
+  .no_credit (grant_valid && !credit_ok)
+);
