@@ -107,6 +107,16 @@ def test_seed(name):
     return zlib.crc32(name.encode()) % (2**31 - 1) + 1
 
 
+def ccache_stats():
+    """Hits and misses so far, or None without ccache."""
+    if "ccache" not in os.environ.get("OBJCACHE", ""):
+        return None
+    out = subprocess.run(["ccache", "--print-stats"], capture_output=True, text=True).stdout
+    stats = dict(line.split("\t", 1) for line in out.splitlines() if "\t" in line)
+    hits = int(stats.get("direct_cache_hit", 0)) + int(stats.get("preprocessed_cache_hit", 0))
+    return hits, int(stats.get("cache_miss", 0))
+
+
 def newest_source():
     return max(f.stat().st_mtime for d in ("rtl", "dv", "formal") for f in (ROOT / d).rglob("*") if f.is_file())
 
@@ -249,10 +259,12 @@ def main():
         print("no test selected")
         print("0 passed, 1 failed")
         return 1
-    if shutil.which("ccache") and "OBJCACHE" not in os.environ:
-        os.environ["OBJCACHE"] = "ccache"
+    # The cache lives in build/ so that a run needs no HOME
+    if shutil.which("ccache"):
+        os.environ.setdefault("OBJCACHE", "ccache")
         os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     print(f"C++ object cache: {os.environ.get('OBJCACHE') or 'none'}", flush=True)
+    cache_before = ccache_stats()
 
     # Earlier run times, if any, order the work slowest first
     try:
@@ -353,6 +365,9 @@ def main():
     test_cpu = sum(r["cpu"] for r in results["tests"].values())
     print(f"time: wall {time.time() - run_start:.0f} s, build cpu {build_cpu:.0f} s, "
           f"test cpu {test_cpu:.0f} s, {args.jobs} jobs")
+    cache_after = ccache_stats()
+    if cache_before and cache_after:
+        print(f"ccache: {cache_after[0] - cache_before[0]} hits, {cache_after[1] - cache_before[1]} misses")
     print(f"known issues: {counts['known']} listed tests failed")
     print(f"{counts['passed']} passed, {counts['failed']} failed")
     return 0 if counts["failed"] == 0 else 1

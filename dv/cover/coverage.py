@@ -13,7 +13,6 @@ import run_tests  # noqa: E402
 OUT = ROOT / "build" / "cover"
 EXCLUSIONS = ROOT / "dv" / "cover" / "exclusions.txt"
 LIMIT = 90.0
-BRANCH_KINDS = {"if", "else", "elsif", "case"}
 
 
 def fail(message):
@@ -74,9 +73,11 @@ def read_points(path):
 
 
 def span(fields):
-    """Source lines of a point, from its S field (for example 8-9 or 2,4-5)."""
+    """Source lines of a point, from its S field (for example 8-9 or 2,4-5). An implied else has none."""
     lines = set()
-    for part in fields.get("S", fields["l"]).split(","):
+    if "S" not in fields:
+        return lines
+    for part in fields["S"].split(","):
         first, _, last = part.partition("-")
         lines.update(range(int(first), int(last or first) + 1))
     return lines
@@ -122,27 +123,29 @@ def main():
 
     rules = read_exclusions()
     line_hits = collections.defaultdict(dict)    # file -> line -> hit
-    branch_hits = collections.defaultdict(dict)  # file -> (line, column, kind) -> hit
+    branch_hits = collections.defaultdict(dict)  # file -> (line, column, arm) -> hit
     cover_hits = collections.Counter()           # bind module and path below its instance -> count
     for fields, count in read_points(merged):
-        page = fields.get("page", "")
-        if page.startswith("v_user/"):
+        kind = fields.get("t")
+        if kind == "user":
+            module = re.sub(r"__pi\d+$", "", fields.get("page", "").split("/", 1)[-1])
             path = fields.get("h", "").split(".u_cover.", 1)[-1]
-            cover_hits[f"{page[7:]}.{path}"] += count
+            path = path.replace("__DOT__", ".").replace("__BRA__", "[").replace("__KET__", "]")
+            cover_hits[f"{module}.{path}"] += count
             continue
         name = fields.get("f", "")
-        if not page.startswith("v_line/") or not name.startswith("rtl/"):
+        if kind not in ("line", "branch") or not name.startswith("rtl/"):
             continue
-        lines = span(fields)
+        lines = span(fields) or {int(fields["l"])}
         for rule in rules:
             if rule["kind"] == "lines" and rule["file"] == name and lines & rule["lines"]:
                 rule["used"] += 1
                 break
         else:
-            for line in lines:
+            for line in span(fields):
                 line_hits[name][line] = line_hits[name].get(line, False) or count > 0
-            if fields.get("o") in BRANCH_KINDS:
-                key = (fields["l"], fields.get("n", ""), fields["o"])
+            if kind == "branch":
+                key = (fields["l"], fields.get("n", ""), fields.get("o", ""))
                 branch_hits[name][key] = branch_hits[name].get(key, False) or count > 0
 
     # PER-FILE TABLE

@@ -1,0 +1,247 @@
+Verification
+============
+
+The engine is verified by simulation in Verilator, by SymbiYosys proofs at
+reduced sizes (``doc/formal.rst``) and by mutation of the RTL. Every
+simulation is a self-checking SystemVerilog testbench. Expected values come
+from a transaction-level reference model with wide integers, from wide
+integer arithmetic in a unit testbench, or from galois, and never from the
+design. Matrices and jobs for the top level are built in Python with SciPy
+CSR structures by ``dv/gen/build_case.py``.
+
+Testbenches
+-----------
+
+Each testbench has a manifest (``tests.txt``) in its folder that names its
+builds and tests. ``dv/run_tests.py`` reads every manifest, builds each
+testbench once per build and runs its tests. A test passes when the
+simulation exits 0 and prints ``TEST PASSED``. Assertions are on in every
+build, and every simulation starts from random initial register values
+(``+verilator+rand+reset+2``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - testbench
+     - builds
+     - checks
+   * - ``dv/top``
+     - ``top_full``, ``top_lite``
+     - ``ksv_top`` against the reference model, with the AXI4 memory (50 to
+       300 cycles, any return order, injected SLVERR and DECERR), the APB host
+       and stream sinks with random backpressure. Every row of every stream,
+       each completion record, the checker result, the interrupt line and the
+       performance counters are compared with the model
+   * - ``dv/top`` self-test
+     - ``tb_selftest``
+     - the memory model and the reference model alone, on cases that the
+       top-level tests use
+   * - ``dv/unit/ksv_regs``
+     - full, lite
+     - register access, queues, sequencing and kill row, see ``doc/ksv_regs.rst``
+   * - ``dv/unit/ksv_struct``
+     - one
+     - pointer and entry fetch, row interleave, errors, see ``doc/ksv_struct.rst``
+   * - ``dv/unit/ksv_coef``
+     - one
+     - coefficient cache, fills, miss buffer, see ``doc/ksv_coef.rst``
+   * - ``dv/unit/ksv_gather``
+     - with and without the witness cache
+     - tags, witness cache, dispatch, see ``doc/ksv_gather.rst``
+   * - ``dv/unit/ksv_mont``
+     - 256-bit and 64-bit
+     - Montgomery products, see ``doc/ksv_mont.rst``
+   * - ``dv/unit/ksv_small``
+     - 256-bit and 64-bit
+     - small products and Barrett reduction, see ``doc/ksv_small.rst``
+   * - ``dv/unit/ksv_modadd``
+     - 256-bit and 64-bit
+     - the modular adder against wide integers and galois
+   * - ``dv/unit/ksv_acc``
+     - 128 and 8 open rows
+     - lanes, merges, release order, kill and abort, see ``doc/ksv_acc.rst``
+   * - ``dv/unit/ksv_out``
+     - full, lite
+     - streams, shared admission and the checker, see ``doc/ksv_out.rst``
+   * - ``dv/unit/formal``
+     - ``fv_tags``, ``fv_rows``
+     - the formal harnesses under random stimulus, with their assumptions
+       checked as assertions
+
+Top-level test groups
+---------------------
+
+Every top-level test runs in the full and in the lite build under the same
+name after its ``top_full_`` or ``top_lite_`` prefix. The case builder's own
+seed is fixed in the manifest for each test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - tests
+     - what they check
+   * - ``basic``, ``case_*``, ``modulus_64``, ``modulus_255``
+     - results of small jobs, the committed cases in ``dv/tests/cases`` and
+       the extremes of the modulus range
+   * - ``empty_matrices``, ``dup_column``, ``long_row``, ``neg_one_zero``
+     - the corner cases of the requirements: empty matrices, a duplicated
+       column in one row, a row longer than all 256 tags, -1 against a zero
+       element
+   * - ``errors_row0``, ``errors_mid``, ``errors_last``, ``two_errors``
+     - every error kind at row 0, in mid-job and on the last row, the status
+       and row of the record, the rows emitted before the error
+   * - ``dr1_*`` to ``dr8_*``
+     - the failing cases of the design review, one test each
+   * - ``domains``, ``check_fail``, ``rows_zero``
+     - the checker in both witness domains, a failing row, N = 0
+   * - ``abort_*``, ``enable_clear``, ``reset_traffic``, ``hold_stream``
+     - abort while idle, running, draining and before a push, ENABLE cleared
+       while running, reset under traffic, one stream held
+   * - ``regs_*``
+     - the queues, context refusal, flush, interrupt causes, register access
+       and the generated reset-value and hole sweep through ``ksv_top``
+   * - ``random_*``
+     - random jobs, queued jobs, and an injected error on a structure beat
+   * - ``perf_mixed``, ``perf_table_only``, ``perf_banded_cache``
+     - the rate targets of the requirements on 2^14-row matrices, and the
+       witness-cache hit rate (full build only for the banded case)
+
+Seeds
+-----
+
+Each test runs the simulator on its own seed, the CRC-32 of the test name
+(plus one, because Verilator reads seed 0 as a request for a random seed).
+The random backpressure, latency and return order of the models therefore
+differ from test to test, while a given test repeats exactly. The seed is
+printed on every result line, and the testbench prints the seed it got.
+A failure is rerun on its own with
+``python3 dv/run_tests.py --rerun NAME``, and ``--seed N`` runs the selected
+tests on another seed. Coverage is taken only from runs on each test's own
+seed.
+
+Coverage
+--------
+
+Every test binary is built with ``--coverage-line --coverage-user``, so the
+run of ``make test`` also writes one coverage file per test
+(``build/sim/tests/NAME/coverage.dat``). The instrumentation only counts, and
+the RTL compiled into the test binaries is the shipped RTL. ``make coverage``
+merges the files with ``verilator_coverage``, writes annotated sources into
+``build/cover/annotated`` and prints a table per file under ``rtl/``.
+
+- A line is a source line inside a Verilator line-coverage block. It is hit
+  when any block that contains it was entered in any test of either build.
+- A branch is an ``if``, ``else`` or ``case`` arm point of the same data. A
+  branch that exists in one build only counts in that build.
+- Only files under ``rtl/`` count. The testbenches and the bind files do
+  not.
+- Exclusions are listed in ``dv/cover/exclusions.txt``, each with its
+  reason. An exclusion that matches no point fails the target.
+
+The target fails when lines or branches are below 90%, when a cover point
+is not hit, or when the data is missing or stale. Data is stale when a file
+under ``rtl/``, ``dv/`` or ``formal/`` changed after the run that wrote it,
+or when it came from another seed or from a build without coverage
+(``--no-coverage``). A test listed in the README's known issues that fails
+without writing data is named in the output.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in bind files under
+``dv/cover/``, which bind to unit ports and to a few clearly named signals
+inside the units. Verilator counts them with ``--coverage-user``, and
+``make coverage`` reads the counts from the merged coverage file, because
+``get_coverage()`` returns 0 in Verilator. A point is hit when its count is
+nonzero in any test of either build, counting the unit testbenches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - bind file
+     - points
+     - condition
+   * - ``ksv_cover_regs.sv``
+     - ``gen_status[1..10]`` ``cov_row0``, ``cov_mid``, ``cov_last``
+     - a completion record with each error status (column range to abort)
+       at row 0, at a row inside the job and on row N-1
+   * -
+     - ``cov_status_ok``, ``cov_status_ok_no_rows``
+     - a clean record, with rows and with N = 0
+   * -
+     - ``cov_kill_<unit>_busy``, ``cov_abort_<unit>_busy``
+     - the first lowering of ``kill_row`` in a job, and an abort, while
+       ``ksv_struct``, ``ksv_coef``, ``ksv_gather``, ``ksv_acc`` or
+       ``ksv_out`` is not idle
+   * -
+     - ``cov_check_mont``, ``cov_check_standard``,
+       ``cov_record_check_pass``, ``cov_record_check_fail``
+     - a checked job started in each witness domain, a checked job recorded
+       as passing and as failing
+   * -
+     - ``cov_job_queue_full``, ``cov_push_refused``, ``cov_cmp_queue_full``
+     - the 8-deep job queue full and a push refused, the completion queue
+       full
+   * - ``ksv_cover_struct.sv``
+     - ``cov_landing_full``, ``cov_landing_full_after_issue``
+     - every landing slot reserved
+   * - ``ksv_cover_coef.sv``
+     - ``cov_coef_hit``, ``cov_coef_miss``
+     - a table lookup that hits and one that misses
+   * -
+     - ``cov_fill_alloc``, ``cov_fill_merged``, ``cov_fill_bypass``,
+       ``cov_fill_error``, ``cov_fills_full``
+     - a miss taking a fill register, a miss merged into an open fill, a
+       miss that meets its fill's return, a failed fill, all 16 fill
+       registers busy
+   * -
+     - ``cov_miss_buffer_full``
+     - all 64 miss-buffer entries held
+   * - ``ksv_cover_gather.sv``
+     - ``gen_cache`` ``cov_cache_hit``, ``cov_cache_merge``,
+       ``cov_cache_miss``, ``cov_cache_no_alloc_read``
+     - a witness-cache hit, a merge into a pending line, a miss that
+       allocates the line, a read that does not allocate (pending line of
+       other columns)
+   * -
+     - ``cov_column_range``, ``cov_lookup_stall``
+     - an out-of-range column, the lookup held by a full hit queue or no
+       tag
+   * -
+     - ``cov_tags_full``
+     - all 256 tags held
+   * -
+     - ``gen_small`` and ``gen_table``: ``cov_from_ready``,
+       ``cov_credit_stall``, and in the cache build ``cov_from_hit``,
+       ``cov_from_merge``
+     - each coefficient kind (small, table) dispatched to its multiplier
+       from a returned read, from a cache hit and from a merged waiter, and
+       a dispatch held for lack of intake credit
+   * - ``ksv_cover_small.sv``
+     - ``cov_coef_zero``, ``cov_coef_positive``, ``cov_coef_minus_one``,
+       ``cov_coef_negative``, ``cov_coef_max``, ``cov_coef_min``
+     - small coefficients 0, positive, -1, below -1, 2^30 - 1 and -2^30
+   * - ``ksv_cover_acc.sv``
+     - ``cov_ring_full``, ``cov_open_killed``, ``cov_abort``,
+       ``cov_empty_row``
+     - a row open refused because all open-row slots are taken, an open of
+       a killed row, an abort while rows are live, an empty row
+   * - ``ksv_cover_out.sv``
+     - ``cov_buffer_<a,b,c>_full``, ``cov_stream_<a,b,c>_held``,
+       ``cov_only_a_held``, ``cov_only_c_held``, ``cov_release_held``,
+       ``cov_tlast``
+     - each 32-row output buffer full, backpressure on each stream, on one
+       stream alone, release held by admission, TLAST sent
+   * -
+     - ``cov_pass_mont``, ``cov_fail_mont``, ``cov_pass_standard``,
+       ``cov_fail_standard``, ``cov_input_full``
+     - a checked row passing and failing in each witness domain, the
+       checker's input full
+   * - ``ksv_cover_top.sv``
+     - ``cov_port0_ar_held``, ``cov_port1_ar_held``,
+       ``cov_port0_contention``
+     - ARREADY low on each read port, structure and fill requests meeting
+       on port 0
