@@ -31,6 +31,217 @@ Sources
   synthesized with its default parameters, which for the multipliers means
   the full 256-bit width and a one-bit ``meta_t``.
 
+RAM macros
+----------
+
+Every RAM sits behind ``ksv_ram_1r1w`` (one read and one write port) or
+``ksv_ram_1rw`` (one port). Both keep one contract, whatever they are built
+from, and every unit relies on it:
+
+- The read is registered. Read data appears the cycle after the read and
+  holds until the next read, across idle cycles and, in ``ksv_ram_1rw``,
+  across writes.
+- ``ksv_ram_1r1w`` takes a read and a write in every cycle at any two
+  addresses. A read of the address written in the same cycle returns the old
+  contents.
+- ``ksv_ram_1rw`` takes one read or one write per cycle.
+- The contents are undefined until written, and there is no reset.
+
+An array of 4,096 bits or less (depth times width) is built from flops, as
+the flow's ``SYNTH_MEMORY_MAX_BITS`` allows. A larger one is tiled in width
+and depth onto one kind of platform macro. ``ksv_ram_1r1w`` uses the
+fakeregfile macros (128x64, 64x64, 32x46), which have a read port and a
+write port of their own, so every stated rate holds with a read and a write
+in the same cycle. Their write mask is tied high. ``ksv_ram_1rw`` uses the
+single-port fakeram macros, which have no write mask. The wrapper enables
+only the tile row of the address, zero-pads the unused top bits of the last
+tile column, and registers the row of each read to select the data that the
+tile row holds.
+
+The wrapper picks, per array, the macro whose tiles take the least area,
+with each macro counted as its LEF outline plus the 2 um halo of
+``MACRO_PLACE_HALO`` on every side. This charges both the unused bits and
+the macro count, and on a tie the fewer tiles win. The macros return read
+data 218 ps after the clock edge and need 50 ps of setup on their inputs
+(their Liberty files give one figure for every corner).
+
+The platform's Verilog for these macros does not fit. Its register-file
+files have the pins of a single-port RAM, some RAM files are empty black
+boxes, and the others drive X between reads and OR the write data into the
+word. We therefore wrote simulation models in
+``rtl/macros/``, one module per file, with the name and pins of the macro.
+They implement the contract above. The file lists name the folder with
+``-y rtl/macros``, which Verilator, slang and ``make elab`` follow. The
+synthesis setup takes only the ``.sv`` lines of the file list, and the flow
+blackboxes every cell of ``ADDITIONAL_LIBS``, so synthesis sees the macros
+as Liberty cells only. A macro substituted for these must hold its read data
+between reads and, for the register files, return old data on a read of the
+address being written, or the wrapper needs a holding register.
+
+The mapping below was read from the elaborated design (slang, both builds).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - array
+     - depth x width
+     - macro
+     - tiles (rows x columns)
+     - instances
+     - macros
+   * - ``ksv_regs``
+     - ``u_job_ram``
+     - 8 x 618
+     - fakeregfile_32x46
+     - 1 x 14
+     - 1
+     - 14
+   * - ``ksv_struct``
+     - ``u_land.gen_bank[*].u_bank``
+     - 256 x 64
+     - fakeregfile_128x64
+     - 2 x 1
+     - 8
+     - 16
+   * - ``ksv_struct``
+     - ``u_land.u_resp``
+     - 256 x 2
+     - flops
+     -
+     - 1
+     -
+   * - ``ksv_struct``
+     - ``u_open.u_open_queue.u_ram``
+     - 256 x 35
+     - fakeregfile_128x64
+     - 2 x 1
+     - 1
+     - 2
+   * - ``ksv_struct``
+     - ``u_rowq.u_ram``
+     - 512 x 227
+     - fakeregfile_128x64
+     - 4 x 4
+     - 1
+     - 16
+   * - ``ksv_coef``
+     - ``u_lookup.gen_way[*].u_tag_ram`` (1RW)
+     - 256 x 12
+     - flops
+     -
+     - 4
+     -
+   * - ``ksv_coef``
+     - ``u_lookup.gen_way[*].u_data_ram`` (1RW)
+     - 256 x 256
+     - fakeram7_256x256
+     - 1 x 1
+     - 4
+     - 4
+   * - ``ksv_coef``
+     - ``u_miss.u_payload_ram``
+     - 64 x 66
+     - fakeregfile_64x64
+     - 1 x 2
+     - 1
+     - 2
+   * - ``ksv_gather`` (full)
+     - ``u_lookup.gen_cache.u_line_ram``
+     - 1024 x 29
+     - fakeregfile_128x64
+     - 8 x 1
+     - 1
+     - 8
+   * - ``ksv_gather`` (full)
+     - ``u_lookup.gen_cache.u_data_ram``
+     - 1024 x 512
+     - fakeregfile_128x64
+     - 8 x 8
+     - 1
+     - 64
+   * - ``ksv_gather``
+     - ``u_small_dispatch.u_context_ram``
+     - 256 x 66
+     - fakeregfile_128x64
+     - 2 x 2
+     - 1
+     - 4
+   * - ``ksv_gather``
+     - ``u_mont_dispatch.u_context_ram``
+     - 256 x 291
+     - fakeregfile_128x64
+     - 2 x 5
+     - 1
+     - 10
+   * - ``ksv_gather`` (full)
+     - ``u_{small,mont}_dispatch.u_witness_ram``
+     - 256 x 512
+     - fakeregfile_128x64
+     - 2 x 8
+     - 2
+     - 32
+   * - ``ksv_gather`` (lite)
+     - ``u_{small,mont}_dispatch.u_witness_ram``
+     - 256 x 256
+     - fakeregfile_128x64
+     - 2 x 4
+     - 2
+     - 16
+   * - ``ksv_acc``
+     - ``u_small_intake.u_ram``
+     - 32 x 290
+     - fakeregfile_32x46
+     - 1 x 7
+     - 1
+     - 7
+   * - ``ksv_acc``
+     - ``u_mont_intake.u_ram``
+     - 48 x 290
+     - fakeregfile_64x64
+     - 1 x 5
+     - 1
+     - 5
+   * - ``ksv_acc``
+     - ``u_loop.gen_matrix[*].gen_lane[*].u_bank``
+     - 128 x 256
+     - fakeregfile_128x64
+     - 1 x 4
+     - 12
+     - 48
+   * - ``ksv_out``
+     - ``u_stream_{a,b,c}.u_ram``
+     - 32 x 289
+     - fakeregfile_32x46
+     - 1 x 7
+     - 3
+     - 21
+   * - ``ksv_out`` (full)
+     - ``gen_check.u_check.u_in_ram``
+     - 16 x 800
+     - fakeregfile_32x46
+     - 1 x 18
+     - 1
+     - 18
+   * - ``ksv_out`` (full)
+     - ``gen_check.u_check.u_ret_ram``
+     - 40 x 288
+     - fakeregfile_64x64
+     - 1 x 5
+     - 1
+     - 5
+
+The full build holds 276 macros (200 fakeregfile_128x64, 12
+fakeregfile_64x64, 60 fakeregfile_32x46 and 4 fakeram7_256x256) and the lite
+build 165 (112, 7, 42 and 4). Every array without a build named is in both.
+
+The unit testbench ``dv/unit/ksv_ram`` instantiates the wrappers at each of
+these shapes and checks them against a reference array, with a read and a
+write in every cycle (one access per cycle for ``ksv_ram_1rw``). Its tests
+cover random addresses, the read of the address being written, addresses on
+either side of every tile-row boundary, and random enables that check the
+held read data.
+
 Flow settings
 -------------
 

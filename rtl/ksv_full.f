@@ -45,3 +45,4 @@ rtl/ksv_struct_rowq.sv
 rtl/ksv_struct_stream.sv
 rtl/ksv_top.sv
 rtl/ksv_top_syn.sv
+-y rtl/macros

@@ -11,3 +11,4 @@ rtl/ksv_acc_lanes.sv
 rtl/ksv_acc_loop.sv
 rtl/ksv_acc.sv
 dv/unit/ksv_acc/tb_ksv_acc.sv
+-y rtl/macros

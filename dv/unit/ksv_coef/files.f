@@ -12,3 +12,4 @@ rtl/ksv_coef.sv
 dv/unit/ksv_coef/tb_coef_pkg.sv
 dv/unit/ksv_coef/tb_coef_axi_mem.sv
 dv/unit/ksv_coef/tb_ksv_coef.sv
+-y rtl/macros

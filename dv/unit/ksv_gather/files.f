@@ -11,3 +11,4 @@ rtl/ksv_gather_issue.sv
 rtl/ksv_gather_return.sv
 rtl/ksv_gather.sv
 dv/unit/ksv_gather/ksv_gather_tb.sv
+-y rtl/macros

@@ -7,3 +7,4 @@ rtl/ksv_out_stream.sv
 rtl/ksv_out_check.sv
 rtl/ksv_out.sv
 dv/unit/ksv_out/tb_ksv_out.sv
+-y rtl/macros

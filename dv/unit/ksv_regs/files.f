@@ -10,3 +10,4 @@ dv/tb/ksv_reg_sweep.sv
 dv/unit/ksv_regs/tb_apb_if.sv
 dv/unit/ksv_regs/tb_apb_host.sv
 dv/unit/ksv_regs/tb_ksv_regs.sv
+-y rtl/macros

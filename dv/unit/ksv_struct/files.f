@@ -14,3 +14,4 @@ rtl/ksv_struct_rowq.sv
 rtl/ksv_struct_emit.sv
 rtl/ksv_struct.sv
 dv/unit/ksv_struct/tb_ksv_struct.sv
+-y rtl/macros
