@@ -88,7 +88,7 @@ reaches its maximum.
 
 A slot is complete when it is open, all three matrices are closed with a
 zero pending count, each matrix has at most one valid lane and no lane is
-busy. Completion is registered per slot. The head is released when its slot
+busy. Completion is registered per slot. The head leaves the ring when its slot
 is complete, the head row is below both ``num_rows`` and ``kill_row``, no
 abort has been seen and the output buffer has room. The release reads the
 one valid lane of each matrix (or gives zero for a matrix with none) and the

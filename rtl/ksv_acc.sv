@@ -158,6 +158,7 @@ module ksv_acc
   assign prod_slot = prod.row[SlotBits-1:0];
 
   // ROW RING
+  row_t                released_q;  // rows taken by ksv_out in this job
   logic                release_req;
   logic                release_go;
   logic [SlotBits-1:0] head_slot;
@@ -290,7 +291,6 @@ module ksv_acc
   // Room is reserved when the release read issues, so the buffer never
   // refuses the data that arrives from the banks a cycle later.
   row_t                            release_row_q;
-  row_t                            released_q;  // rows taken by ksv_out in this job
   ksv_row_out_t                    out_push;
   logic                            out_ready;
   logic                            out_valid;

@@ -569,6 +569,7 @@ module tb_ksv_acc;
       abort             = 1'b1;
       abort_sent        = 1'b1;
       released_at_abort = next_row_out;
+      last_progress     = cycle;
     end
 
     // Sink. The DUT offers a row only while ready is high, so valid is read

@@ -93,10 +93,43 @@ module tb_ksv_regs;
   // APB HELPERS
   tb_apb_host host;
 
+  // One process makes every transfer and checks its response, and the
+  // tasks below only hand it the request. Every task call is inlined, so a
+  // check written into them would be compiled once per call site.
+  bit          bus_pending = 1'b0;
+  bit          bus_write;
+  logic [11:0] bus_addr;
+  logic [31:0] bus_wdata;
+  logic [31:0] bus_rdata;
+  logic [ 3:0] bus_strb;
+  bit          bus_want_err;
+  string       bus_what;
+  event        bus_done;
+
+  initial begin
+    forever begin
+      logic e;
+      wait (bus_pending);
+      if (bus_write) begin
+        host.write(bus_addr, bus_wdata, bus_strb, e);
+        expect_true(e === bus_want_err,
+                    $sformatf("%s: write of 'h%03h gave PSLVERR %b, expected %b", bus_what,
+                              bus_addr, e, bus_want_err));
+      end else begin
+        host.read(bus_addr, bus_rdata, e);
+        expect_true(e === 1'b0, $sformatf("read of 'h%03h returned PSLVERR", bus_addr));
+      end
+      bus_pending = 1'b0;
+      ->bus_done;
+    end
+  end
+
   task automatic rd(input logic [11:0] addr, output logic [31:0] data);
-    logic e;
-    host.read(addr, data, e);
-    expect_true(e === 1'b0, $sformatf("read of 'h%03h returned PSLVERR", addr));
+    bus_write   = 1'b0;
+    bus_addr    = addr;
+    bus_pending = 1'b1;
+    @(bus_done);
+    data = bus_rdata;
   endtask
 
   task automatic rd_expect(input logic [11:0] addr, input logic [31:0] want, input string what);
@@ -108,10 +141,14 @@ module tb_ksv_regs;
 
   task automatic wr_strb(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
                          input bit want_err, input string what);
-    logic e;
-    host.write(addr, data, strb, e);
-    expect_true(e === want_err, $sformatf("%s: write of 'h%03h gave PSLVERR %b, expected %b", what,
-                                          addr, e, want_err));
+    bus_write    = 1'b1;
+    bus_addr     = addr;
+    bus_wdata    = data;
+    bus_strb     = strb;
+    bus_want_err = want_err;
+    bus_what     = what;
+    bus_pending  = 1'b1;
+    @(bus_done);
   endtask
 
   task automatic wr(input logic [11:0] addr, input logic [31:0] data);
@@ -231,29 +268,58 @@ module tb_ksv_regs;
     return d;
   endfunction
 
-  task automatic stage(input ksv_desc_t d);
-    logic [11:0] ptr_lo [3];
-    logic [11:0] ent_lo [3];
+  // The staging words come from a function that is not inlined, and the
+  // writes go through one loop, because every task call is inlined and this
+  // runs for every push.
+  localparam int unsigned NumStaged = 21;
+
+  function automatic void stage_words(input ksv_desc_t d,
+                                      output logic [11:0] addr[NumStaged],
+                                      output logic [31:0] data[NumStaged]);
+    /*verilator no_inline_task*/
+    logic [11:0] ptr_lo[3];
+    logic [11:0] ent_lo[3];
     ptr_lo = '{A_PTR_LO_OFFSET, B_PTR_LO_OFFSET, C_PTR_LO_OFFSET};
     ent_lo = '{A_ENT_LO_OFFSET, B_ENT_LO_OFFSET, C_ENT_LO_OFFSET};
     for (int m = 0; m < 3; m++) begin
-      wr(ptr_lo[m], d.matrix[m].ptr_base[31:0]);
-      wr(ptr_lo[m] + 4, d.matrix[m].ptr_base[63:32]);
-      wr(ent_lo[m], d.matrix[m].entry_base[31:0]);
-      wr(ent_lo[m] + 4, d.matrix[m].entry_base[63:32]);
+      addr[4*m]     = ptr_lo[m];
+      data[4*m]     = d.matrix[m].ptr_base[31:0];
+      addr[4*m+1]   = ptr_lo[m] + 4;
+      data[4*m+1]   = d.matrix[m].ptr_base[63:32];
+      addr[4*m+2]   = ent_lo[m];
+      data[4*m+2]   = d.matrix[m].entry_base[31:0];
+      addr[4*m+3]   = ent_lo[m] + 4;
+      data[4*m+3]   = d.matrix[m].entry_base[63:32];
     end
-    wr(WIT_BASE_LO_OFFSET, d.witness_base[31:0]);
-    wr(WIT_BASE_HI_OFFSET, d.witness_base[63:32]);
-    wr(WIT_LEN_LO_OFFSET, d.witness_len[31:0]);
-    wr(WIT_LEN_HI_OFFSET, 32'(d.witness_len[32]));
-    wr(NUM_ROWS_OFFSET, d.num_rows);
-    wr(TAB_BASE_LO_OFFSET, d.table_base[31:0]);
-    wr(TAB_BASE_HI_OFFSET, d.table_base[63:32]);
-    wr(TAB_LEN_OFFSET, 32'(d.table_len));
-    wr(JOB_CFG_OFFSET, (32'(d.job_id) << JOB_CFG_JOB_ID_LSB) |
-                       (32'(d.check_en) << JOB_CFG_CHECK_EN_LSB) |
-                       (32'(d.mont_domain) << JOB_CFG_MONT_DOMAIN_LSB) |
-                       (32'(d.context_idx) << JOB_CFG_CONTEXT_LSB));
+    addr[12] = WIT_BASE_LO_OFFSET;
+    data[12] = d.witness_base[31:0];
+    addr[13] = WIT_BASE_HI_OFFSET;
+    data[13] = d.witness_base[63:32];
+    addr[14] = WIT_LEN_LO_OFFSET;
+    data[14] = d.witness_len[31:0];
+    addr[15] = WIT_LEN_HI_OFFSET;
+    data[15] = 32'(d.witness_len[32]);
+    addr[16] = NUM_ROWS_OFFSET;
+    data[16] = d.num_rows;
+    addr[17] = TAB_BASE_LO_OFFSET;
+    data[17] = d.table_base[31:0];
+    addr[18] = TAB_BASE_HI_OFFSET;
+    data[18] = d.table_base[63:32];
+    addr[19] = TAB_LEN_OFFSET;
+    data[19] = 32'(d.table_len);
+    addr[20] = JOB_CFG_OFFSET;
+    data[20] = (32'(d.job_id) << JOB_CFG_JOB_ID_LSB) | (32'(d.check_en) << JOB_CFG_CHECK_EN_LSB) |
+               (32'(d.mont_domain) << JOB_CFG_MONT_DOMAIN_LSB) |
+               (32'(d.context_idx) << JOB_CFG_CONTEXT_LSB);
+  endfunction
+
+  task automatic stage(input ksv_desc_t d);
+    logic [11:0] addr[NumStaged];
+    logic [31:0] data[NumStaged];
+    stage_words(d, addr, data);
+    for (int i = 0; i < NumStaged; i++) begin
+      wr(addr[i], data[i]);
+    end
   endtask
 
   ksv_desc_t pushed [$];
