@@ -183,10 +183,13 @@ or of an aborted job enters a lane, and that no row is offered while
 ``row_ready_i`` is low or in the cycle of an abort. Tests run on a 128-slot
 ring and on an 8-slot ring.
 
-The testbench runs its per-cycle model in one process that the scenario
-code hands each cycle to. Verilator inlines every task call, and with the
-model called directly from each of its many call sites the testbench
-compiled to one C++ function of about 120,000 lines.
+The per-cycle model of the testbench runs in a process of its own, and the
+scenario code hands it each cycle. Verilator inlines every task call, so
+with the model called from each of its call sites the main initial block
+became one C++ coroutine of about 120,000 lines, and the build took about
+14 minutes. It is now about 20,000 lines, and the ``acc`` build of
+``python3 dv/run_tests.py -k acc_`` took 102 s (83 s of CPU, coverage on)
+on a loaded machine.
 
 .. list-table::
    :header-rows: 1
