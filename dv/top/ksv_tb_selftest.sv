@@ -5,9 +5,13 @@ module ksv_tb_selftest;
   import ksv_tb_pkg::*;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #1.25 clk = ~clk;
+
+  // Drop the reset after time 0, so that every asynchronous reset sees a falling edge before
+  // the first clock edge whatever the random initial state.
+  initial #1 rst_n = 1'b0;
 
   always @(posedge clk) cycle++;
 

@@ -19,9 +19,13 @@ module ksv_tb_top;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #1.25 clk = ~clk;
+
+  // Drop the reset after time 0, so that every asynchronous reset sees a falling edge before
+  // the first clock edge whatever the random initial state.
+  initial #1 rst_n = 1'b0;
 
   always @(posedge clk) cycle++;
 
@@ -1112,7 +1116,6 @@ module ksv_tb_top;
     load_case();
     loaded = 1'b1;
     cross_check_model();
-    rst_n = 1'b0;
     repeat (5) @(posedge clk);
     reset_dut(4);
     $display("test %s: %s build, flow %s", name, Cfg.WitnessCache ? "full" : "lite", flow);
