@@ -43,6 +43,12 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 # their manifest timeout.
 FIRST = {"build:acc": 900, "build:acc_ring8": 900, "build:top_full": 400, "build:top_lite": 300}
 
+# Verilator groups the generated C++ into as many files as it has build jobs,
+# so a large testbench built with one job compiles as one file on one core.
+# Builds expected to take this long get several jobs.
+BIG_BUILD = 300
+BIG_BUILD_JOBS = 4
+
 
 def parse_manifests():
     builds, tests = {}, []
@@ -173,13 +179,14 @@ def compile_build(name, opts, jobs, coverage, newest):
     out.mkdir(parents=True, exist_ok=True)
     log = out / "compile.log"
     flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
-    cmd = ["verilator", *flags, "-j", str(jobs), "--top-module", opts["top"],
+    cmd = ["verilator", *flags, "--top-module", opts["top"],
            "-Mdir", str(out / "obj"), "-o", "sim", "-f", str(ROOT / opts["files"])]
     cmd += [f"-D{d}" for d in opts["defines"]]
     if coverage:
         cmd += cover_binds(opts["files"])
 
-    # Reuse a binary built by the same command after the newest source change
+    # Reuse a binary built by the same command after the newest source change.
+    # The job count only changes how the C++ is grouped, so it is left out.
     stamp = out / "stamp.txt"
     binary = out / "obj" / "sim"
     if (binary.exists() and stamp.exists() and stamp.read_text() == " ".join(cmd)
@@ -193,7 +200,7 @@ def compile_build(name, opts, jobs, coverage, newest):
         if code != 0:
             return {"ok": False, "note": f"pre-build step failed, see {log.relative_to(ROOT)}",
                     "wall": time.time() - start, "cpu": cpu, "fresh": True}
-    code, more = run_timed(cmd, log, mode="a" if opts["pre"] else "w")
+    code, more = run_timed(cmd + ["-j", str(jobs)], log, mode="a" if opts["pre"] else "w")
     cpu += more
     ok = code == 0 and binary.exists()
     if ok:
@@ -283,11 +290,14 @@ def main():
     newest = newest_source()
     results = {"builds": {}, "tests": {}, "coverage": coverage, "sources": newest}
     lock = threading.Condition()
-    ready = []  # heap of (-expected seconds, order, kind, name)
+    ready = []  # heap of (-expected seconds, order, kind, name, slots)
     order = iter(range(1 << 30))
     for b in needed:
-        heapq.heappush(ready, (-expected("build", b, builds[b]), next(order), "build", b))
+        guess = expected("build", b, builds[b])
+        slots = min(BIG_BUILD_JOBS, args.jobs) if guess >= BIG_BUILD else 1
+        heapq.heappush(ready, (-guess, next(order), "build", b, slots))
     waiting = len(needed) + len(selected)
+    free = args.jobs
     counts = {"passed": 0, "failed": 0, "known": 0}
     run_start = time.time()
 
@@ -312,23 +322,26 @@ def main():
                 print(f"    {line}")
         print(f"    rerun: python3 dv/run_tests.py --rerun {name} --seed {seeds[name]}", flush=True)
 
+    # A task waits at the head of the queue until it has all its job slots
     def worker():
-        nonlocal waiting
+        nonlocal waiting, free
         while True:
             with lock:
-                while not ready and waiting:
+                while waiting and not (ready and ready[0][4] <= free):
                     lock.wait()
-                if not ready:
+                if not waiting:
                     return
-                _, _, kind, name = heapq.heappop(ready)
+                _, _, kind, name, slots = heapq.heappop(ready)
+                free -= slots
             if kind == "build":
-                res = compile_build(name, builds[name], 1, coverage, newest)
+                res = compile_build(name, builds[name], slots, coverage, newest)
                 with lock:
+                    free += slots
                     results["builds"][name] = res
                     print(f"{'BUILT' if res['ok'] else 'BUILD-FAIL':10s} {name} ({res['note']})", flush=True)
                     for tname, topts in tests_of[name]:
                         if res["ok"]:
-                            heapq.heappush(ready, (-expected("test", tname, topts), next(order), "test", tname))
+                            heapq.heappush(ready, (-expected("test", tname, topts), next(order), "test", tname, 1))
                         else:
                             waiting -= 1
                             report_test(tname, topts, {"ok": False, "wall": 0.0, "cpu": 0.0,
@@ -339,6 +352,7 @@ def main():
                 opts = dict(selected)[name]
                 res = run_test(name, opts, seeds[name], coverage)
                 with lock:
+                    free += slots
                     report_test(name, opts, res)
                     waiting -= 1
                     lock.notify_all()
