@@ -74,7 +74,7 @@ def parse_manifests():
                     sys.exit(f"{where}: build {name} defined twice")
                 builds[name] = opts
             elif kind == "test":
-                opts = {"plusargs": [], "timeout": 900, "where": where}
+                opts = {"plusargs": [], "timeout": 900, "where": where, "dir": manifest.parent}
                 for word in rest:
                     if word.startswith("+"):
                         opts["plusargs"].append(word)
@@ -123,8 +123,51 @@ def ccache_stats():
     return hits, int(stats.get("cache_miss", 0))
 
 
-def newest_source():
-    return max(f.stat().st_mtime for d in ("rtl", "dv", "formal") for f in (ROOT / d).rglob("*") if f.is_file())
+def build_inputs_time(name, opts):
+    """Newest input of a build, from the dependency list Verilator wrote, or None before the first build."""
+    deps = BUILD / name / "obj" / f"V{opts['top']}__ver.d"
+    if not deps.exists():
+        return None
+    inputs = deps.read_text().partition(" : ")[2].split()
+    try:
+        return max(((ROOT / f).stat().st_mtime for f in inputs), default=0.0)
+    except OSError:
+        return None
+
+
+def test_inputs_time(opts):
+    """Newest file a test's input generation can read: the case builder, the cases and its own folder's scripts."""
+    files = [f for d in ("dv/gen", "dv/tests") for f in (ROOT / d).rglob("*") if f.is_file()]
+    files += [f for f in pathlib.Path(opts["dir"]).glob("*.py")]
+    return max((f.stat().st_mtime for f in files), default=0.0)
+
+
+def test_signature(opts):
+    return " ".join([opts["build"], str(opts["timeout"]), opts.get("gen", ""), *opts["plusargs"]])
+
+
+def test_current(name, opts, res, builds, coverage=True):
+    """Why an earlier result no longer stands for the test as listed now, or None when it does."""
+    build = opts["build"]
+    binary = BUILD / build / "obj" / "sim"
+    if not build_current(build, builds[build], build_command(build, builds[build], coverage)):
+        return f"build {build} is out of date"
+    if res.get("binary") != binary.stat().st_mtime:
+        return f"build {build} was rebuilt after the run"
+    if res.get("signature") != test_signature(opts):
+        return "its manifest line changed after the run"
+    if test_inputs_time(opts) > res.get("started", 0):
+        return "its input generator changed after the run"
+    return None
+
+
+def build_current(name, opts, cmd):
+    """True when the binary was built by this command after every input it read."""
+    stamp = BUILD / name / "stamp.txt"
+    binary = BUILD / name / "obj" / "sim"
+    inputs = build_inputs_time(name, opts)
+    return (binary.exists() and stamp.exists() and stamp.read_text() == " ".join(cmd)
+            and inputs is not None and binary.stat().st_mtime > inputs)
 
 
 def run_timed(cmd, log, timeout=None, shell=False, mode="w"):
@@ -174,23 +217,27 @@ def cover_binds(file_list):
     return chosen
 
 
-def compile_build(name, opts, jobs, coverage, newest):
-    out = BUILD / name
-    out.mkdir(parents=True, exist_ok=True)
-    log = out / "compile.log"
+def build_command(name, opts, coverage):
     flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
     cmd = ["verilator", *flags, "--top-module", opts["top"],
-           "-Mdir", str(out / "obj"), "-o", "sim", "-f", str(ROOT / opts["files"])]
+           "-Mdir", str(BUILD / name / "obj"), "-o", "sim", "-f", str(ROOT / opts["files"])]
     cmd += [f"-D{d}" for d in opts["defines"]]
     if coverage:
         cmd += cover_binds(opts["files"])
+    return cmd
 
-    # Reuse a binary built by the same command after the newest source change.
+
+def compile_build(name, opts, jobs, coverage):
+    out = BUILD / name
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "compile.log"
+    cmd = build_command(name, opts, coverage)
+
+    # Reuse a binary built by the same command after its newest input changed.
     # The job count only changes how the C++ is grouped, so it is left out.
     stamp = out / "stamp.txt"
     binary = out / "obj" / "sim"
-    if (binary.exists() and stamp.exists() and stamp.read_text() == " ".join(cmd)
-            and binary.stat().st_mtime > newest):
+    if not opts["pre"] and build_current(name, opts, cmd):
         return {"ok": True, "note": "up to date", "wall": 0.0, "cpu": 0.0, "fresh": False, "coverage": coverage}
     stamp.unlink(missing_ok=True)
     start = time.time()
@@ -227,7 +274,8 @@ def run_test(name, opts, seed, coverage):
     if "gen" in opts:
         code, cpu = run_timed(opts["gen"].replace("{dir}", str(test_dir)), log, shell=True)
         if code != 0:
-            return {"ok": False, "why": "input generation failed", "wall": time.time() - start, "cpu": cpu}
+            return {"ok": False, "why": "input generation failed", "wall": time.time() - start, "cpu": cpu,
+                    "started": start}
     code, more = run_timed(cmd, log, timeout=int(opts["timeout"]), mode="a" if "gen" in opts else "w")
     cpu += more
     text = log.read_text(errors="replace")
@@ -236,7 +284,7 @@ def run_test(name, opts, seed, coverage):
     else:
         ok = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
         why = "" if ok else f"exit {code}"
-    return {"ok": ok, "why": why, "wall": time.time() - start, "cpu": cpu,
+    return {"ok": ok, "why": why, "wall": time.time() - start, "cpu": cpu, "started": start,
             "coverage": str(cover_file.relative_to(ROOT)) if cover_file.exists() else None}
 
 
@@ -287,8 +335,7 @@ def main():
 
     needed = sorted({o["build"] for _, o in selected})
     tests_of = {b: [(n, o) for n, o in selected if o["build"] == b] for b in needed}
-    newest = newest_source()
-    results = {"builds": {}, "tests": {}, "coverage": coverage, "sources": newest}
+    results = {"builds": {}, "tests": {}}
     lock = threading.Condition()
     ready = []  # heap of (-expected seconds, order, kind, name, slots)
     order = iter(range(1 << 30))
@@ -302,7 +349,9 @@ def main():
     run_start = time.time()
 
     def report_test(name, opts, res):
-        res.update(build=opts["build"], seed=seeds[name], known=name in known, sources=newest)
+        binary = BUILD / opts["build"] / "obj" / "sim"
+        res.update(build=opts["build"], seed=seeds[name], known=name in known, signature=test_signature(opts),
+                   binary=binary.stat().st_mtime if binary.exists() else None)
         results["tests"][name] = res
         rel = f"build/sim/{opts['build']}/{name}.log"
         timing = f"{res['wall']:.0f} s, cpu {res['cpu']:.0f} s, seed {seeds[name]}"
@@ -334,7 +383,7 @@ def main():
                 _, _, kind, name, slots = heapq.heappop(ready)
                 free -= slots
             if kind == "build":
-                res = compile_build(name, builds[name], slots, coverage, newest)
+                res = compile_build(name, builds[name], slots, coverage)
                 with lock:
                     free += slots
                     results["builds"][name] = res
@@ -366,7 +415,7 @@ def main():
     # Keep earlier results of tests not run this time, so make coverage can judge them
     merged = {"builds": {**history.get("builds", {}), **results["builds"]},
               "tests": {**history.get("tests", {}), **results["tests"]},
-              "coverage": coverage, "sources": newest}
+              }
     for name, res in results["builds"].items():
         if res["fresh"]:
             for tname, tres in list(merged["tests"].items()):

@@ -27,21 +27,18 @@ def data_files():
         results = json.loads(run_tests.RESULTS.read_text())
     except (OSError, ValueError):
         fail("no test results, run make test first")
-    _, tests = run_tests.parse_manifests()
+    builds, tests = run_tests.parse_manifests()
     known = run_tests.known_issues()
-    newest = run_tests.newest_source()
     files, problems, skipped = [], [], []
     for name, opts in tests:
         res = results["tests"].get(name)
-        build = results["builds"].get(opts["build"], {})
+        stale = res and run_tests.test_current(name, opts, res, builds)
         if res is None:
             problems.append(f"{name}: not run")
-        elif res.get("sources", 0) < newest:
-            problems.append(f"{name}: run before the latest source change")
+        elif stale:
+            problems.append(f"{name}: stale, {stale}")
         elif res.get("seed") != run_tests.test_seed(name):
             problems.append(f"{name}: run on seed {res.get('seed')}, not its own")
-        elif not build.get("coverage"):
-            problems.append(f"{name}: build {opts['build']} has no coverage")
         elif not res.get("coverage") or not (ROOT / res["coverage"]).exists():
             if name in known and not res["ok"]:
                 skipped.append(name)

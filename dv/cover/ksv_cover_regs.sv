@@ -59,15 +59,76 @@ module ksv_cover_regs_seq
   assign at_mid      = (record_row != '0) && (record_row < num_rows - 1'b1);
 
   // STATUS CODES BY ROW
-  // Status 1 to 10 each at row 0, inside the job and on the last row
-  for (genvar code = 1; code <= 10; code++) begin : gen_status
-    cov_row0: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      record_valid && (record_status == status_e'(code)) && at_row0);
-    cov_mid: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      record_valid && (record_status == status_e'(code)) && at_mid);
-    cov_last: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      record_valid && (record_status == status_e'(code)) && at_last);
-  end
+  // Written out per code, because Verilator counts a cover in a generate loop once
+  cov_column_range_row0: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusColumnRange) && at_row0);
+  cov_column_range_mid: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusColumnRange) && at_mid);
+  cov_column_range_last: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusColumnRange) && at_last);
+
+  cov_pointer_order_row0: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusPointerOrder) && at_row0);
+  cov_pointer_order_mid: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusPointerOrder) && at_mid);
+  cov_pointer_order_last: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusPointerOrder) && at_last);
+
+  cov_table_range_row0: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusTableRange) && at_row0);
+  cov_table_range_mid: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusTableRange) && at_mid);
+  cov_table_range_last: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusTableRange) && at_last);
+
+  cov_struct_slverr_row0: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusStructSlverr) && at_row0);
+  cov_struct_slverr_mid: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusStructSlverr) && at_mid);
+  cov_struct_slverr_last: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusStructSlverr) && at_last);
+
+  cov_struct_decerr_row0: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusStructDecerr) && at_row0);
+  cov_struct_decerr_mid: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusStructDecerr) && at_mid);
+  cov_struct_decerr_last: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusStructDecerr) && at_last);
+
+  cov_table_slverr_row0: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusTableSlverr) && at_row0);
+  cov_table_slverr_mid: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusTableSlverr) && at_mid);
+  cov_table_slverr_last: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusTableSlverr) && at_last);
+
+  cov_table_decerr_row0: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusTableDecerr) && at_row0);
+  cov_table_decerr_mid: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusTableDecerr) && at_mid);
+  cov_table_decerr_last: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusTableDecerr) && at_last);
+
+  cov_witness_slverr_row0: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusWitnessSlverr) && at_row0);
+  cov_witness_slverr_mid: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusWitnessSlverr) && at_mid);
+  cov_witness_slverr_last: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusWitnessSlverr) && at_last);
+
+  cov_witness_decerr_row0: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusWitnessDecerr) && at_row0);
+  cov_witness_decerr_mid: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusWitnessDecerr) && at_mid);
+  cov_witness_decerr_last: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusWitnessDecerr) && at_last);
+
+  cov_abort_row0: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusAbort) && at_row0);
+  cov_abort_mid: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusAbort) && at_mid);
+  cov_abort_last: cover property (@(posedge clk_i) disable iff (!rst_ni)
+    record_valid && (record_status == StatusAbort) && at_last);
 
   cov_status_ok: cover property (@(posedge clk_i) disable iff (!rst_ni)
     record_valid && (record_status == StatusOk) && (num_rows != '0));
