@@ -89,6 +89,9 @@ def read_exclusions():
         target, _, reason = line.partition(" ")
         if not reason.strip():
             fail(f"{EXCLUSIONS.name}:{lineno}: exclusion without a reason")
+        if target == "assertions":
+            rules.append({"kind": "assertions", "where": lineno, "used": 0})
+            continue
         if target.startswith("cover:"):
             rules.append({"kind": "cover", "key": target[6:], "where": lineno, "used": 0})
             continue
@@ -99,6 +102,22 @@ def read_exclusions():
         rules.append({"kind": "lines", "file": match.group(1), "where": lineno, "used": 0,
                       "lines": set(range(first, int(match.group(3) or first) + 1))})
     return rules
+
+
+def checking_lines(name, cache={}):
+    """Lines of an RTL file inside `ifndef SYNTHESIS regions, which hold the assertions."""
+    if name not in cache:
+        lines, depth = set(), 0
+        for number, text in enumerate((ROOT / name).read_text().splitlines(), 1):
+            word = text.strip().split()[:2]
+            if word == ["`ifndef", "SYNTHESIS"] or (depth and word[:1] in (["`ifdef"], ["`ifndef"])):
+                depth += 1
+            elif depth and word[:1] == ["`endif"]:
+                depth -= 1
+            if depth:
+                lines.add(number)
+        cache[name] = lines
+    return cache[name]
 
 
 def declared_covers():
@@ -135,7 +154,8 @@ def main():
             continue
         lines = span(fields) or {int(fields["l"])}
         for rule in rules:
-            if rule["kind"] == "lines" and rule["file"] == name and lines & rule["lines"]:
+            if ((rule["kind"] == "lines" and rule["file"] == name and lines & rule["lines"])
+                    or (rule["kind"] == "assertions" and lines <= checking_lines(name))):
                 rule["used"] += 1
                 break
         else:
