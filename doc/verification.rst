@@ -133,17 +133,23 @@ merges the files with ``verilator_coverage``, writes annotated sources into
 
 - A line is a source line inside a Verilator line-coverage block. It is hit
   when any block that contains it was entered in any test of either build.
-- A branch is an ``if``, ``else`` or ``case`` arm point of the same data. A
-  branch that exists in one build only counts in that build.
+- A branch is an ``if``, ``else``, ``case`` or ``?:`` arm from Verilator's
+  branch points, including the implied ``else`` of an ``if`` without one.
+  A branch that exists in one build only counts in that build.
 - Only files under ``rtl/`` count. The testbenches and the bind files do
   not.
-- Exclusions are listed in ``dv/cover/exclusions.txt``, each with its
-  reason. An exclusion that matches no point fails the target.
+- Code under ```ifndef SYNTHESIS`` is excluded, because it holds the
+  assertions, and Verilator counts the failure action of every assertion
+  as a block that a passing test never enters.
+- Every exclusion is listed in ``dv/cover/exclusions.txt`` with its reason.
+  An exclusion that matches no point fails the target.
 
 The target fails when lines or branches are below 90%, when a cover point
-is not hit, or when the data is missing or stale. Data is stale when a file
-under ``rtl/``, ``dv/`` or ``formal/`` changed after the run that wrote it,
-or when it came from another seed or from a build without coverage
+is not hit, or when the data is missing or stale. The data of a test is
+stale when its binary is older than any file that Verilator read for it
+(the list in the build's ``__ver.d`` file), when the binary was rebuilt
+after the run, when the test's manifest line or its input generator
+changed, or when it ran on another seed or in a build without coverage
 (``--no-coverage``). A test listed in the README's known issues that fails
 without writing data is named in the output.
 
@@ -165,9 +171,14 @@ nonzero in any test of either build, counting the unit testbenches.
      - points
      - condition
    * - ``ksv_cover_regs.sv``
-     - ``gen_status[1..10]`` ``cov_row0``, ``cov_mid``, ``cov_last``
-     - a completion record with each error status (column range to abort)
-       at row 0, at a row inside the job and on row N-1
+     - ``cov_<status>_row0``, ``cov_<status>_mid``, ``cov_<status>_last``
+     - a completion record with each error status (``column_range``,
+       ``pointer_order``, ``table_range``, ``struct_slverr``,
+       ``struct_decerr``, ``table_slverr``, ``table_decerr``,
+       ``witness_slverr``, ``witness_decerr``, ``abort``) at row 0, at a
+       row inside the job and on row N-1. Verilator counts a cover inside
+       a generate loop once for all iterations, so the 30 points are
+       written out
    * -
      - ``cov_status_ok``, ``cov_status_ok_no_rows``
      - a clean record, with rows and with N = 0
