@@ -27,21 +27,18 @@ def data_files():
         results = json.loads(run_tests.RESULTS.read_text())
     except (OSError, ValueError):
         fail("no test results, run make test first")
-    _, tests = run_tests.parse_manifests()
+    builds, tests = run_tests.parse_manifests()
     known = run_tests.known_issues()
-    newest = run_tests.newest_source()
     files, problems, skipped = [], [], []
     for name, opts in tests:
         res = results["tests"].get(name)
-        build = results["builds"].get(opts["build"], {})
+        stale = res and run_tests.test_current(name, opts, res, builds)
         if res is None:
             problems.append(f"{name}: not run")
-        elif res.get("sources", 0) < newest:
-            problems.append(f"{name}: run before the latest source change")
+        elif stale:
+            problems.append(f"{name}: stale, {stale}")
         elif res.get("seed") != run_tests.test_seed(name):
             problems.append(f"{name}: run on seed {res.get('seed')}, not its own")
-        elif not build.get("coverage"):
-            problems.append(f"{name}: build {opts['build']} has no coverage")
         elif not res.get("coverage") or not (ROOT / res["coverage"]).exists():
             if name in known and not res["ok"]:
                 skipped.append(name)
@@ -92,6 +89,9 @@ def read_exclusions():
         target, _, reason = line.partition(" ")
         if not reason.strip():
             fail(f"{EXCLUSIONS.name}:{lineno}: exclusion without a reason")
+        if target == "assertions":
+            rules.append({"kind": "assertions", "where": lineno, "used": 0})
+            continue
         if target.startswith("cover:"):
             rules.append({"kind": "cover", "key": target[6:], "where": lineno, "used": 0})
             continue
@@ -102,6 +102,22 @@ def read_exclusions():
         rules.append({"kind": "lines", "file": match.group(1), "where": lineno, "used": 0,
                       "lines": set(range(first, int(match.group(3) or first) + 1))})
     return rules
+
+
+def checking_lines(name, cache={}):
+    """Lines of an RTL file inside `ifndef SYNTHESIS regions, which hold the assertions."""
+    if name not in cache:
+        lines, depth = set(), 0
+        for number, text in enumerate((ROOT / name).read_text().splitlines(), 1):
+            word = text.strip().split()[:2]
+            if word == ["`ifndef", "SYNTHESIS"] or (depth and word[:1] in (["`ifdef"], ["`ifndef"])):
+                depth += 1
+            elif depth and word[:1] == ["`endif"]:
+                depth -= 1
+            if depth:
+                lines.add(number)
+        cache[name] = lines
+    return cache[name]
 
 
 def declared_covers():
@@ -138,7 +154,8 @@ def main():
             continue
         lines = span(fields) or {int(fields["l"])}
         for rule in rules:
-            if rule["kind"] == "lines" and rule["file"] == name and lines & rule["lines"]:
+            if ((rule["kind"] == "lines" and rule["file"] == name and lines & rule["lines"])
+                    or (rule["kind"] == "assertions" and lines <= checking_lines(name))):
                 rule["used"] += 1
                 break
         else:
