@@ -101,8 +101,13 @@ module ksv_struct
   logic                        limit_valid;
   logic                        limit_start;
   word_t     [NumMatrices-1:0] limit;
+  logic      [NumMatrices-1:0] limit_grow;
+  logic      [NumMatrices-1:0] entry_live;
+  logic      [     SlotBits:0] slot_spare;
+  logic      [     SlotBits:0] admit_wait;
   logic                        open_done;
   logic                        open_busy;
+  logic                        open_slack;
   logic                        slot_free_valid;
   slot_t                       slot_free;
   logic      [     SlotBits:0] slot_free_count;
@@ -126,8 +131,13 @@ module ksv_struct
       .limit_valid_i    (limit_valid),
       .limit_start_i    (limit_start),
       .limit_i          (limit),
+      .limit_grow_i     (limit_grow),
       .open_done_i      (open_done),
       .open_busy_i      (open_busy),
+      .open_slack_i     (open_slack),
+      .entry_live_o     (entry_live),
+      .slot_spare_o     (slot_spare),
+      .admit_wait_i     (admit_wait),
       .slot_free_valid_i(slot_free_valid),
       .slot_free_i      (slot_free),
       .slot_free_count_i(slot_free_count),
@@ -182,6 +192,7 @@ module ksv_struct
   logic                        open_desc_valid;
   logic                        open_desc_ready;
   logic                        open_desc_room;
+  logic                        open_desc_slack;
   logic                        lane_valid;
   lane_t     [NumMatrices-1:0] lane;
   logic                        open_err_pending;
@@ -206,12 +217,18 @@ module ksv_struct
       .desc_o          (open_desc),
       .desc_valid_o    (open_desc_valid),
       .desc_room_i     (open_desc_room),
+      .desc_slack_i    (open_desc_slack),
       .limit_valid_o   (limit_valid),
       .limit_start_o   (limit_start),
       .limit_o         (limit),
+      .limit_grow_o    (limit_grow),
+      .entry_live_i    (entry_live),
+      .slot_spare_i    (slot_spare),
+      .admit_wait_o    (admit_wait),
       .lane_valid_o    (lane_valid),
       .lane_o          (lane),
       .busy_o          (open_busy),
+      .slack_o         (open_slack),
       .done_o          (open_done),
       .err_pending_o   (open_err_pending),
       .err_row_o       (open_err_row),
@@ -228,7 +245,8 @@ module ksv_struct
   ksv_struct_rowq #(
       .T      (row_desc_t),
       .Depth  (RowQueueDepth),
-      .Reserve(4)
+      .Reserve(4),
+      .Slack  (QueueSlack)
   ) u_rowq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -240,6 +258,7 @@ module ksv_struct
       .out_valid_o(emit_desc_valid),
       .out_ready_i(emit_desc_ready),
       .room_o     (open_desc_room),
+      .slack_o    (open_desc_slack),
       .empty_o    (rowq_empty)
   );
 

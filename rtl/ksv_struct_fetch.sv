@@ -15,8 +15,15 @@ module ksv_struct_fetch
     input logic                    limit_valid_i,
     input logic                    limit_start_i,
     input word_t [NumMatrices-1:0] limit_i,        // entry index past the last justified entry
+    input logic  [NumMatrices-1:0] limit_grow_i,   // the limit moves for these matrices
     input logic                    open_done_i,
     input logic                    open_busy_i,
+    input logic                    open_slack_i,   // the opener can use pointers far ahead
+
+    // Slot admission of the opener
+    output logic [NumMatrices-1:0] entry_live_o,  // entry stream holds a slot or a reserve
+    output logic [     SlotBits:0] slot_spare_o,  // free slots beyond the reserve
+    input  logic [     SlotBits:0] admit_wait_i,  // slots the stalled opener waits for
 
     input  logic                       slot_free_valid_i,
     input  slot_t                      slot_free_i,
@@ -163,28 +170,82 @@ module ksv_struct_fetch
   // An entry stream sends a burst short of its block end only when it holds
   // nothing and the opener has paused, or when no further pointer can come.
   // Bursts trimmed at every new row would spend a 1 KiB slot on a few entries.
-  logic    [NumStreams-1:0] eligible;
-  logic    [NumStreams-1:0] request;
-  logic    [NumStreams-1:0] grant;
-  logic                     grant_valid;
-  logic                     ar_in_ready;
-  stream_t                  grant_stream;
+  logic    [      NumStreams-1:0] eligible;
+  logic    [      NumStreams-1:0] request;
+  logic    [      NumStreams-1:0] grant;
+  logic                           grant_valid;
+  logic                           ar_in_ready;
+  stream_t                        grant_stream;
 
-  // The caps add up to more than 16 slots. A stream takes a slot only while one
-  // stays free for every other stream that holds none, or the buffer could fill
-  // while the emitter waits on a stream without a slot.
-  logic    [    SlotBits:0] spare_needed    [NumStreams];
-  logic    [    SlotBits:0] streams_without;
+  // RESERVE
+  // A stream that holds no slot but has data to fetch is hungry, and one free
+  // slot is kept for each hungry stream. The caps add up to more than 16, and
+  // without the reserve the buffer could fill while the emitter waits on a
+  // stream without a slot. A stream with nothing to fetch needs no reserve,
+  // because the opener admits a row that gives it data only while a slot is
+  // spare. The candidate lags a limit move, so a recent move counts as data.
+  logic    [NeedSettleCycles-1:0] grow_q       [NumMatrices];
+  logic    [      NumStreams-1:0] hungry;
+  logic    [          SlotBits:0] hungry_count;
+  logic    [          SlotBits:0] spare_needed [ NumStreams];
+  logic    [          SlotBits:0] admit_wait_q;
 
-  assign streams_without = ($bits(streams_without))'($countones(stream_none_i));
+  // The opener's wait is only advice to the other streams, so it is registered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_wait_q <= '0;
+    end else begin
+      admit_wait_q <= admit_wait_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int m = 0; m < NumMatrices; m++) begin
+        grow_q[m] <= '0;
+      end
+    end else if (clear_i) begin
+      for (int m = 0; m < NumMatrices; m++) begin
+        grow_q[m] <= '0;
+      end
+    end else begin
+      for (int m = 0; m < NumMatrices; m++) begin
+        grow_q[m] <= {grow_q[m][NeedSettleCycles-2:0], limit_valid_i && limit_grow_i[m]};
+      end
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
-      spare_needed[s] = streams_without - ($bits(streams_without))'(stream_none_i[s]);
+      hungry[s] = stream_none_i[s] && cand_valid[s];
+      if (s >= EntryStream0) begin
+        hungry[s] = stream_none_i[s] && (cand_valid[s] || (grow_q[s-EntryStream0] != '0));
+      end
+    end
+  end
+
+  assign hungry_count = ($bits(hungry_count))'($countones(hungry));
+  assign slot_spare_o = slot_free_count_i - hungry_count;
+
+  always_comb begin
+    for (int m = 0; m < NumMatrices; m++) begin
+      entry_live_o[m] = !stream_none_i[EntryStream0+m] || hungry[EntryStream0+m];
+    end
+  end
+
+  // A hungry stream may use its own reserve. Every other stream also leaves
+  // the slots that a stalled opener waits for.
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      if (hungry[s]) begin
+        spare_needed[s] = hungry_count - 1'b1;
+      end else begin
+        spare_needed[s] = hungry_count + admit_wait_q;
+      end
       eligible[s] = cand_valid[s] && stream_room_i[s] && (slot_free_count_i > spare_needed[s]);
-      // The last pointer slot needs spare room, so far-ahead pointers never hold back entries
-      if (s < EntryStream0 && stream_deep_i[s]) begin
-        eligible[s] = eligible[s] && (slot_free_count_i > spare_needed[s] + (SlotBits + 1)'(PtrDeepSpare));
+      // Pointers past the base cap help only while the opener is not held by its queues
+      if (s < EntryStream0 && stream_deep_i[s] && !open_slack_i) begin
+        eligible[s] = 1'b0;
       end
       if (s >= EntryStream0) begin
         eligible[s] = eligible[s]
@@ -249,6 +310,12 @@ module ksv_struct_fetch
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Every hungry stream can always get a slot, which keeps the streams live
+  property p_reserve_kept;
+    @(posedge clk_i) disable iff (!rst_ni) slot_free_count_i >= hungry_count;
+  endproperty
+  assert property (p_reserve_kept);
+
   property p_issue_has_slot;
     @(posedge clk_i) disable iff (!rst_ni) issue_o |-> slot_free_valid_i && ar_in_ready;
   endproperty

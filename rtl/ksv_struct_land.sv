@@ -299,14 +299,6 @@ module ksv_struct_land
   endproperty
   assert property (p_r_last);
 
-  // A stream without a slot can always get one, which keeps the streams live
-  property p_slot_for_every_stream;
-    @(posedge clk_i) disable iff (!rst_ni) 32'(free_count_o) >= 32'($countones(
-        slot_none
-    ));
-  endproperty
-  assert property (p_slot_for_every_stream);
-
   property p_stream_cap;
     @(posedge clk_i) disable iff (!rst_ni)
       owned_count[0] <= PtrStreamCap && owned_count[1] <= PtrStreamCap

@@ -23,14 +23,20 @@ module ksv_struct_open
     output row_desc_t desc_o,
     output logic      desc_valid_o,
     input  logic      desc_room_i,
+    input  logic      desc_slack_i,
 
     output logic                    limit_valid_o,
     output logic                    limit_start_o,
     output word_t [NumMatrices-1:0] limit_o,
+    output logic  [NumMatrices-1:0] limit_grow_o,
+    input  logic  [NumMatrices-1:0] entry_live_i,   // entry stream holds a slot or a reserve
+    input  logic  [     SlotBits:0] slot_spare_i,
+    output logic  [     SlotBits:0] admit_wait_o,
     output logic                    lane_valid_o,
     output lane_t [NumMatrices-1:0] lane_o,
 
     output logic    busy_o,
+    output logic    slack_o,  // both queues have slack, so more pointers are useful
     output logic    done_o,
     output logic    err_pending_o,
     output row_t    err_row_o,
@@ -51,6 +57,7 @@ module ksv_struct_open
   logic                      halt_q;
   logic                      rows_left;
   logic                      take;
+  logic                      hold;
   logic                      credit;
   logic                      open_room;
   logic                      t_valid_q;
@@ -64,7 +71,7 @@ module ksv_struct_open
   assign rows_left = prime_done_q ? (next_row_q < rows_i) : (rows_i != '0);
   // Rows in T, S1 and S2 are covered by the reserve of both queues
   assign credit = open_room && desc_room_i;
-  assign take = enable_i && !halt_q && rows_left && (&beat_valid_i) && credit;
+  assign take = enable_i && !halt_q && !hold && rows_left && (&beat_valid_i) && credit;
 
   always_comb begin
     any_bad  = 1'b0;
@@ -111,8 +118,10 @@ module ksv_struct_open
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t_valid_q <= 1'b0;
-    end else begin
-      t_valid_q <= take && !clear_i;
+    end else if (clear_i) begin
+      t_valid_q <= 1'b0;
+    end else if (!hold) begin
+      t_valid_q <= take;
     end
   end
 
@@ -141,21 +150,25 @@ module ksv_struct_open
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= t_valid_q && !clear_i;
+    end else if (clear_i) begin
+      s1_valid_q <= 1'b0;
+    end else if (!hold) begin
+      s1_valid_q <= t_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s1_prime_q <= t_prime_q;
-    s1_row_q   <= t_row_q;
-    s1_new_q   <= t_new_q;
-    s1_bad_q   <= t_bad_q;
-    s1_code_q  <= t_code_q;
-    for (int m = 0; m < NumMatrices; m++) begin
-      s1_old_high_q[m] <= t_old_q[m][WordBits-1:HalfBits];
-      {s1_borrow_q[m], s1_diff_low_q[m]} <= {1'b0, t_new_q[m][HalfBits-1:0]}
+    if (!hold) begin
+      s1_prime_q <= t_prime_q;
+      s1_row_q   <= t_row_q;
+      s1_new_q   <= t_new_q;
+      s1_bad_q   <= t_bad_q;
+      s1_code_q  <= t_code_q;
+      for (int m = 0; m < NumMatrices; m++) begin
+        s1_old_high_q[m] <= t_old_q[m][WordBits-1:HalfBits];
+        {s1_borrow_q[m], s1_diff_low_q[m]} <= {1'b0, t_new_q[m][HalfBits-1:0]}
                                            - {1'b0, t_old_q[m][HalfBits-1:0]};
+      end
     end
   end
 
@@ -172,29 +185,34 @@ module ksv_struct_open
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q && !clear_i;
+    end else if (clear_i) begin
+      s2_valid_q <= 1'b0;
+    end else if (!hold) begin
+      s2_valid_q <= s1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s2_prime_q <= s1_prime_q;
-    s2_row_q   <= s1_row_q;
-    s2_new_q   <= s1_new_q;
-    s2_bad_q   <= s1_bad_q;
-    s2_code_q  <= s1_code_q;
-    for (int m = 0; m < NumMatrices; m++) begin
-      {s2_order_q[m], s2_len_q[m][WordBits-1:HalfBits]} <=
+    if (!hold) begin
+      s2_prime_q <= s1_prime_q;
+      s2_row_q   <= s1_row_q;
+      s2_new_q   <= s1_new_q;
+      s2_bad_q   <= s1_bad_q;
+      s2_code_q  <= s1_code_q;
+      for (int m = 0; m < NumMatrices; m++) begin
+        {s2_order_q[m], s2_len_q[m][WordBits-1:HalfBits]} <=
           {1'b0, s1_new_q[m][WordBits-1:HalfBits]} - {1'b0, s1_old_high_q[m]}
           - (HalfBits + 1)'(s1_borrow_q[m]);
-      s2_len_q[m][HalfBits-1:0] <= s1_diff_low_q[m];
-      s2_low_zero_q[m] <= (s1_diff_low_q[m] == '0);
+        s2_len_q[m][HalfBits-1:0] <= s1_diff_low_q[m];
+        s2_low_zero_q[m] <= (s1_diff_low_q[m] == '0);
+      end
     end
   end
 
   // DECISION
   logic                        s2_killed;
   logic                        s2_live;
+  logic                        passed;
   logic      [NumMatrices-1:0] s2_empty;
   logic                        push;
   row_desc_t                   push_desc;
@@ -205,15 +223,28 @@ module ksv_struct_open
     end
   end
 
-  assign s2_killed        = s2_prime_q ? (rows_i == '0) : (s2_row_q >= rows_i);
-  assign s2_live          = s2_valid_q && !halt_q && !s2_killed;
-  assign push             = s2_live && !s2_bad_q && !s2_prime_q && (s2_order_q == '0);
+  assign s2_killed = s2_prime_q ? (rows_i == '0) : (s2_row_q >= rows_i);
+  assign s2_live   = s2_valid_q && !halt_q && !s2_killed;
+  assign passed    = s2_live && !s2_bad_q && !s2_prime_q && (s2_order_q == '0);
+
+  // SLOT ADMISSION
+  // A row that gives entries to a stream with no slot and no reserve waits here
+  // until a slot is spare, so the reserve never exceeds the free slots.
+  logic [NumMatrices-1:0] need_new;
+  logic [     SlotBits:0] need_count;
+
+  assign need_new         = passed ? (~s2_empty & ~entry_live_i) : '0;
+  assign need_count       = ($bits(need_count))'($countones(need_new));
+  assign hold             = (need_new != '0) && (slot_spare_i <= need_count);
+  assign push             = passed && !hold;
+  assign admit_wait_o     = hold ? need_count : '0;
+  assign limit_grow_o     = s2_prime_q ? '0 : ~s2_empty;
 
   assign push_desc.row    = s2_row_q;
   assign push_desc.empty  = s2_empty;
   assign push_desc.length = s2_len_q;
 
-  assign limit_valid_o    = s2_live && !s2_bad_q && (s2_prime_q || (s2_order_q == '0));
+  assign limit_valid_o    = s2_live && !s2_bad_q && (s2_prime_q || (s2_order_q == '0)) && !hold;
   assign limit_start_o    = s2_prime_q;
   assign limit_o          = s2_new_q;
   assign lane_valid_o     = s2_live && !s2_bad_q && s2_prime_q;
@@ -262,6 +293,8 @@ module ksv_struct_open
   logic          head_killed;
   logic          present_q;
   logic          open_empty;
+  logic          open_slack;
+  logic          slack_q;
   logic          open_fire;
   logic          open_ready;
 
@@ -271,7 +304,8 @@ module ksv_struct_open
   ksv_struct_rowq #(
       .T      (ksv_row_open_t),
       .Depth  (OpenQueueDepth),
-      .Reserve(4)
+      .Reserve(4),
+      .Slack  (QueueSlack)
   ) u_open_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -283,6 +317,7 @@ module ksv_struct_open
       .out_valid_o(head_valid),
       .out_ready_i(head_pop),
       .room_o     (open_room),
+      .slack_o    (open_slack),
       .empty_o    (open_empty)
   );
 
@@ -318,7 +353,16 @@ module ksv_struct_open
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slack_q <= 1'b0;
+    end else begin
+      slack_q <= open_slack && desc_slack_i;
+    end
+  end
+
   assign busy_o = (busy_q != '0);
+  assign slack_o = slack_q;
   assign done_o = (halt_q || !rows_left) && !t_valid_q && !s1_valid_q && !s2_valid_q && open_empty;
   assign err_pending_o = err_pending_q && open_empty;
   assign err_row_o = err_row_q;

@@ -8,9 +8,9 @@ package ksv_struct_pkg;
   localparam int unsigned StreamBits = 3;
   localparam int unsigned EntryStream0 = 3;
   localparam int unsigned PtrStreamCap = 4;
-  localparam int unsigned PtrBaseCap = 3;  // beyond this a pointer stream leaves room
-  localparam int unsigned PtrDeepSpare = 3;
+  localparam int unsigned PtrBaseCap = 3;  // beyond this only while the opener has queue slack
   localparam int unsigned EntryStreamCap = 4;
+  localparam int unsigned NeedSettleCycles = 5;  // from a limit move to its candidate
 
   // LANDING BUFFER
   localparam int unsigned NumSlots = 16;
@@ -31,6 +31,7 @@ package ksv_struct_pkg;
   // ROW DESCRIPTORS
   localparam int unsigned RowQueueDepth = 512;  // latency plus one block of one-entry rows
   localparam int unsigned OpenQueueDepth = 256;
+  localparam int unsigned QueueSlack = 32;  // free places that let pointer streams run deep
 
   typedef logic [WordBits-1:0] word_t;
   typedef logic [StreamBits-1:0] stream_t;

@@ -4,7 +4,8 @@ module ksv_struct_rowq
 #(
     parameter type         T       = row_desc_t,
     parameter int unsigned Depth   = RowQueueDepth,
-    parameter int unsigned Reserve = 4               // room_o needs this many free places
+    parameter int unsigned Reserve = 4,              // room_o needs this many free places
+    parameter int unsigned Slack   = 32              // slack_o needs this many more
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,6 +20,7 @@ module ksv_struct_rowq
     input  logic out_ready_i,
 
     output logic room_o,
+    output logic slack_o,
     output logic empty_o
 );
 
@@ -100,6 +102,7 @@ module ksv_struct_rowq
   );
 
   assign room_o  = (32'(used_q) + Reserve <= Depth);
+  assign slack_o = (32'(used_q) + Reserve + Slack <= Depth);
   assign empty_o = (used_q == '0) && !inflight_q && !out_valid_o;
 
   // ASSERTIONS

@@ -8,6 +8,7 @@ module tb_ksv_struct;
   localparam int unsigned StructIds = 16;
   localparam int unsigned AllIds = 32;
   localparam longint JobTimeout = 400000;
+  localparam longint KillFetchWindow = 6;
   localparam logic [63:0] TableBase = 64'h0000_0070_0000_0000;
 
   // CLOCK AND RESET
@@ -148,6 +149,9 @@ module tb_ksv_struct;
   bit                     exp_err_in_entry;
   longint                 forced_kill;  // -1 when unused
   longint                 forced_kill_cycle;
+  bit                     kill_at_emitted;  // kill at or below the row being emitted
+  int                     kill_need;  // entries of rows below the kill row
+  longint                 kill_point_cycle;  // kill applied and every entry below it out
 
   // Stream regions by beat address, inclusive
   logic            [63:0] region_lo                                        [2*NumMat];
@@ -167,6 +171,7 @@ module tb_ksv_struct;
   int                     late_opens;
   int                     late_entries;
   longint                 first_entry_cycle;
+  longint                 job_start_cycle;
   longint                 entry_cycle_mark                                 [       $];
   longint                 open_cycle_mark                                  [       $];
   int                     starve_no_row;  // emitter queue empty
@@ -780,6 +785,7 @@ module tb_ksv_struct;
     late_entries      = 0;
     forced_kill       = -1;
     forced_kill_cycle = -1;
+    kill_point_cycle  = -1;
     open_cycle.delete();
     entry_cycle_mark.delete();
     open_cycle_mark.delete();
@@ -798,6 +804,7 @@ module tb_ksv_struct;
     @(posedge clk);
     job_start <= 1'b0;
     start = cycle;
+    job_start_cycle = cycle;
     @(posedge clk);
     if (idle) begin
       fail("idle right after job start");
@@ -807,11 +814,23 @@ module tb_ksv_struct;
       @(posedge clk);
       if (kill_at_entry >= 0 && forced_kill < 0 && got_entries >= kill_at_entry) begin
         longint k;
-        k = longint'(entry.row) - 6 + longint'($urandom_range(30));
+        if (kill_at_emitted) begin
+          k = longint'(entry.row) - longint'($urandom_range(3));
+        end else begin
+          k = longint'(entry.row) - 6 + longint'($urandom_range(30));
+        end
         if (k < 0) k = 0;
         if (k > longint'(num_rows)) k = longint'(num_rows);
         forced_kill_cycle = cycle + 1;
         forced_kill       = k;
+        kill_need         = 0;
+        while (kill_need < exp_entries.size() && longint'(exp_entries[kill_need].row) < k) begin
+          kill_need++;
+        end
+      end
+      if (forced_kill >= 0 && kill_point_cycle < 0 && cycle > forced_kill_cycle
+          && got_entries >= kill_need) begin
+        kill_point_cycle = cycle;
       end
       if (reset_after >= 0 && cycle - start == reset_after) begin
         rst_n <= 1'b0;
@@ -980,6 +999,7 @@ module tb_ksv_struct;
     job         = '0;
     job_start   = 1'b0;
     forced_kill = -1;
+    kill_at_emitted = 0;
     ring_size   = 0;
     ring_lag    = 0;
     set_traffic(0);
@@ -1163,6 +1183,47 @@ module tb_ksv_struct;
                  starve_no_row, starve_beat_full, starve_beat);
         if (rate < 0.95) begin
           fail($sformatf("one-entry-row rate %0.3f is below 0.95", rate));
+        end
+      end
+
+      "rate_one": begin
+        int     matrices;
+        int     rows;
+        longint span;
+        longint startup_bound;
+        real    rate;
+        real    floor_rate;
+        if (!$value$plusargs("latency=%d", lat_min)) lat_min = 200;
+        if (!$value$plusargs("matrices=%d", matrices)) matrices = 1;
+        if (!$value$plusargs("rows=%d", rows)) rows = 65536;
+        if (!$value$plusargs("ring=%d", ring_size)) ring_size = 0;
+        if (!$value$plusargs("ring_lag=%d", ring_lag)) ring_lag = 0;
+        lat_max         = lat_min;
+        ar_ready_pct    = 100;
+        r_idle_pct      = 0;
+        entry_ready_pct = 100;
+        open_ready_pct  = 100;
+        coef_pct        = 0;
+        in_order_r      = 1;
+        for (int m = 0; m < NumMat; m++) shapes[m] = (m < matrices) ? ShapeFixed1 : ShapeEmpty;
+        build_job(longint'(rows), shapes, 32'h600);
+        run_job($sformatf("one-entry rows in %0d matrices", matrices), -1);
+        // The unit's rate is one entry per cycle, so the job may take its
+        // entries plus a start-up of startup_bound cycles from job_start to the
+        // last entry. Start-up is the pointer read, up to two blocks of rows
+        // before the first full entry block of every matrix is justified, one
+        // more block while the pointer streams hold their first slots, the
+        // entry read, and 64 cycles of pipeline.
+        startup_bound = 2 * longint'(lat_min) + 3 * 128 + 64;
+        span          = entry_cycle_mark[$] - job_start_cycle + 1;
+        rate          = real'(got_entries) / real'(span);
+        floor_rate    = real'(got_entries) / real'(longint'(got_entries) + startup_bound);
+        $display("RATE one-entry rows in %0d of 3 matrices at latency %0d, ring %0d: %0.4f, threshold %0.4f",
+                 matrices, lat_min, ring_size, rate, floor_rate);
+        $display("%0d entries in %0d cycles, start-up bound %0d, first entry after %0d cycles",
+                 got_entries, span, startup_bound, first_entry_cycle - job_start_cycle);
+        if (rate < floor_rate) begin
+          fail($sformatf("one-entry-row rate %0.4f is below %0.4f", rate, floor_rate));
         end
       end
 
