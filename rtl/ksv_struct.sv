@@ -105,6 +105,7 @@ module ksv_struct
   logic      [NumMatrices-1:0] entry_live;
   logic      [     SlotBits:0] slot_spare;
   logic      [     SlotBits:0] admit_wait;
+  logic                        entries_done;
   logic                        open_done;
   logic                        open_busy;
   logic                        open_slack;
@@ -135,6 +136,7 @@ module ksv_struct
       .open_done_i      (open_done),
       .open_busy_i      (open_busy),
       .open_slack_i     (open_slack),
+      .entries_done_i   (entries_done),
       .entry_live_o     (entry_live),
       .slot_spare_o     (slot_spare),
       .admit_wait_i     (admit_wait),
@@ -281,29 +283,30 @@ module ksv_struct
   logic     emit_busy;
 
   ksv_struct_emit u_emit (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (job_start_i),
-      .flush_i      (drain_q),
-      .rows_i       (rows_q),
-      .desc_i       (emit_desc),
-      .desc_valid_i (emit_desc_valid),
-      .desc_ready_o (emit_desc_ready),
-      .queue_empty_i(rowq_empty),
-      .opened_i     (opened_q),
-      .lane_valid_i (lane_valid),
-      .lane_i       (lane),
-      .beat_i       (beat[NumStreams-1:EntryStream0]),
-      .beat_valid_i (beat_valid[NumStreams-1:EntryStream0]),
-      .beat_pop_o   (beat_pop[NumStreams-1:EntryStream0]),
-      .entry_o      (entry_o),
-      .entry_valid_o(entry_valid_o),
-      .entry_ready_i(entry_ready_i),
-      .count_o      (count_o),
-      .count_valid_o(count_valid_o),
-      .err_o        (emit_err),
-      .done_o       (emit_done),
-      .busy_o       (emit_busy)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (job_start_i),
+      .flush_i       (drain_q),
+      .rows_i        (rows_q),
+      .desc_i        (emit_desc),
+      .desc_valid_i  (emit_desc_valid),
+      .desc_ready_o  (emit_desc_ready),
+      .queue_empty_i (rowq_empty),
+      .opened_i      (opened_q),
+      .lane_valid_i  (lane_valid),
+      .lane_i        (lane),
+      .beat_i        (beat[NumStreams-1:EntryStream0]),
+      .beat_valid_i  (beat_valid[NumStreams-1:EntryStream0]),
+      .beat_pop_o    (beat_pop[NumStreams-1:EntryStream0]),
+      .entry_o       (entry_o),
+      .entry_valid_o (entry_valid_o),
+      .entry_ready_i (entry_ready_i),
+      .count_o       (count_o),
+      .count_valid_o (count_valid_o),
+      .err_o         (emit_err),
+      .done_o        (emit_done),
+      .entries_done_o(entries_done),
+      .busy_o        (emit_busy)
   );
 
   assign perf_nonzero_o = count_valid_o;

@@ -30,6 +30,7 @@ module ksv_struct_emit
 
     output ksv_err_t err_o,
     output logic     done_o,
+    output logic     entries_done_o,  // no row below the kill row is left to emit
     output logic     busy_o
 );
 
@@ -208,6 +209,23 @@ module ksv_struct_emit
   assign done_o = halt_q || (act_valid_q && killed)
                   || (!act_valid_q && (queue_empty_i || (desc_valid_i && desc_killed)));
   assign busy_o = entry_valid_o;
+
+  // KILL POINT
+  // Rows reach the queue in order and a killed row is never emitted, so once the
+  // active or head row is at or above the kill row no further entry is needed.
+  logic entries_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entries_done_q <= 1'b0;
+    end else if (clear_i) begin
+      entries_done_q <= 1'b0;
+    end else if (halt_q || (act_valid_q && killed) || (!act_valid_q && desc_valid_i && desc_killed)) begin
+      entries_done_q <= 1'b1;
+    end
+  end
+
+  assign entries_done_o = entries_done_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

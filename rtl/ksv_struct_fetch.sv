@@ -19,6 +19,7 @@ module ksv_struct_fetch
     input logic                    open_done_i,
     input logic                    open_busy_i,
     input logic                    open_slack_i,   // the opener can use pointers far ahead
+    input logic                    entries_done_i, // no row below the kill row needs an entry
 
     // Slot admission of the opener
     output logic [NumMatrices-1:0] entry_live_o,  // entry stream holds a slot or a reserve
@@ -248,7 +249,7 @@ module ksv_struct_fetch
         eligible[s] = 1'b0;
       end
       if (s >= EntryStream0) begin
-        eligible[s] = eligible[s]
+        eligible[s] = eligible[s] && !entries_done_i
                       && (cand_full[s] || open_done_i || (stream_none_i[s] && !open_busy_i));
       end
     end

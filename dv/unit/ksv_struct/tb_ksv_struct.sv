@@ -348,6 +348,23 @@ module tb_ksv_struct;
       end
       beat_reads[b] = 1;
     end
+    // Once no row below the kill row needs an entry, every entry read must still
+    // serve such a row. The window covers the kill_row register, the emitter's
+    // kill point register, the grant, the AR slice and the port register.
+    if (k >= NumMat && kill_point_cycle >= 0 && cycle > kill_point_cycle + KillFetchWindow) begin
+      logic [63:0] first_killed;
+      m = k - NumMat;
+      first_killed = ptr[m][forced_kill];
+      if (first_killed == ptr[m][0]
+          || beat > ((entry_base[m] + ((first_killed - 1) << 3)) >> 6)) begin
+        fail($sformatf(
+             "entry read of matrix %0d at %h after the kill serves only rows at or above %0d",
+             m,
+             ar.addr,
+             forced_kill
+             ));
+      end
+    end
     // Entries may be read only up to the largest pointer already returned
     if (k >= NumMat) begin
       m = k - NumMat;
@@ -1184,6 +1201,23 @@ module tb_ksv_struct;
         if (rate < 0.95) begin
           fail($sformatf("one-entry-row rate %0.3f is below 0.95", rate));
         end
+      end
+
+      "kill_fetch": begin
+        // Kills at or below the row being emitted, as the block's own error
+        // reports and abort give them, in jobs of short rows
+        kill_at_emitted = 1;
+        for (int n = 0; n < 16; n++) begin
+          set_traffic(n % 2);
+          ar_ready_pct = 100;
+          for (int k = 0; k < NumMat; k++) begin
+            shapes[k] = (k == n % NumMat) ? ShapeFixed1 : ((n % 4 < 2) ? ShapeEmpty : ShapeFixed4);
+          end
+          build_job(3000, shapes, 32'(64 + 64 * n));
+          run_job($sformatf("kill at the emitter %0d", n), longint'($urandom_range(800, 5)));
+        end
+        kill_at_emitted = 0;
+        random_jobs(2, 300, 0);
       end
 
       "rate_one": begin
