@@ -144,14 +144,16 @@ module ksv_gather
   );
 
   // TAGS
+  logic                                  beat_valid;
+  logic [TagIdxBits-1:0]                 beat_tag;
+  logic                                  beat_table;
+  logic                                  beat_half;
+  logic                                  beat_primary;
+  logic [  LineBits-1:0]                 beat_line;
   logic                                  ret;
   logic [TagIdxBits-1:0]                 ret_tag;
   logic                                  ret_failed;
   logic                                  ret_decerr;
-  logic                                  ret_table;
-  logic                                  ret_half;
-  logic                                  ret_primary;
-  logic [  LineBits-1:0]                 ret_line;
   logic [           1:0]                 done;
   logic [           1:0][TagIdxBits-1:0] done_tag;
   logic [           1:0]                 done_waiter;
@@ -176,14 +178,16 @@ module ksv_gather
     .alloc_line_i   (alloc_line),
     .count_i        (count),
     .count_tag_i    (count_tag),
+    .beat_valid_i   (beat_valid),
+    .beat_tag_i     (beat_tag),
+    .beat_table_o   (beat_table),
+    .beat_half_o    (beat_half),
+    .beat_primary_o (beat_primary),
+    .beat_line_o    (beat_line),
     .ret_i          (ret),
     .ret_tag_i      (ret_tag),
     .ret_failed_i   (ret_failed),
     .ret_decerr_i   (ret_decerr),
-    .ret_table_o    (ret_table),
-    .ret_half_o     (ret_half),
-    .ret_primary_o  (ret_primary),
-    .ret_line_o     (ret_line),
     .done_i         (done),
     .done_tag_i     (done_tag),
     .done_waiter_i  (done_waiter),
@@ -238,14 +242,16 @@ module ksv_gather
     .rst_ni         (rst_ni),
     .r_i            (axi_rsp_i.r),
     .r_valid_i      (axi_rsp_i.r_valid),
+    .beat_valid_o   (beat_valid),
+    .beat_tag_o     (beat_tag),
+    .beat_table_i   (beat_table),
+    .beat_half_i    (beat_half),
+    .beat_primary_i (beat_primary),
+    .beat_line_i    (beat_line),
     .ret_o          (ret),
     .ret_tag_o      (ret_tag),
     .ret_failed_o   (ret_failed),
     .ret_decerr_o   (ret_decerr),
-    .ret_table_i    (ret_table),
-    .ret_half_i     (ret_half),
-    .ret_primary_i  (ret_primary),
-    .ret_line_i     (ret_line),
     .wit_data_o     (wit_data),
     .ready_push_o   (ready_push),
     .line_ret_o     (line_ret),

@@ -14,18 +14,19 @@ module ksv_gather_return
   input axi_r_t r_i,
   input logic   r_valid_i,
 
+  // State of the beat's tag, read as the beat arrives
+  output logic                  beat_valid_o,
+  output logic [TagIdxBits-1:0] beat_tag_o,
+  input  logic                  beat_table_i,
+  input  logic                  beat_half_i,
+  input  logic                  beat_primary_i,
+  input  logic [  LineBits-1:0] beat_line_i,
+
   // Tag state
   output logic                  ret_o,
   output logic [TagIdxBits-1:0] ret_tag_o,
   output logic                  ret_failed_o,
   output logic                  ret_decerr_o,
-  input  logic                  ret_table_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // Used only without the cache, where one element of the beat is kept.
-  input  logic                  ret_half_i,
-  // verilator lint_on UNUSEDSIGNAL
-  input  logic                  ret_primary_i,
-  input  logic [  LineBits-1:0] ret_line_i,
 
   // Witness RAM copies
   output logic [WitBits-1:0] wit_data_o,
@@ -46,18 +47,33 @@ module ksv_gather_return
   logic [  AxiIdBits-1:0] id_q;
   logic [AxiDataBits-1:0] data_q;
   logic [            1:0] resp_q;
+  logic                   table_q;
+  logic                   half_q;
+  logic                   primary_q;
+  logic [   LineBits-1:0] line_q;
+
+  assign beat_valid_o = r_valid_i;
+  assign beat_tag_o   = r_i.id[TagIdxBits-1:0];
 
   // R BEAT REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= 1'b0;
-      id_q    <= '0;
-      resp_q  <= AxiRespOkay;
+      valid_q   <= 1'b0;
+      id_q      <= '0;
+      resp_q    <= AxiRespOkay;
+      table_q   <= 1'b0;
+      half_q    <= 1'b0;
+      primary_q <= 1'b0;
+      line_q    <= '0;
     end else begin
       valid_q <= r_valid_i;
       if (r_valid_i) begin
-        id_q   <= r_i.id;
-        resp_q <= r_i.resp;
+        id_q      <= r_i.id;
+        resp_q    <= r_i.resp;
+        table_q   <= beat_table_i;
+        half_q    <= beat_half_i;
+        primary_q <= beat_primary_i;
+        line_q    <= beat_line_i;
       end
     end
   end
@@ -76,16 +92,22 @@ module ksv_gather_return
 
   if (Cache) begin : gen_beat
     assign wit_data_o = data_q;
+
+    // verilator lint_off UNUSEDSIGNAL
+    // The whole beat is kept, so the half is not needed.
+    logic unused_half;
+    assign unused_half = half_q;
+    // verilator lint_on UNUSEDSIGNAL
   end else begin : gen_element
-    assign wit_data_o = ret_half_i ? data_q[AxiDataBits-1:ElemBits] : data_q[ElemBits-1:0];
+    assign wit_data_o = half_q ? data_q[AxiDataBits-1:ElemBits] : data_q[ElemBits-1:0];
   end
 
-  assign ready_push_o[0] = valid_q && !ret_table_i;
-  assign ready_push_o[1] = valid_q && ret_table_i;
+  assign ready_push_o[0] = valid_q && !table_q;
+  assign ready_push_o[1] = valid_q && table_q;
 
-  assign line_ret_o      = Cache && valid_q && ret_primary_i;
+  assign line_ret_o      = Cache && valid_q && primary_q;
   assign line_ret_ok_o   = !resp_q[1];
-  assign line_ret_line_o = ret_line_i;
+  assign line_ret_line_o = line_q;
   assign line_ret_data_o = data_q;
 
   assign idle_o          = !valid_q;

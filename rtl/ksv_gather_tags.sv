@@ -21,15 +21,19 @@ module ksv_gather_tags #(
   input logic                  count_i,
   input logic [TagIdxBits-1:0] count_tag_i,
 
+  // State of the tag of an arriving beat
+  input  logic                  beat_valid_i,
+  input  logic [TagIdxBits-1:0] beat_tag_i,
+  output logic                  beat_table_o,
+  output logic                  beat_half_o,
+  output logic                  beat_primary_o,
+  output logic [  LineBits-1:0] beat_line_o,
+
   // Return
-  input  logic                  ret_i,
-  input  logic [TagIdxBits-1:0] ret_tag_i,
-  input  logic                  ret_failed_i,
-  input  logic                  ret_decerr_i,
-  output logic                  ret_table_o,
-  output logic                  ret_half_o,
-  output logic                  ret_primary_o,
-  output logic [  LineBits-1:0] ret_line_o,
+  input logic                  ret_i,
+  input logic [TagIdxBits-1:0] ret_tag_i,
+  input logic                  ret_failed_i,
+  input logic                  ret_decerr_i,
 
   // Dispatched or discarded, one port per dispatcher
   input logic [1:0]                 done_i,
@@ -177,14 +181,16 @@ module ksv_gather_tags #(
   end
 
   // OUTPUTS
-  assign ret_table_o   = table_q[ret_tag_i];
-  assign ret_half_o    = half_q[ret_tag_i];
-  assign ret_primary_o = primary_q[ret_tag_i];
-  assign ret_line_o    = line_q[ret_tag_i];
-  assign data_valid_o  = data_valid_q;
-  assign failed_o      = failed_q;
-  assign decerr_o      = decerr_q;
-  assign none_used_o   = (used_q == '0);
+  // The state of a returning tag is read as its beat arrives, a cycle ahead
+  // of the return, to keep the per-tag mux off the path into the line flops.
+  assign beat_table_o   = table_q[beat_tag_i];
+  assign beat_half_o    = half_q[beat_tag_i];
+  assign beat_primary_o = primary_q[beat_tag_i];
+  assign beat_line_o    = line_q[beat_tag_i];
+  assign data_valid_o   = data_valid_q;
+  assign failed_o       = failed_q;
+  assign decerr_o       = decerr_q;
+  assign none_used_o    = (used_q == '0);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -192,6 +198,13 @@ module ksv_gather_tags #(
     @(posedge clk_i) disable iff (!rst_ni) alloc_i |-> cand_valid_q && !used_q[cand_q];
   endproperty
   assert property (p_alloc_with_candidate);
+
+  // The state read for an arriving beat must not change before its return
+  property p_beat_state_stable;
+    @(posedge clk_i) disable iff (!rst_ni)
+      beat_valid_i |-> used_q[beat_tag_i] && !(alloc_i && cand_q == beat_tag_i);
+  endproperty
+  assert property (p_beat_state_stable);
 
   property p_return_for_used_tag;
     @(posedge clk_i) disable iff (!rst_ni) ret_i |-> used_q[ret_tag_i];

@@ -18,7 +18,7 @@ module ksv_gather_tb;
 
   // CLOCK AND RESET
   logic   clk = 1'b0;
-  logic   rst_n;
+  logic   rst_n = 1'b1;
   longint cycle = 0;
 
   initial forever #5 clk = ~clk;
@@ -827,7 +827,8 @@ module ksv_gather_tb;
 
     job          = '0;
     job_start    = 1'b0;
-    rst_n        = 1'b0;
+    // The reset falls after time 0, so the asynchronous reset sees an edge
+    #1 rst_n = 1'b0;
     script_start = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
