@@ -34,7 +34,8 @@ Structure
    * - ``ksv_gather_issue``
      - 4-entry AR queue and the AR channel
    * - ``ksv_gather_return``
-     - R beat register, routing of the returned tag and data
+     - R beat register with the state of its tag, routing of the returned
+       tag and data
    * - ``ksv_gather_dispatch``
      - one per path: ready, merge and hit queues, context and witness RAM
        copies, arbiter, credits, dispatch and output registers
@@ -55,9 +56,13 @@ coefficient) into the context RAM of its path. A read is queued with
 ``ARPROT`` are 0. The lookup stalls when no tag is free or the AR queue is
 full.
 
-``RREADY`` is always high. A returned beat is registered and then written
-into both witness RAM copies at its tag, and the tag joins the ready queue
-of its path. The dispatcher takes one source per cycle (ksv_mont one per two
+``RREADY`` is always high. A returned beat is registered together with the
+path, half, primary flag and line of its tag, which are read from the
+per-tag state as the beat arrives. The beat is then written into both
+witness RAM copies at its tag, and the tag joins the ready queue of its
+path. Reading the tag state a cycle early keeps the 256-to-1 per-tag mux off
+the path into the 2,048 line flops. It is safe because a tag with a read in
+flight is never allocated. The dispatcher takes one source per cycle (ksv_mont one per two
 cycles), reads the context and the witness element and sends the pair from
 an output register. The tag is then released.
 
@@ -213,6 +218,8 @@ Assertions
 
 - A tag is allocated only as the candidate, returns once while held and is
   dispatched or discarded once.
+- The tag of an arriving beat is held and is not allocated in that cycle,
+  so the state read for it is still valid at its return.
 - An ARID is never reused while in flight, and every return has a read in
   flight.
 - A waiter's primary is held with a nonzero waiter count at the waiter's
