@@ -97,10 +97,13 @@ is reported and does not fail `make test`.
   released when it enters its own four-row output stage ahead of the stream
   buffers, so up to 36 rows leave before the abort row. The emitted rows and
   their data match the model.
-- The structure unit sustains 0.892 entries per cycle on rows of one entry
-  in one matrix at 300 cycles of latency (1.000 at 200 cycles), measured by
-  hand in its unit testbench. The cause of the remaining stalls, likely the
-  slot cap on entry streams, has not been found.
+- `struct_ring_one_a`: one-entry rows in a single matrix open one row per
+  cycle, and the 128-row ring of `ksv_acc` keeps a row about 280 cycles after
+  its last entry at 200 cycles of latency, so under the unit testbench's ring
+  model `ksv_struct` runs at 0.444 entries per cycle (0.328 at 300 cycles).
+  One entry per cycle on such rows needs about 290 open rows at 200 cycles and
+  390 at 300. Without the ring limit the unit streams them at one entry per
+  cycle at 200 and 300 cycles (`struct_rate_one_a_300` and others).
 - The memory self-test `tb_selftest_odd` does not check interleaved read
   data, because its tiny image seldom has two bursts of several beats in
   flight together. The other self-tests check it.
@@ -124,8 +127,10 @@ is reported and does not fail `make test`.
   `ksv_regs` unit testbench.
 - The top-level testbench varies its data only through the case builder's
   seed. The simulator's own seed is the same for every test.
-- After a kill, `ksv_struct` can still read entries up to the last row it
-  had checked before the kill reached it.
+- After a kill, `ksv_struct` stops entry reads within three cycles once no
+  row below `kill_row` is left to emit. A `kill_row` above the row being
+  emitted, which no unit of the block reports, still lets entry reads run up
+  to the last checked row until the emitter reaches it.
 - A clean run of `.ci/run` took 17 minutes on 8 cores, over the ten-minute
   aim. The `ksv_acc` unit testbench alone takes about 14 minutes to compile
   and sets that time.
