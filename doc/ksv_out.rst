@@ -33,10 +33,10 @@ an AXI4-Stream handshake. It lets ``ksv_acc`` drop the rows it still holds
 on an abort, so with every stream held the last row released is row 31 and
 an abort reports row 32.
 
-TLAST is set when the row
-equals ``num_rows - 1``, which is registered at ``job_start_i``. Because
-``ksv_acc`` never releases a row at or above ``kill_row``, a job that ends
-early sends no TLAST, and nothing else is needed for that rule.
+TLAST is set when the row equals ``num_rows - 1``, which is registered at
+``job_start_i``. Because ``ksv_acc`` never releases a row at or above
+``kill_row``, a job that ends early sends no TLAST, and nothing else is
+needed for that rule.
 
 Streams
 -------
