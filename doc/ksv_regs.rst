@@ -191,6 +191,8 @@ the other units mocked by the testbench:
    * - ``perf``
      - event counts, hold after the job, LO/HI shadow across a carry
        (forced counter value)
+   * - ``perf_walk``
+     - one event input at a time moves its own counter and no other
    * - ``random_queue``
      - 300 random pushes, flushes, context writes and status reads with
        ``ENABLE`` clear, checked against a queue model, with drains that

@@ -953,6 +953,41 @@ module tb_ksv_regs;
     mock_busy_cycles = 20;
   endtask
 
+  // One event input at a time, in the order of the ports, each of which
+  // must move its own counter and no other
+  task automatic test_perf_walk();
+    logic [11:0] event_lo[8];
+    event_lo = '{PERF_NONZEROS_LO_OFFSET, PERF_WIT_READS_LO_OFFSET,
+                 PERF_CACHE_LOOKUPS_LO_OFFSET, PERF_CACHE_HITS_LO_OFFSET,
+                 PERF_CACHE_MERGES_LO_OFFSET, PERF_COEF_LOOKUPS_LO_OFFSET,
+                 PERF_COEF_MISSES_LO_OFFSET, PERF_OUT_STALLS_LO_OFFSET};
+    set_enable(1'b1);
+    mock_busy_cycles = 60;
+    for (int k = 0; k < 8; k++) begin
+      event_level = 8'(1) << k;
+      push_job(make_desc(400 + k, 0, 30), 1'b0);
+      wait_idle_engine(2000);
+      event_level = 8'h00;
+      for (int c = 0; c < 8; c++) begin
+        logic [31:0] lo;
+        logic [31:0] hi;
+        bit          cache = (c >= 2 && c <= 4);
+        rd(event_lo[c], lo);
+        rd(event_lo[c] + 4, hi);
+        if (c == k && !(Lite && cache)) begin
+          expect_true(hi == 0 && lo >= 50 && lo <= 80,
+                      $sformatf("event %0d alone: its counter reads %0d", k, lo));
+        end else begin
+          expect_true({hi, lo} == 0,
+                      $sformatf("event %0d alone moved counter of event %0d to %0d", k, c, lo));
+        end
+      end
+      pop_record(400 + k, StatusOk, 0, 1'b0, 1'b0, 0);
+    end
+    check_started();
+    mock_busy_cycles = 20;
+  endtask
+
   // Random queue traffic with ENABLE clear, where the expected outcome of
   // every access follows from the queue contents alone
   task automatic test_random_queue();
@@ -1113,6 +1148,7 @@ module tb_ksv_regs;
       "kill":      test_kill();
       "enable":    test_enable();
       "perf":      test_perf();
+      "perf_walk": test_perf_walk();
       "random_queue": test_random_queue();
       "reset":     test_reset();
       default: begin
