@@ -3,33 +3,73 @@ Synthesis
 
 We synthesize with the stock OpenROAD flow on the ASAP7 PDK. One flow
 configuration (``syn/config.mk``) and one SDC (``syn/constraints.sdc``) serve
-every unit and the whole block. The make variable ``UNIT`` names the top
-module, and the flow runs in ``build/syn/<unit>/``.
+every run. The make variable ``UNIT`` names the run and ``BUILD`` the
+configuration (``full`` or ``lite``, default ``full``), and the flow works in
+``build/syn/<unit>_<build>/``.
 
 .. code-block:: text
 
-    make synth UNIT=ksv_small      # one unit
-    make synth                     # the whole block through ksv_top_syn
+    make synth UNIT=ksv_coef BUILD=lite   # one unit
+    make synth BUILD=full                 # every unit and the glue, then the table
 
-``make synth`` runs yosys and then the flow's post-synthesis timing report
-(``synth-report``), and stops there. ``syn/synth_summary.py`` then reads the
-reports and prints the cell count, the worst setup slack with its corner and
-path, and the worst hold slack. It also writes them to
-``build/syn/<unit>/summary.txt``, and it fails when a report or one of its
-sections is missing. ``SYN_CORES`` sets the flow's thread count (default 2).
+A run takes yosys and the flow's post-synthesis timing report
+(``synth-report``) and stops there. ``syn/endpoints.tcl`` then lists the five
+worst setup endpoints, and ``syn/synth_summary.py`` writes the figures to
+``build/syn/<unit>_<build>/summary.txt``. ``make synth`` without ``UNIT``
+runs the nine runs below one after the other and prints one table (unit,
+build, worst setup slack, cells, area, macros). It fails on negative setup
+slack, on a missing report, section or summary, and on a line it cannot
+parse. ``SYN_CORES`` sets the flow's thread count (default 2).
 
-Sources
--------
+Runs
+----
 
-- The whole block (``ksv_top_syn``, the flat-port wrapper) is read from
-  ``rtl/ksv_full.f``. Another list can be named with ``KSV_FILE_LIST``, and
-  top-level parameters are given as name value pairs in ``KSV_TOP_PARAMS``
-  (for example ``KSV_TOP_PARAMS="Lite 1"`` with ``rtl/ksv_lite.f``).
-- A unit is read from the same file list, and the frontend elaborates only
-  the tree under ``UNIT``, so a unit that instantiates another one (``ksv_acc``
-  with ``ksv_modadd``, ``ksv_out`` with ``ksv_mont``) finds it. A unit is
-  synthesized with its default parameters, which for the multipliers means
-  the full 256-bit width and a one-bit ``meta_t``.
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - top module
+     - contents
+   * - ``ksv_regs``, ``ksv_struct``, ``ksv_coef``, ``ksv_gather``,
+       ``ksv_small``, ``ksv_mont``, ``ksv_acc``, ``ksv_out``
+     - ``<unit>_syn``
+     - the unit through its wrapper in ``syn/wrappers/``
+   * - ``ksv_glue``
+     - ``ksv_top_syn``
+     - the whole block with the eight units as black boxes
+       (``SYNTH_BLACKBOXES``), which leaves ``ksv_axi_rd_mux`` and the top's
+       own logic
+   * - ``ksv_top_syn``
+     - ``ksv_top_syn``
+     - the whole block flat, not part of ``make synth``
+   * - any other module
+     - the module
+     - the module at its default parameters (for example ``ksv_modadd``)
+
+The units take a ``ksv_cfg_t`` parameter, which ``VERILOG_TOP_PARAMS``
+cannot set. Each wrapper therefore has one bit parameter ``Lite``, set from
+``BUILD``, and passes ``KsvFullCfg`` or ``KsvLiteCfg`` of ``rtl/ksv_pkg.sv``
+to the unit, with the bus types of ``ksv_top``. The multiplier wrappers use
+``ksv_mul_meta_t`` as ``meta_t``, and ``ksv_mont_syn`` ties ``addend_i`` low
+as ``ksv_top`` does. Every run reads the ``.sv`` lines of the build's file
+list (``rtl/ksv_<build>.f``) and its wrapper, and the frontend elaborates
+only the tree under the top module.
+
+Whole block
+-----------
+
+We synthesize the block unit by unit and do not run ``ksv_top_syn`` flat.
+The ``ksv_coef`` run (``make synth UNIT=ksv_coef``, 161,640 cells) peaked at
+582 MB in yosys and 690 MB in the timing report, about 3.6 kB and 4.3 kB per
+cell. The full build is about 1.8 million cells (``ksv_mont`` alone is
+518,000, and ``ksv_out`` holds a second one for the checker), so a flat run
+would take about 7 GB in yosys and 8 GB in the timing report. That would fit
+the 24 GB of the machine only with little else running, but the run time
+decides it: yosys took 55 minutes of wall time (22 minutes of CPU time) for
+``ksv_coef``, so a flat run would take about ten hours. Each unit run has the
+same SDC, so every unit port has 500 ps of input or output delay. Note that a
+path that leaves one unit and enters another without a register on either
+side is then timed only against those two budgets, not as one path.
 
 RAM macros
 ----------

@@ -1,33 +1,64 @@
-# OpenROAD flow configuration shared by every unit. UNIT names the top module.
+# OpenROAD flow configuration shared by every unit. UNIT names the run, BUILD the configuration.
 KSV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-UNIT ?= ksv_top_syn
+UNIT  ?= ksv_top_syn
+BUILD ?= full
+
+ifeq ($(filter $(BUILD),full lite),)
+  $(error BUILD must be full or lite, not $(BUILD))
+endif
+KSV_LITE := $(if $(filter lite,$(BUILD)),1,0)
+
+# UNITS
+# A unit of the block is synthesized through its wrapper in syn/wrappers/, which binds the
+# configuration of the build. ksv_glue is ksv_top_syn with every unit as a black box, and
+# ksv_top_syn is the whole block flat. Any other module is synthesized with its defaults.
+KSV_UNITS := ksv_regs ksv_struct ksv_coef ksv_gather ksv_small ksv_mont ksv_acc ksv_out
 
 # FILES
-# Every unit is read from the file list of the whole block, so a unit that instantiates
-# another one (ksv_acc and ksv_modadd, ksv_out and ksv_mont) finds it. The frontend
-# elaborates only the tree under UNIT.
-KSV_FILE_LIST ?= $(KSV_ROOT)/rtl/ksv_full.f
+# The .sv lines of the build's file list only. The -y line naming the macro models is
+# dropped, so synthesis takes the macros from their Liberty files.
+KSV_FILE_LIST ?= $(KSV_ROOT)/rtl/ksv_$(BUILD).f
 
 ifeq ($(wildcard $(KSV_FILE_LIST)),)
   $(error file list $(KSV_FILE_LIST) not found)
 endif
 KSV_FILES := $(addprefix $(KSV_ROOT)/,$(filter %.sv,$(shell cat $(KSV_FILE_LIST))))
 
+ifneq ($(filter $(UNIT),$(KSV_UNITS)),)
+  KSV_DESIGN := $(UNIT)_syn
+  KSV_FILES  += $(KSV_ROOT)/syn/wrappers/$(UNIT)_syn.sv
+  export VERILOG_TOP_PARAMS = Lite $(KSV_LITE)
+else ifeq ($(UNIT),ksv_glue)
+  KSV_DESIGN := ksv_top_syn
+  export SYNTH_BLACKBOXES = $(KSV_UNITS)
+  export VERILOG_TOP_PARAMS = Lite $(KSV_LITE)
+else ifeq ($(UNIT),ksv_top_syn)
+  KSV_DESIGN := ksv_top_syn
+  export VERILOG_TOP_PARAMS = Lite $(KSV_LITE)
+else
+  KSV_DESIGN := $(UNIT)
+endif
+
 # DESIGN
 export PLATFORM           = asap7
-export DESIGN_NAME        = $(UNIT)
+export DESIGN_NAME        = $(KSV_DESIGN)
 export DESIGN_NICKNAME    = $(UNIT)
 export VERILOG_FILES      = $(KSV_FILES)
 export SDC_FILE           = $(KSV_ROOT)/syn/constraints.sdc
 
-# Top-level parameter overrides as name value pairs, for example Lite 1
-KSV_TOP_PARAMS ?=
-ifneq ($(KSV_TOP_PARAMS),)
-  export VERILOG_TOP_PARAMS = $(KSV_TOP_PARAMS)
-endif
+# MACROS
+# Every macro that the RAM wrappers use in either build
+KSV_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_256x256
+
+export ADDITIONAL_LEFS    = $(foreach m,$(KSV_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS    = $(foreach m,$(KSV_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO   = 2 2
+export GDS_ALLOW_EMPTY    = fake.*
 
 # SYNTHESIS
+# SYNTH_MEMORY_MAX_BITS stays at the flow's default, so an array that the RAM wrappers
+# leave in flops and that is too large fails synthesis.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =

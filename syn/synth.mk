@@ -1,20 +1,44 @@
 # SYNTHESIS
-# make synth UNIT=<module> runs yosys and post-synthesis STA for one unit, or for the whole
-# block through its flat-port wrapper by default. Results land in build/syn/<unit>/.
-UNIT          ?= ksv_top_syn
+# make synth UNIT=<unit> BUILD=full|lite runs yosys and syn/timing.tcl for one unit, and
+# make synth BUILD=full|lite runs every unit and the glue one after the other and prints
+# their table. Results land in build/syn/<unit>_<build>/.
+BUILD         ?= full
 SYN_CORES     ?= 2
-SYN_WORK       = $(CURDIR)/build/syn/$(UNIT)
+SYN_UNITS     := ksv_regs ksv_struct ksv_coef ksv_gather ksv_small ksv_mont ksv_acc ksv_out ksv_glue
+SYN_DIR        = $(CURDIR)/build/syn
 SYN_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) WORK_HOME=$(SYN_WORK) \
-                 NUM_CORES=$(SYN_CORES)
+                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(1) BUILD=$(BUILD) \
+                 WORK_HOME=$(SYN_DIR)/$(1)_$(BUILD) NUM_CORES=$(SYN_CORES)
 
-.PHONY: synth synth-summary
+.PHONY: synth synth-unit synth-summary synth-table
 
+ifneq ($(filter synth%,$(MAKECMDGOALS)),)
+  ifeq ($(filter $(BUILD),full lite),)
+    $(error BUILD must be full or lite, not $(BUILD))
+  endif
+endif
+
+ifdef UNIT
+synth: synth-unit
+else
 synth:
+	@for unit in $(SYN_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit BUILD=$(BUILD) || true; \
+	done
+	@$(MAKE) --no-print-directory synth-table BUILD=$(BUILD)
+endif
+
+synth-unit:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(SYN_WORK)
-	TMPDIR=/tmp $(SYN_FLOW) synth-report 2>&1 | tee $(SYN_WORK)/flow.log
-	@$(MAKE) --no-print-directory synth-summary UNIT=$(UNIT)
+	@mkdir -p $(SYN_DIR)/$(UNIT)_$(BUILD)
+	@rm -f $(SYN_DIR)/$(UNIT)_$(BUILD)/summary.txt
+	TMPDIR=/tmp $(call SYN_FLOW,$(UNIT)) synth 2>&1 | tee $(SYN_DIR)/$(UNIT)_$(BUILD)/flow.log
+	$(call SYN_FLOW,$(UNIT)) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing \
+	  2>&1 | tee $(SYN_DIR)/$(UNIT)_$(BUILD)/timing.log
+	@$(MAKE) --no-print-directory synth-summary UNIT=$(UNIT) BUILD=$(BUILD)
 
 synth-summary:
-	python3 syn/synth_summary.py $(SYN_WORK) $(UNIT)
+	python3 syn/synth_summary.py unit $(SYN_DIR)/$(UNIT)_$(BUILD) $(UNIT) $(BUILD)
+
+synth-table:
+	python3 syn/synth_summary.py table $(SYN_DIR) $(BUILD) $(SYN_UNITS)
