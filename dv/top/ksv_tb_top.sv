@@ -617,18 +617,28 @@ module ksv_tb_top;
     reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
 
     // another id, the queued job's id, and the running id with its upper byte unstrobed
+    // Each write is followed by a pause, so that an ABORT row tells which write acted.
     push_job(0);
     push_job(1);
     wait_rows(4, 1'b0, "abort of another id");
-    abort_no_job(jobs[0].job_id ^ 16'h8000);
-    abort_no_job(jobs[0].job_id ^ 16'h0100);
-    abort_no_job(jobs[0].job_id ^ 16'h0001);
-    abort_no_job(jobs[1].job_id);
-    if (jobs[0].job_id[15:8] != 0) reg_write(CTRL_OFFSET, abort_word(jobs[0].job_id), 1'b0, 4'b0111);
-    else tb_error("abort_other needs a first job id with a nonzero upper byte");
+    if (jobs[0].job_id[15:8] == 0) tb_error("abort_other needs a first job id with a nonzero upper byte");
+    for (int i = 0; i < 5; i++) begin
+      logic [15:0] id = i == 0 ? jobs[0].job_id ^ 16'h8000 :
+                        i == 1 ? jobs[0].job_id ^ 16'h0100 :
+                        i == 2 ? jobs[0].job_id ^ 16'h0001 :
+                        i == 3 ? jobs[1].job_id : jobs[0].job_id;
+      logic [3:0]  strb = i == 4 ? 4'b0111 : 4'b1111;
+      $display("abort naming %04h with PSTRB %04b while job %04h runs, %0d rows out", id, strb,
+               jobs[0].job_id, rows_out(0, 1'b1));
+      reg_write(CTRL_OFFSET, abort_word(id), 1'b0, strb);
+      repeat (60) @(posedge clk);
+    end
+    $display("aborts done, %0d rows out", rows_out(0, 1'b1));
+
+    // the queued job may start its reads as soon as the record is written
     for (int k = 0; k < 2; k++) begin
       wait_records(1, job_limit(k), $sformatf("job %0d after aborts of other ids", jobs[k].job_id));
-      expect_drained("aborts of other ids");
+      if (k == 1) expect_drained("aborts of other ids");
       pop_record(rec);
       check_job(k, rec);
     end
