@@ -11,19 +11,33 @@ export TMPDIR := /tmp
 all: lint test elab
 
 # Every check runs even after one fails, so that every figure is printed.
-# The summary gives each target's result and wall time.
-CI_TARGETS := lint elab test coverage formal mutants
+# formal and mutants share no files with test, so they run beside it, and
+# their logs are printed once test is done. The summary gives each target's
+# result and wall time.
+CI_LOGS := build/ci
 
 ci:
-	@mkdir -p build
-	@: > build/ci_summary.txt
-	@for target in $(CI_TARGETS); do \
+	@mkdir -p $(CI_LOGS)
+	@: > $(CI_LOGS)/summary.txt
+	@step() { \
 	  start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory $$target; then result=PASS; else result=FAIL; fi; \
-	  printf 'ci %-9s %s %5d s\n' $$target $$result $$(( $$(date +%s) - start )) >> build/ci_summary.txt; \
-	done
-	@cat build/ci_summary.txt
-	@! grep -q ' FAIL ' build/ci_summary.txt
+	  if $(MAKE) --no-print-directory $$1 > $(CI_LOGS)/$$1.log 2>&1; then result=PASS; else result=FAIL; fi; \
+	  printf 'ci %-9s %s %5d s\n' $$1 $$result $$(( $$(date +%s) - start )) >> $(CI_LOGS)/summary.txt; \
+	}; \
+	shown() { \
+	  step $$1 & \
+	  tail -n +1 -F --pid=$$! $(CI_LOGS)/$$1.log 2>/dev/null || true; \
+	  wait $$!; \
+	}; \
+	for target in lint elab; do shown $$target; done; \
+	step formal & formal=$$!; \
+	step mutants & mutants=$$!; \
+	shown test; \
+	wait $$formal $$mutants; \
+	shown coverage; \
+	cat $(CI_LOGS)/formal.log $(CI_LOGS)/mutants.log; \
+	cat $(CI_LOGS)/summary.txt; \
+	! grep -q ' FAIL ' $(CI_LOGS)/summary.txt
 
 # LINT
 lint: lint-verilator lint-slang regs-check

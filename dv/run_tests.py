@@ -33,21 +33,36 @@ COVER_BINDS = sorted((ROOT / "dv" / "cover").glob("*.sv"))
 
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--x-assign", "unique", "--x-initial", "unique", "-O2",
-    "-CFLAGS", "-O1", "--output-split", "20000",
+    "--x-assign", "unique", "--x-initial", "unique", "-O2", "--output-split", "20000",
 ]
+
+# C++ optimization of the generated model. Most testbenches put their whole
+# stimulus in one initial block, which Verilator turns into a single function
+# of 100k lines or more with every task inlined. gcc takes ten times longer
+# to compile that at -O1 than at -O0, and the unit tests run for seconds, so
+# the unit testbenches are built at -O0. At -O0 the top-level tests lose more
+# time than their builds save (the performance tests run six times longer),
+# so the top builds stay at -O1. The RTL and the checks are the same either way.
+CXX_OPT = "-O0"
+CXX_OPT_HIGH = "-O1"
+CXX_OPT_HIGH_BUILDS = {"top_full", "top_lite"}
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # Expected seconds for a clean run, used only to start the slowest work first
 # when no earlier results exist. Builds and tests not named here sort by
 # their manifest timeout.
-FIRST = {"build:acc": 900, "build:acc_ring8": 900, "build:top_full": 400, "build:top_lite": 300}
+FIRST = {
+    "build:top_full": 900, "build:top_lite": 900, "build:acc": 150, "build:acc_ring8": 120,
+    "test:top_full_perf_table_only": 100, "test:top_lite_perf_table_only": 100,
+    "test:top_full_perf_mixed": 70, "test:top_lite_perf_mixed": 70, "test:top_full_perf_banded_cache": 35,
+}
 
-# Verilator groups the generated C++ into as many files as it has build jobs,
-# so a large testbench built with one job compiles as one file on one core.
-# Builds expected to take this long get several jobs.
+# Verilator groups the generated C++ into as many files as it has build jobs.
+# A large build gets two, so that its largest file compiles beside the rest
+# instead of in one group with it. It still holds one job slot, because
+# that largest file is most of its time.
 BIG_BUILD = 300
-BIG_BUILD_JOBS = 4
+BIG_BUILD_JOBS = 2
 
 
 def parse_manifests():
@@ -219,6 +234,7 @@ def cover_binds(file_list):
 
 def build_command(name, opts, coverage):
     flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
+    flags += ["-CFLAGS", CXX_OPT_HIGH if name in CXX_OPT_HIGH_BUILDS else CXX_OPT]
     cmd = ["verilator", *flags, "--top-module", opts["top"],
            "-Mdir", str(BUILD / name / "obj"), "-o", "sim", "-f", str(ROOT / opts["files"])]
     cmd += [f"-D{d}" for d in opts["defines"]]
@@ -290,7 +306,10 @@ def run_test(name, opts, seed, coverage):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("-k", "--filter", default="", help="run tests whose name or build contains this")
+    parser.add_argument("-k", "--filter", action="append", default=[],
+                        help="run tests whose name or build contains this (repeatable, any matches)")
+    parser.add_argument("-x", "--exclude", action="append", default=[],
+                        help="leave out tests whose name or build contains this (repeatable)")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--rerun", metavar="NAME", help="run exactly this test")
     parser.add_argument("--seed", type=int, help="simulator seed for every selected test, instead of the seed from its name")
@@ -304,7 +323,10 @@ def main():
     if args.rerun:
         selected = [(n, o) for n, o in tests if n == args.rerun]
     else:
-        selected = [(n, o) for n, o in tests if args.filter in n or args.filter in o["build"]]
+        def hit(patterns, n, o):
+            return any(p in n or p in o["build"] for p in patterns)
+        selected = [(n, o) for n, o in tests if (not args.filter or hit(args.filter, n, o))
+                    and not hit(args.exclude, n, o)]
     seeds = {n: args.seed if args.seed is not None else test_seed(n) for n, _ in selected}
     if args.list:
         for name, opts in selected:
@@ -337,14 +359,12 @@ def main():
     tests_of = {b: [(n, o) for n, o in selected if o["build"] == b] for b in needed}
     results = {"builds": {}, "tests": {}}
     lock = threading.Condition()
-    ready = []  # heap of (-expected seconds, order, kind, name, slots)
+    ready = []  # heap of (-expected seconds, order, kind, name, build jobs)
     order = iter(range(1 << 30))
     for b in needed:
         guess = expected("build", b, builds[b])
-        slots = min(BIG_BUILD_JOBS, args.jobs) if guess >= BIG_BUILD else 1
-        heapq.heappush(ready, (-guess, next(order), "build", b, slots))
+        heapq.heappush(ready, (-guess, next(order), "build", b, BIG_BUILD_JOBS if guess >= BIG_BUILD else 1))
     waiting = len(needed) + len(selected)
-    free = args.jobs
     counts = {"passed": 0, "failed": 0, "known": 0}
     run_start = time.time()
 
@@ -371,21 +391,18 @@ def main():
                 print(f"    {line}")
         print(f"    rerun: python3 dv/run_tests.py --rerun {name} --seed {seeds[name]}", flush=True)
 
-    # A task waits at the head of the queue until it has all its job slots
     def worker():
-        nonlocal waiting, free
+        nonlocal waiting
         while True:
             with lock:
-                while waiting and not (ready and ready[0][4] <= free):
+                while waiting and not ready:
                     lock.wait()
                 if not waiting:
                     return
-                _, _, kind, name, slots = heapq.heappop(ready)
-                free -= slots
+                _, _, kind, name, jobs = heapq.heappop(ready)
             if kind == "build":
-                res = compile_build(name, builds[name], slots, coverage)
+                res = compile_build(name, builds[name], jobs, coverage)
                 with lock:
-                    free += slots
                     results["builds"][name] = res
                     print(f"{'BUILT' if res['ok'] else 'BUILD-FAIL':10s} {name} ({res['note']})", flush=True)
                     for tname, topts in tests_of[name]:
@@ -401,7 +418,6 @@ def main():
                 opts = dict(selected)[name]
                 res = run_test(name, opts, seeds[name], coverage)
                 with lock:
-                    free += slots
                     report_test(name, opts, res)
                     waiting -= 1
                     lock.notify_all()
