@@ -25,12 +25,12 @@ unit and the table fills of ``ksv_coef`` on one port.
    * - ``ksv_struct_land``
      - slot reservation, R register, landing RAM, stream readers, beat FIFOs
    * - ``ksv_struct_open``
-     - pointer walk, pointer checks, open queue, ``row_open``
+     - pointer walk, pointer checks, slot admission, open queue, ``row_open``
    * - ``ksv_struct_rowq``
      - RAM-backed row queue with a flop head, used for the open queue
        (256 rows) and the emitter queue (512 rows)
    * - ``ksv_struct_emit``
-     - entry emitter, counts, entry errors, output register slice
+     - entry emitter, counts, entry errors, kill point, output register slice
    * - ``ksv_axi_rd_mux``
      - port 0 AR arbiter and R demultiplexer
 
@@ -87,21 +87,74 @@ Slots
 -----
 
 A slot is reserved when its burst wins arbitration and is freed when its last
-beat is read out of the landing RAM. Each stream has a cap:
+beat is read out of the landing RAM. Each stream has a cap, so one long matrix
+cannot take the buffer from the others:
 
 - an entry stream takes at most 4 slots,
-- a pointer stream takes at most 4, and its fourth only while more than 3
-  slots stay free beyond the reserve below,
-- any stream takes a slot only while one stays free for every other stream
-  that holds none.
+- a pointer stream takes at most 4, and its fourth only while both opener
+  queues have more than 32 free places beyond their reserve (``slack_o``),
+- any stream takes a slot only while one stays free for every other hungry
+  stream, and, when the opener is held, for the streams it waits for.
 
-The caps add up to more than 16. The reserve is what keeps the unit live:
-without it, pointer streams and one entry stream could fill the buffer while
-the emitter waits on another entry stream. With the reserve every stream can
-always get its first slot, and an assertion checks that the free slots never
-fall below the number of streams without one.
+A stream is hungry when it holds no slot but has data to fetch, that is, its
+candidate is valid or its limit moved in the last 5 cycles (the candidate
+pipeline lags a limit move by 4). The caps add up to more than 16, and the
+reserve is what keeps the unit live: without it, pointer streams and one
+entry stream could fill the buffer while the emitter waits on another entry
+stream. A stream with nothing to fetch gets no reserve. Instead the opener
+holds a checked row that gives entries to an entry stream with no slot and no
+reserve, until more slots are spare than that row needs (see Opener). The
+reserve therefore never exceeds the free slots, which an assertion checks.
+
+The pointer rule keeps far-ahead pointers from holding slots that entry
+streams need. Pointers are consumed only as fast as rows leave the emitter,
+and once the queues are nearly full a fourth block of pointers only waits in
+the buffer.
 
 The six streams are served round-robin, one AR per cycle at most.
+
+Slot budget
+~~~~~~~~~~~
+
+A stream that uses up one 1 KiB block in T cycles holds each slot from issue
+until its last beat is read, which is about L + 10 + 7T/8 cycles at a memory
+latency of L. The 10 cycles cover the candidate pipeline, the AR slice, the
+port register and the R register, and the last beat leaves the landing RAM
+two beats before the block is used up. At one entry per cycle the stream therefore needs k slots, where
+k * T >= L + 10 + 7T/8. A pointer block holds 128 rows and an entry block 128
+entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - workload at one entry per cycle
+     - busy streams and T
+     - slots at 200 cycles
+     - slots at 300 cycles
+   * - one-entry rows in one matrix
+     - 3 pointer and 1 entry stream, T = 128
+     - 4 x 3 = 12
+     - 4 x 4 = 16
+   * - one-entry rows in two matrices
+     - 3 pointer and 2 entry streams, T = 256
+     - 5 x 2 = 10
+     - 5 x 3 = 15
+   * - one-entry rows in all three matrices
+     - 6 streams, T = 384
+     - 6 x 2 = 12
+     - 6 x 2 = 12
+   * - 4 entries per row in each matrix
+     - 3 entry streams with T = 384, 3 pointer streams with T = 1536
+     - 3 x 2 + 3 x 2 = 12
+     - 3 x 2 + 3 x 2 = 12
+
+The worst case is one-entry rows in a single matrix at 300 cycles, which
+needs every slot. Before the reserve was limited to hungry streams, the two
+idle entry streams kept two slots free, and a pointer stream took its fourth
+slot only with three more to spare. The pointer streams then ran at three
+slots, about 3 x 128 / (310 + 112) = 0.91 entries per cycle at best, and the
+unit measured 0.87. Because an idle stream now takes no slot, the four busy
+streams get four each.
 
 Landing buffer
 --------------
@@ -127,16 +180,24 @@ two queues in the same cycle:
 - the emitter queue, with its three lengths, for a row with an entry.
 
 The opener takes a row only while both queues have room for the rows still
-in its pipeline. Because P moves when a row is checked rather than when it is
+in its pipeline. A row that passes its checks and has entries in a matrix
+whose entry stream holds no slot and no reserve is admitted only while the
+free slots beyond the reserve exceed the number of such matrices in the row.
+Otherwise the row waits in the last stage and the whole pipeline holds. The
+other streams then leave the awaited slots free, so the wait ends when the
+next slot is freed. The wait cannot deadlock, because the pointer streams
+hold at most 12 slots and every entry slot holds data of rows already in the
+queue, which the emitter drains. Because P moves when a row is checked rather than when it is
 opened, entry reads run up to 512 rows ahead of the emitter while opens are
 accepted, and up to 256 rows ahead while the accumulator ring is full.
 
 The emitter queue sets how far P runs ahead when every row is short. An entry
 burst goes out only once P passes its block end, and its data arrives one
 latency later, so the queue must hold the latency plus one block of rows. With
-one entry per row in a single matrix that is about 128 + 200 + 25 rows at 200
-cycles, which 512 rows cover. The queue is a ``ksv_ram_1r1w`` of 512 x 227
-bits.
+one entry per row in a single matrix that is about 128 + 300 + 25 rows at 300
+cycles, and the queue was seen to hold up to 447 rows. That leaves the 36
+free places that keep ``slack_o`` high, so the pointer streams keep their
+fourth slot. The queue is a ``ksv_ram_1r1w`` of 512 x 227 bits.
 
 The head of the open queue is offered on ``row_open``. Once offered, a row
 stays offered until it is accepted, even if ``kill_row`` falls below it. A row
@@ -194,8 +255,18 @@ Kill, drain and idle
 
 When K falls, the opener stops taking rows at K and the emitter stops at the
 first row at or above K. Up to two entries already in the output slice still
-leave, and one offered open may still be accepted. Entry bursts can still be
-sent up to P, which covers rows opened before the kill took effect.
+leave, and one offered open may still be accepted.
+
+The emitter registers its kill point, which is reached once its active or
+head row is at or above K or it has halted on an entry error. Rows reach the
+queue in order and a killed row is never emitted, so from then on no entry is
+needed and no entry stream sends a burst. A burst granted in the cycle before
+still leaves. Every error row is at or below every row still to be emitted,
+so a kill from another unit or an abort arrives at or below the emitter's row
+and entry reads stop within three cycles of K. A pointer error stops P at the
+failing row, so no entry past it is justified. Only a ``kill_row`` above the
+emitter's row, which no unit of the block reports, lets entry bursts go on up
+to P until the emitter reaches it.
 
 The unit drains once the opener and the emitter are done and no error is
 waiting. In drain it sends no AR, drops queued rows and drops beats as they
@@ -285,10 +356,31 @@ by a pointer already returned without error.
        after its last entry
    * - ``struct_rate_short``
      - one entry per row in A only, B and C empty
+   * - ``struct_rate_one_a_200``, ``struct_rate_one_a_300``
+     - 65,536 one-entry rows in A only, at 200 and at 300 cycles
+   * - ``struct_rate_one_abc_200``, ``struct_rate_one_abc_300``
+     - 65,536 rows of one entry in each matrix, at 200 and at 300 cycles
+   * - ``struct_ring_one_a``
+     - 16,384 one-entry rows in A only under the ring model, at 200 cycles
+   * - ``struct_kill_fetch``
+     - kills at or below the row being emitted in jobs of short rows, and
+       a check that no entry read after the kill point serves only rows at
+       or above K
 
 The rate tests use fixed latency and 4,096 rows, and measure between the
 10th and the 90th percentile of the events. They fail below 0.95, except the
 one-entry rows under the ring model, which fail below 0.75.
+
+The ``struct_rate_one`` tests and ``struct_ring_one_a`` time the whole job,
+from ``job_start`` to the last entry. Because the unit's rate is one entry per
+cycle, a job of E entries may take E + S cycles, where S bounds the start-up
+at latency L: S = 2L + 3 x 128 + 64. This covers the pointer read, up to two
+blocks of rows before the first full entry block of every matrix is
+justified, one more block while the pointer streams hold their first four
+slots, the entry read and 64 cycles of pipeline. The tests fail below
+E / (E + S) and print the rate beside that threshold. With 65,536 rows the
+threshold is 0.984 to 0.996, so a steady loss of less than half a percent is
+caught.
 ``struct_rate_short`` also prints the cycles in which the emitter had no
 entry to send, split by cause: no queued row, a row waiting on its beat with
 the emitter queue full, and a row waiting on its beat with room in the queue.
@@ -304,7 +396,7 @@ the emitter queue full, and a row waiting on its beat with room in the queue.
      - 1.000 entries per cycle
    * - every row empty
      - 1.000 opens per cycle
-     - 0.975 opens per cycle
+     - 1.000 opens per cycle
    * - 4 entries per row in A only
      - 1.000 entries per cycle
      - 1.000 entries per cycle
@@ -316,11 +408,29 @@ the emitter queue full, and a row waiting on its beat with room in the queue.
      - not run
    * - 1 entry per row in A only
      - 1.000 entries per cycle
-     - 0.892 entries per cycle (run by hand)
+     - 1.000 entries per cycle (run by hand)
+   * - 1 entry per row in A only, whole job (threshold)
+     - 0.991 (0.987)
+     - 0.988 (0.984)
+   * - 1 entry per row in each matrix, whole job (threshold)
+     - 0.997 (0.996)
+     - 0.996 (0.995)
+   * - 1 entry per row in A only, ring model, whole job
+     - 0.444 (0.951)
+     - not run
+
+The figures come from ``make test`` (the tests above), except the one marked
+as run by hand, which is ``struct_rate_short`` with ``+latency=300``.
 
 Known limits:
 
-- The entry limit runs at most 512 rows ahead of the emitter. At 300 cycles
-  of latency, one entry per row in a single matrix needs about 455 rows of
-  lookahead, and the rate falls to 0.892.
+- The 128-row ring of ``ksv_acc`` holds a row from its open until about 280
+  cycles after its last entry at 200 cycles of latency. One-entry rows in a
+  single matrix open one row per cycle and would need about 290 ring slots,
+  so under the ring model they run at 0.444 entries per cycle
+  (``struct_ring_one_a``, which fails), and at 0.328 at 300 cycles with a
+  380-cycle lag (run by hand). The limit is the ring size, not this unit.
+- The emitter queue leaves about 30 rows of margin over the lookahead that
+  one-entry rows in one matrix need at 300 cycles. A latency much past 300
+  would end the pointer streams' fourth slot and lower that rate.
 - Rows of 2^32 entries or more are handled by the logic but not simulated.

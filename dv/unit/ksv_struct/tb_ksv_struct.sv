@@ -1020,7 +1020,10 @@ module tb_ksv_struct;
     ring_size   = 0;
     ring_lag    = 0;
     set_traffic(0);
-    rst_n = 1'b0;
+    // Reset starts high and falls before the first clock edge, so every
+    // asynchronous reset sees a falling edge whatever the initial state
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
