@@ -47,6 +47,8 @@ module ksv_gather
   localparam int unsigned NumLines = Cfg.WitnessCacheLines / 2;
   localparam int unsigned TagIdxBits = $clog2(NumTags);
   localparam int unsigned LineBits = $clog2(NumLines);
+  localparam int unsigned SelectLow = 1 << (LineBits / 2);
+  localparam int unsigned SelectHigh = 1 << (LineBits - LineBits / 2);
   localparam int unsigned WitBits = Cache ? AxiDataBits : ElemBits;
   localparam int unsigned SmallPath = 0;
   localparam int unsigned MontPath = 1;
@@ -93,6 +95,9 @@ module ksv_gather
   logic                          line_ret;
   logic                          line_ret_ok;
   logic        [   LineBits-1:0] line_ret_line;
+  logic        [ SelectHigh-1:0] line_ret_ok_high;
+  logic        [ SelectHigh-1:0] line_ret_fail_high;
+  logic        [  SelectLow-1:0] line_ret_low;
   logic        [AxiDataBits-1:0] line_ret_data;
   logic                          lookup_busy;
   logic                          perf_lookup;
@@ -104,43 +109,46 @@ module ksv_gather
     .NumTags (NumTags),
     .NumLines(NumLines)
   ) u_lookup (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .witness_base_i (job_i.desc.witness_base),
-    .witness_len_i  (job_i.desc.witness_len),
-    .job_start_i    (job_start_i),
-    .kill_row_i     (kill_row_i),
-    .entry_i        (entry),
-    .entry_valid_i  (entry_valid),
-    .entry_ready_o  (entry_ready),
-    .range_err_o    (range_err),
-    .range_row_o    (range_row),
-    .cand_valid_i   (cand_valid),
-    .cand_tag_i     (cand_tag),
-    .alloc_o        (alloc),
-    .alloc_primary_o(alloc_primary),
-    .alloc_line_o   (alloc_line),
-    .alloc_entry_o  (alloc_entry),
-    .count_o        (count),
-    .count_tag_o    (count_tag),
-    .merge_o        (merge),
-    .merge_primary_o(merge_primary),
-    .issue_ready_i  (issue_ready),
-    .issue_o        (issue),
-    .issue_addr_o   (issue_addr),
-    .issue_size_o   (issue_size),
-    .hit_valid_o    (hit_valid),
-    .hit_ready_i    (hit_ready),
-    .hit_entry_o    (hit_entry),
-    .hit_elem_o     (hit_elem),
-    .line_ret_i     (line_ret),
-    .line_ret_ok_i  (line_ret_ok),
-    .line_ret_line_i(line_ret_line),
-    .line_ret_data_i(line_ret_data),
-    .perf_lookup_o  (perf_lookup),
-    .perf_hit_o     (perf_hit),
-    .perf_merge_o   (perf_merge),
-    .busy_o         (lookup_busy)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .witness_base_i      (job_i.desc.witness_base),
+    .witness_len_i       (job_i.desc.witness_len),
+    .job_start_i         (job_start_i),
+    .kill_row_i          (kill_row_i),
+    .entry_i             (entry),
+    .entry_valid_i       (entry_valid),
+    .entry_ready_o       (entry_ready),
+    .range_err_o         (range_err),
+    .range_row_o         (range_row),
+    .cand_valid_i        (cand_valid),
+    .cand_tag_i          (cand_tag),
+    .alloc_o             (alloc),
+    .alloc_primary_o     (alloc_primary),
+    .alloc_line_o        (alloc_line),
+    .alloc_entry_o       (alloc_entry),
+    .count_o             (count),
+    .count_tag_o         (count_tag),
+    .merge_o             (merge),
+    .merge_primary_o     (merge_primary),
+    .issue_ready_i       (issue_ready),
+    .issue_o             (issue),
+    .issue_addr_o        (issue_addr),
+    .issue_size_o        (issue_size),
+    .hit_valid_o         (hit_valid),
+    .hit_ready_i         (hit_ready),
+    .hit_entry_o         (hit_entry),
+    .hit_elem_o          (hit_elem),
+    .line_ret_i          (line_ret),
+    .line_ret_ok_i       (line_ret_ok),
+    .line_ret_line_i     (line_ret_line),
+    .line_ret_ok_high_i  (line_ret_ok_high),
+    .line_ret_fail_high_i(line_ret_fail_high),
+    .line_ret_low_i      (line_ret_low),
+    .line_ret_data_i     (line_ret_data),
+    .perf_lookup_o       (perf_lookup),
+    .perf_hit_o          (perf_hit),
+    .perf_merge_o        (perf_merge),
+    .busy_o              (lookup_busy)
   );
 
   // TAGS
@@ -238,27 +246,30 @@ module ksv_gather
     .NumTags (NumTags),
     .LineBits(LineBits)
   ) u_return (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .r_i            (axi_rsp_i.r),
-    .r_valid_i      (axi_rsp_i.r_valid),
-    .beat_valid_o   (beat_valid),
-    .beat_tag_o     (beat_tag),
-    .beat_table_i   (beat_table),
-    .beat_half_i    (beat_half),
-    .beat_primary_i (beat_primary),
-    .beat_line_i    (beat_line),
-    .ret_o          (ret),
-    .ret_tag_o      (ret_tag),
-    .ret_failed_o   (ret_failed),
-    .ret_decerr_o   (ret_decerr),
-    .wit_data_o     (wit_data),
-    .ready_push_o   (ready_push),
-    .line_ret_o     (line_ret),
-    .line_ret_ok_o  (line_ret_ok),
-    .line_ret_line_o(line_ret_line),
-    .line_ret_data_o(line_ret_data),
-    .idle_o         (return_idle)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .r_i                 (axi_rsp_i.r),
+    .r_valid_i           (axi_rsp_i.r_valid),
+    .beat_valid_o        (beat_valid),
+    .beat_tag_o          (beat_tag),
+    .beat_table_i        (beat_table),
+    .beat_half_i         (beat_half),
+    .beat_primary_i      (beat_primary),
+    .beat_line_i         (beat_line),
+    .ret_o               (ret),
+    .ret_tag_o           (ret_tag),
+    .ret_failed_o        (ret_failed),
+    .ret_decerr_o        (ret_decerr),
+    .wit_data_o          (wit_data),
+    .ready_push_o        (ready_push),
+    .line_ret_o          (line_ret),
+    .line_ret_ok_o       (line_ret_ok),
+    .line_ret_line_o     (line_ret_line),
+    .line_ret_ok_high_o  (line_ret_ok_high),
+    .line_ret_fail_high_o(line_ret_fail_high),
+    .line_ret_low_o      (line_ret_low),
+    .line_ret_data_o     (line_ret_data),
+    .idle_o              (return_idle)
   );
 
   // DISPATCH

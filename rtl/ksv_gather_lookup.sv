@@ -8,7 +8,9 @@ module ksv_gather_lookup
   localparam int unsigned TagIdxBits  = $clog2(NumTags),
   localparam int unsigned LineBits    = $clog2(NumLines),
   localparam int unsigned LineTagBits = ColBits - LineBits - 1,
-  localparam int unsigned AddrHiBits  = AddrBits - 6
+  localparam int unsigned AddrHiBits  = AddrBits - 6,
+  localparam int unsigned LowBits     = LineBits / 2,
+  localparam int unsigned HighBits    = LineBits - LowBits
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -57,10 +59,13 @@ module ksv_gather_lookup
   output elem_t             hit_elem_o,
 
   // Primary returns
-  input logic                   line_ret_i,
-  input logic                   line_ret_ok_i,
-  input logic [   LineBits-1:0] line_ret_line_i,
-  input logic [AxiDataBits-1:0] line_ret_data_i,
+  input logic                     line_ret_i,
+  input logic                     line_ret_ok_i,
+  input logic [     LineBits-1:0] line_ret_line_i,
+  input logic [(1<<HighBits)-1:0] line_ret_ok_high_i,
+  input logic [(1<<HighBits)-1:0] line_ret_fail_high_i,
+  input logic [ (1<<LowBits)-1:0] line_ret_low_i,
+  input logic [  AxiDataBits-1:0] line_ret_data_i,
 
   output logic perf_lookup_o,
   output logic perf_hit_o,
@@ -204,9 +209,17 @@ module ksv_gather_lookup
         line_valid_q   <= '0;
         line_pending_q <= '0;
       end else begin
-        if (line_ret_i) begin
-          line_pending_q[line_ret_line_i] <= 1'b0;
-          line_valid_q[line_ret_line_i]   <= line_ret_ok_i;
+        for (int i = 0; i < NumLines; i++) begin
+          if (line_ret_low_i[i&((1<<LowBits)-1)]) begin
+            if (line_ret_ok_high_i[i>>LowBits]) begin
+              line_pending_q[i] <= 1'b0;
+              line_valid_q[i]   <= 1'b1;
+            end
+            if (line_ret_fail_high_i[i>>LowBits]) begin
+              line_pending_q[i] <= 1'b0;
+              line_valid_q[i]   <= 1'b0;
+            end
+          end
         end
         if (alloc_line) begin
           line_pending_q[s1_line] <= 1'b1;
@@ -336,6 +349,7 @@ module ksv_gather_lookup
     // Line state inputs have no reader without the cache.
     logic unused_line;
     assign unused_line = ^{job_start_i, cand_tag_i, line_ret_i, line_ret_ok_i, line_ret_line_i,
+                           line_ret_ok_high_i, line_ret_fail_high_i, line_ret_low_i,
                            line_ret_data_i, in_line, s1_line_tag};
     // verilator lint_on UNUSEDSIGNAL
   end

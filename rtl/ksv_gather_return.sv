@@ -6,7 +6,9 @@ module ksv_gather_return
   parameter  int unsigned NumTags    = 256,
   parameter  int unsigned LineBits   = 10,
   localparam int unsigned TagIdxBits = $clog2(NumTags),
-  localparam int unsigned WitBits    = Cache ? AxiDataBits : ElemBits
+  localparam int unsigned WitBits    = Cache ? AxiDataBits : ElemBits,
+  localparam int unsigned LowBits    = LineBits / 2,
+  localparam int unsigned HighBits   = LineBits - LowBits
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -35,10 +37,13 @@ module ksv_gather_return
   output logic [1:0] ready_push_o,
 
   // Cache line update
-  output logic                   line_ret_o,
-  output logic                   line_ret_ok_o,
-  output logic [   LineBits-1:0] line_ret_line_o,
-  output logic [AxiDataBits-1:0] line_ret_data_o,
+  output logic                     line_ret_o,
+  output logic                     line_ret_ok_o,
+  output logic [     LineBits-1:0] line_ret_line_o,
+  output logic [(1<<HighBits)-1:0] line_ret_ok_high_o,    // upper line bits, one-hot, OKAY
+  output logic [(1<<HighBits)-1:0] line_ret_fail_high_o,  // upper line bits, one-hot, error
+  output logic [ (1<<LowBits)-1:0] line_ret_low_o,        // lower line bits, one-hot
+  output logic [  AxiDataBits-1:0] line_ret_data_o,
 
   output logic idle_o
 );
@@ -110,7 +115,39 @@ module ksv_gather_return
   assign line_ret_line_o = line_q;
   assign line_ret_data_o = data_q;
 
-  assign idle_o          = !valid_q;
+  // LINE SELECT
+  // The line of a primary's return is decoded as the beat arrives, and the
+  // two one-hot halves are registered. Every line flop then needs only an
+  // AND of one bit of each, which keeps the fanout of each register low.
+  logic [(1<<HighBits)-1:0] ok_high_q;
+  logic [(1<<HighBits)-1:0] fail_high_q;
+  logic [ (1<<LowBits)-1:0] low_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ok_high_q   <= '0;
+      fail_high_q <= '0;
+      low_q       <= '0;
+    end else begin
+      ok_high_q   <= '0;
+      fail_high_q <= '0;
+      if (Cache && r_valid_i && beat_primary_i) begin
+        if (r_i.resp[1]) begin
+          fail_high_q[beat_line_i[LineBits-1:LowBits]] <= 1'b1;
+        end else begin
+          ok_high_q[beat_line_i[LineBits-1:LowBits]] <= 1'b1;
+        end
+        low_q <= '0;
+        low_q[beat_line_i[LowBits-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  assign line_ret_ok_high_o   = ok_high_q;
+  assign line_ret_fail_high_o = fail_high_q;
+  assign line_ret_low_o       = low_q;
+
+  assign idle_o               = !valid_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -118,6 +155,18 @@ module ksv_gather_return
     @(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> r_i.last;
   endproperty
   assert property (p_single_beat);
+
+  property p_line_select;
+    @(posedge clk_i) disable iff (!rst_ni)
+      line_ret_o |-> (ok_high_q | fail_high_q) == (1 << line_q[LineBits-1:LowBits]) &&
+                     low_q == (1 << line_q[LowBits-1:0]) && (ok_high_q != '0) == !resp_q[1];
+  endproperty
+  assert property (p_line_select);
+
+  property p_line_select_idle;
+    @(posedge clk_i) disable iff (!rst_ni) !line_ret_o |-> (ok_high_q | fail_high_q) == '0;
+  endproperty
+  assert property (p_line_select_idle);
 
   property p_id_in_range;
     @(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> 32'(r_i.id) < NumTags;
