@@ -62,7 +62,10 @@ per-tag state as the beat arrives. The beat is then written into both
 witness RAM copies at its tag, and the tag joins the ready queue of its
 path. Reading the tag state a cycle early keeps the 256-to-1 per-tag mux off
 the path into the 2,048 line flops. It is safe because a tag with a read in
-flight is never allocated. The dispatcher takes one source per cycle (ksv_mont one per two
+flight is never allocated. For a primary, the line is also decoded in that
+cycle into two registered one-hot halves of 32 bits (line bits 9:5 split by
+the response, and line bits 4:0), so the update of each line flop is an AND
+of one bit of each and no register drives more than about 64 loads. The dispatcher takes one source per cycle (ksv_mont one per two
 cycles), reads the context and the witness element and sends the pair from
 an output register. The tag is then released.
 
