@@ -72,13 +72,15 @@ module ksv_gather_return
       line_q    <= '0;
     end else begin
       valid_q <= r_valid_i;
+      // The line drives the write address of every data RAM tile, so it is
+      // loaded in every cycle to keep a hold mux off that net.
+      line_q  <= beat_line_i;
       if (r_valid_i) begin
         id_q      <= r_i.id;
         resp_q    <= r_i.resp;
         table_q   <= beat_table_i;
         half_q    <= beat_half_i;
         primary_q <= beat_primary_i;
-        line_q    <= beat_line_i;
       end
     end
   end
