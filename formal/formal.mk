@@ -1,38 +1,69 @@
 # SymbiYosys proofs at reduced sizes
 FORMAL_DIR   := formal
 FORMAL_BUILD := build/formal
-FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2
+FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2 boolector
 
-# harness:task, in the order they run
-FORMAL_RUNS  := tags:bmc tags:cover \
-                rows:bmc rows:cover \
+# harness:task, printed in this order
+FORMAL_RUNS  := tags:prove tags:cache tags:cover \
+                rows:order rows:values rows:release rows:progress rows:cover \
+                out:prove out:cover \
                 modadd:prove8 modadd:prove16 modadd:cover
 
-.PHONY: formal
+# What each run checks, for its line
+what_tags_prove    := tags read, returned and consumed once, bounded wait
+what_tags_cache    := the same with the witness cache
+what_tags_cover    := tag harness reachability
+what_rows_order    := rows leave once, in order, within the job
+what_rows_values   := sums and outputs below the modulus
+what_rows_release  := a row leaves only with every product in
+what_rows_progress := a complete head row leaves within the bound
+what_rows_cover    := row harness reachability
+what_out_prove     := streams send rows once, in order, bounded wait
+what_out_cover     := output harness reachability
+what_modadd_prove8  := modular adder sum reduced, Width 8
+what_modadd_prove16 := modular adder sum reduced, Width 16
+what_modadd_cover   := modular adder reachability
 
-# A run passes only when sby writes PASS. An undecided proof or a missing
-# tool fails the target, after every run has printed its line.
-formal:
+FORMAL_LINES := $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(subst :,_,$(run)).line)
+
+.PHONY: formal formal-tools formal-force
+
+# A run passes only when sby writes PASS to its status file. A failed or
+# undecided proof, a missing status file or a missing tool fails the target,
+# after every run has printed its line.
+formal: formal-tools
+	@rm -f $(FORMAL_LINES)
+	@$(MAKE) --no-print-directory -j $(JOBS) $(FORMAL_LINES)
+	@cat $(FORMAL_LINES)
+	@! grep -qv ' PASS ' $(FORMAL_LINES)
+
+formal-tools:
 	@for tool in $(FORMAL_TOOLS); do \
 	  command -v $$tool >/dev/null || { echo "formal: $$tool not found"; exit 1; }; \
 	done
+
+# One run: sby into its own folder, then one line with the property group,
+# engine, depth, result and wall time.
+$(FORMAL_BUILD)/%.line: formal-force
 	@mkdir -p $(FORMAL_BUILD)
-	@failed=0; \
-	for run in $(FORMAL_RUNS); do \
-	  name=$${run%%:*}; task=$${run##*:}; dir=../$(FORMAL_BUILD)/$${name}_$${task}; \
-	  ( cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f -d $$dir ksv_fv_$$name.sby $$task ) \
-	    > $(FORMAL_BUILD)/$${name}_$${task}.out 2>&1 || true; \
-	  status=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$${name}_$${task}/status 2>/dev/null || echo ERROR); \
-	  engine=$$(sed -n "/^\[engines\]/,/^\[/s/^$$task: //p" $(FORMAL_DIR)/ksv_fv_$$name.sby); \
-	  depth=$$(sed -n "s/^$$task: depth //p" $(FORMAL_DIR)/ksv_fv_$$name.sby); \
-	  mode=$$(sed -n "s/^$$task: mode //p" $(FORMAL_DIR)/ksv_fv_$$name.sby); \
-	  case "$$mode:$$engine" in \
-	    prove:abc*) depth=unbounded ;; \
-	    prove:*) depth="unbounded, k-induction to $$depth" ;; \
-	    *) depth="depth $$depth" ;; \
-	  esac; \
-	  secs=$$(sed -n 's/.*summary: Elapsed clock time .*(\([0-9]*\)).*/\1/p' $(FORMAL_BUILD)/$${name}_$${task}.out | head -1); \
-	  printf 'formal %-14s %-7s %-6s %-14s %-32s %ss\n' $$name $$task $$status "$$engine" "($$depth)" "$$secs"; \
-	  [ "$$status" = PASS ] || failed=1; \
-	done; \
-	exit $$failed
+	@name=$$(echo $* | cut -d_ -f1); task=$$(echo $* | cut -d_ -f2-); \
+	sby_file=$(FORMAL_DIR)/ksv_fv_$$name.sby; dir=$(FORMAL_BUILD)/$*; \
+	rm -rf $$dir; start=$$(date +%s); \
+	( cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f -d ../$$dir ksv_fv_$$name.sby $$task ) \
+	  > $(FORMAL_BUILD)/$*.out 2>&1 || true; \
+	secs=$$(( $$(date +%s) - start )); \
+	status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null || true); \
+	[ -n "$$status" ] || status=NOSTATUS; \
+	engine=$$(sed -n "/^\[engines\]/,/^\[/{s/^$$task: //p;/^[a-z]/{/:/!p}}" $$sby_file | head -1); \
+	mode=$$(sed -n "s/^$$task: mode //p" $$sby_file); \
+	depth=$$(sed -n "s/^$$task: depth //p" $$sby_file); \
+	case "$$mode:$$engine" in \
+	  prove:abc*) bound="unbounded" ;; \
+	  prove:*)    bound="unbounded, k=$$depth" ;; \
+	  cover:*)    bound="cover to $$depth" ;; \
+	  *)          bound="depth $$depth" ;; \
+	esac; \
+	printf 'formal %-16s %-52s %-16s %-18s %s %4ss\n' "$$name:$$task" "$(what_$*)" "$$engine" \
+	  "$$bound" "$$status" "$$secs" > $@
+
+formal-force:

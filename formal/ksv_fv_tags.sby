@@ -1,19 +1,22 @@
 [tasks]
-bmc
+prove
+cache
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 14
+prove: mode prove
+prove: depth 4
+cache: mode bmc
+cache: depth 16
 cover: mode cover
-cover: depth 14
+cover: depth 16
 
 [engines]
-bmc: smtbmc yices
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_tags ksv_pkg.sv ksv_fifo.sv ksv_ram_1r1w.sv ksv_credit.sv ksv_rr_arb.sv ksv_reg_slice.sv ksv_gather_tags.sv ksv_gather_lookup.sv ksv_gather_dispatch.sv ksv_gather_issue.sv ksv_gather_return.sv ksv_gather.sv ksv_fv_tags.sv
+~cache: read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_tags -G Cache=0 -f files.f
+cache: read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_tags -G Cache=1 -f files.f
 prep -top ksv_fv_tags
 
 [files]
@@ -29,4 +32,20 @@ prep -top ksv_fv_tags
 ../rtl/ksv_gather_issue.sv
 ../rtl/ksv_gather_return.sv
 ../rtl/ksv_gather.sv
+ksv_fv_gather_check.sv
+ksv_fv_tags.sv
+[file files.f]
+ksv_pkg.sv
+ksv_fifo.sv
+ksv_ram_1r1w.sv
+ksv_credit.sv
+ksv_rr_arb.sv
+ksv_reg_slice.sv
+ksv_gather_tags.sv
+ksv_gather_lookup.sv
+ksv_gather_dispatch.sv
+ksv_gather_issue.sv
+ksv_gather_return.sv
+ksv_gather.sv
+ksv_fv_gather_check.sv
 ksv_fv_tags.sv

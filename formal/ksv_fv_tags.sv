@@ -1,7 +1,9 @@
 // Formal harness of the gather tag pool: every tag is read once and consumed once.
 module ksv_fv_tags
   import ksv_pkg::*;
-(
+#(
+  parameter bit Cache = 1'b0
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -31,11 +33,13 @@ module ksv_fv_tags
     JobDepth:          2,
     NumContexts:       1,
     ElemWidth:         8,
-    WitnessCache:      1'b0,
+    WitnessCache:      Cache,
     SatChecker:        1'b0
   };
   localparam int unsigned Tags = Cfg.NumTags;
   localparam int unsigned TagIdxBits = $clog2(Tags);
+  localparam int unsigned Sources = Cache ? 3 : 1;
+  localparam int unsigned Bound = 2 * Sources * Tags;
 
   // DUT
   ksv_job_t      job;
@@ -115,53 +119,52 @@ module ksv_fv_tags
   logic [           1:0]                 done;
   logic [           1:0][TagIdxBits-1:0] done_tag;
   logic                                  ar_fire;
-  logic [TagIdxBits-1:0]                 ar_tag;
   logic [TagIdxBits-1:0]                 r_tag;
 
-  assign alloc     = u_gather.u_tags.alloc_i;
-  assign alloc_tag = u_gather.u_tags.cand_tag_o;
-  assign done      = u_gather.u_tags.done_i;
-  assign done_tag  = u_gather.u_tags.done_tag_i;
+  assign alloc     = u_gather.alloc;
+  assign alloc_tag = u_gather.cand_tag;
+  assign done      = u_gather.done;
+  assign done_tag  = u_gather.done_tag;
   assign ar_fire   = axi_req.ar_valid && ar_ready_i;
-  assign ar_tag    = axi_req.ar.id[TagIdxBits-1:0];
   assign r_tag     = r_id_i[TagIdxBits-1:0];
 
-  // SHADOW STATE
-  logic [Tags-1:0] owned_q;      // allocated, not yet dispatched or discarded
-  logic [Tags-1:0] in_flight_q;  // read issued, not yet returned
-  logic [Tags-1:0] returned_q;   // read returned, not yet dispatched or discarded
-  logic [     6:0] small_out_q;  // products held by the small intake model
-  logic [     6:0] mont_out_q;
+  // CHECKER
+  ksv_fv_gather_check #(
+    .NumTags(Tags),
+    .Cache  (Cache),
+    .Bound  (Bound)
+  ) u_check (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .alloc_i        (alloc),
+    .alloc_tag_i    (alloc_tag),
+    .alloc_waiter_i (u_gather.merge),
+    .alloc_primary_i(u_gather.merge_primary),
+    .count_i        (u_gather.count),
+    .count_tag_i    (u_gather.count_tag),
+    .ar_fire_i      (ar_fire),
+    .ar_id_i        (axi_req.ar.id),
+    .r_valid_i      (r_valid_i),
+    .r_id_i         (r_id_i),
+    .done_i         (done),
+    .done_tag_i     (done_tag),
+    .done_waiter_i  (u_gather.done_waiter),
+    .done_primary_i (u_gather.done_primary),
+    .path_i         (u_gather.u_tags.table_q),
+    .credit_ok_i    ({u_gather.u_mont_dispatch.credit_ok, u_gather.u_small_dispatch.credit_ok}),
+    .idle_i         (idle)
+  );
+
+  // ENVIRONMENT MODEL
+  // Products held by the intake model, so credits return only for them
+  logic [6:0] small_out_q;
+  logic [6:0] mont_out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owned_q     <= '0;
-      in_flight_q <= '0;
-      returned_q  <= '0;
       small_out_q <= '0;
       mont_out_q  <= '0;
     end else begin
-      for (int t = 0; t < Tags; t++) begin
-        if (alloc && alloc_tag == TagIdxBits'(t)) begin
-          owned_q[t] <= 1'b1;
-        end else if ((done[0] && done_tag[0] == TagIdxBits'(t)) ||
-                     (done[1] && done_tag[1] == TagIdxBits'(t))) begin
-          owned_q[t] <= 1'b0;
-        end
-
-        if (ar_fire && ar_tag == TagIdxBits'(t)) begin
-          in_flight_q[t] <= 1'b1;
-        end else if (r_valid_i && r_tag == TagIdxBits'(t)) begin
-          in_flight_q[t] <= 1'b0;
-        end
-
-        if (r_valid_i && r_tag == TagIdxBits'(t)) begin
-          returned_q[t] <= 1'b1;
-        end else if ((done[0] && done_tag[0] == TagIdxBits'(t)) ||
-                     (done[1] && done_tag[1] == TagIdxBits'(t))) begin
-          returned_q[t] <= 1'b0;
-        end
-      end
       small_out_q <= small_out_q + 7'(small_valid) - 7'(small_credit_i);
       mont_out_q  <= mont_out_q + 7'(mont_valid) - 7'(mont_credit_i);
     end
@@ -195,76 +198,189 @@ module ksv_fv_tags
     end
   end
 
+`ifdef FORMAL
   always @(posedge clk_i) begin
     if (rst_ni) begin
       assume (!entry_hold_q || (entry_valid_i && centry == entry_q));
-      assume (!r_valid_i || (r_id_i < TagBits'(Tags) && in_flight_q[r_tag]));
+      assume (!r_valid_i || (r_id_i < TagBits'(Tags) && u_check.in_flight_q[r_tag]));
       assume (!small_credit_i || small_out_q != '0);
       assume (!mont_credit_i || mont_out_q != '0);
     end
   end
-
-  // INVARIANTS
-  always @(posedge clk_i) begin
-    if (rst_ni) begin
-      assert (!alloc || !owned_q[alloc_tag]);
-      assert (!ar_fire || (owned_q[ar_tag] && !in_flight_q[ar_tag] && !returned_q[ar_tag]));
-      assert (!ar_fire || axi_req.ar.id < TagBits'(Tags));
-      assert (!done[0] || (owned_q[done_tag[0]] && returned_q[done_tag[0]]));
-      assert (!done[1] || (owned_q[done_tag[1]] && returned_q[done_tag[1]]));
-      assert (!(&done) || done_tag[0] != done_tag[1]);
-      assert ((in_flight_q & returned_q) == '0);
-      assert (((in_flight_q | returned_q) & ~owned_q) == '0);
-      assert (!idle || owned_q == '0);
-    end
-  end
+`endif
 
   // REACHABILITY
+`ifdef FORMAL
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      cover (in_flight_q == '1);
+      cover (u_check.in_flight_q == '1);
       cover (&done);
-      cover (owned_q == '1 && ar_fire);
+      cover (u_check.owned_q == '1 && ar_fire);
+      cover (32'(u_check.age_q[0]) == Bound);
+      if (Cache) begin
+        cover (done[0] && u_gather.done_waiter[0]);
+        cover (done[1] && u_gather.done_waiter[1]);
+        cover (u_check.links_q[0] == 3'd2);
+      end
     end
   end
-
-  // CONCURRENT FORM
-`ifdef VERILATOR
-  property p_alloc_free_tag;
-    @(posedge clk_i) disable iff (!rst_ni) alloc |-> !owned_q[alloc_tag];
-  endproperty
-  assert property (p_alloc_free_tag);
-
-  property p_read_once;
-    @(posedge clk_i) disable iff (!rst_ni)
-      ar_fire |-> owned_q[ar_tag] && !in_flight_q[ar_tag] && !returned_q[ar_tag];
-  endproperty
-  assert property (p_read_once);
-
-  property p_small_consumed_once;
-    @(posedge clk_i) disable iff (!rst_ni)
-      done[0] |-> owned_q[done_tag[0]] && returned_q[done_tag[0]];
-  endproperty
-  assert property (p_small_consumed_once);
-
-  property p_mont_consumed_once;
-    @(posedge clk_i) disable iff (!rst_ni)
-      done[1] |-> owned_q[done_tag[1]] && returned_q[done_tag[1]];
-  endproperty
-  assert property (p_mont_consumed_once);
-
-  property p_done_distinct;
-    @(posedge clk_i) disable iff (!rst_ni) &done |-> done_tag[0] != done_tag[1];
-  endproperty
-  assert property (p_done_distinct);
-
-  property p_idle_owns_nothing;
-    @(posedge clk_i) disable iff (!rst_ni) idle |-> owned_q == '0;
-  endproperty
-  assert property (p_idle_owns_nothing);
-
-  cover property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q == '1);
+`else
+  cover property (@(posedge clk_i) disable iff (!rst_ni) u_check.in_flight_q == '1);
   cover property (@(posedge clk_i) disable iff (!rst_ni) &done);
+`endif
+
+  // STRENGTHENING
+  // Relations between the shadow state and the tag pool, issue queue,
+  // return register and dispatchers, so that k-induction closes. They hold
+  // for the build without the witness cache only.
+`ifdef FORMAL
+  if (!Cache) begin : gen_induction
+    localparam int unsigned QueueDepth = 4;
+    localparam int unsigned PtrBits = 2;
+    localparam int unsigned CountBits = 3;
+
+    typedef logic [PtrBits-1:0] ptr_t;
+    typedef logic [CountBits-1:0] count_t;
+    typedef logic [TagIdxBits-1:0] tag_idx_t;
+
+    function automatic logic in_window(ptr_t k, ptr_t rd, count_t count);
+      return count_t'(ptr_t'(k - rd)) < count;
+    endfunction
+
+    function automatic logic pointers_agree(ptr_t wr, ptr_t rd, count_t count);
+      return count <= count_t'(QueueDepth) && wr == ptr_t'(rd + ptr_t'(count));
+    endfunction
+
+    // Queue state by hierarchical reference
+    ptr_t            ar_rd;
+    ptr_t            ar_wr;
+    count_t          ar_count;
+    ptr_t            ready_rd  [2];
+    ptr_t            ready_wr  [2];
+    count_t          ready_count[2];
+    logic            d1_valid  [2];
+    tag_idx_t        d1_tag    [2];
+    logic [TagBits-1:0] ar_id  [QueueDepth];
+    tag_idx_t        ready_tag [2][QueueDepth];
+
+    assign ar_rd    = u_gather.u_issue.u_ar_fifo.rd_ptr_q;
+    assign ar_wr    = u_gather.u_issue.u_ar_fifo.wr_ptr_q;
+    assign ar_count = u_gather.u_issue.u_ar_fifo.count_q;
+    for (genvar k = 0; k < QueueDepth; k++) begin : gen_slot
+      assign ar_id[k]        = u_gather.u_issue.u_ar_fifo.mem_q[k].id;
+      assign ready_tag[0][k] = u_gather.u_small_dispatch.u_ready_fifo.mem_q[k];
+      assign ready_tag[1][k] = u_gather.u_mont_dispatch.u_ready_fifo.mem_q[k];
+    end
+    assign ready_rd[0]    = u_gather.u_small_dispatch.u_ready_fifo.rd_ptr_q;
+    assign ready_wr[0]    = u_gather.u_small_dispatch.u_ready_fifo.wr_ptr_q;
+    assign ready_count[0] = u_gather.u_small_dispatch.u_ready_fifo.count_q;
+    assign ready_rd[1]    = u_gather.u_mont_dispatch.u_ready_fifo.rd_ptr_q;
+    assign ready_wr[1]    = u_gather.u_mont_dispatch.u_ready_fifo.wr_ptr_q;
+    assign ready_count[1] = u_gather.u_mont_dispatch.u_ready_fifo.count_q;
+    assign d1_valid[0]    = u_gather.u_small_dispatch.d1_valid_q;
+    assign d1_tag[0]      = u_gather.u_small_dispatch.d1_tag_q;
+    assign d1_valid[1]    = u_gather.u_mont_dispatch.d1_valid_q;
+    assign d1_tag[1]      = u_gather.u_mont_dispatch.d1_tag_q;
+
+    // Where each tag is
+    logic [Tags-1:0]    live;
+    logic [Tags-1:0][4:0] stages;
+    logic [Tags-1:0][4:0] queued;
+    logic [Tags-1:0][4:0] ar_queued;
+    logic [Tags-1:0]    in_ret;
+    logic [Tags-1:0][1:0][2:0] position;
+    logic [Tags-1:0][1:0] in_ready;
+
+    always_comb begin
+      for (int t = 0; t < Tags; t++) begin
+        live[t]      = u_gather.u_tags.used_q[t] && !u_gather.u_tags.own_done_q[t];
+        in_ret[t]    = u_gather.u_return.valid_q &&
+                       u_gather.u_return.id_q[TagIdxBits-1:0] == TagIdxBits'(t);
+        ar_queued[t] = '0;
+        queued[t]    = '0;
+        in_ready[t]  = '0;
+        position[t]  = '0;
+        for (int k = 0; k < QueueDepth; k++) begin
+          if (in_window(ptr_t'(k), ar_rd, ar_count) && ar_id[k] == TagBits'(t)) begin
+            ar_queued[t] = ar_queued[t] + 1'b1;
+          end
+          for (int p = 0; p < 2; p++) begin
+            if (in_window(ptr_t'(k), ready_rd[p], ready_count[p]) &&
+                ready_tag[p][k] == TagIdxBits'(t)) begin
+              queued[t]      = queued[t] + 1'b1;
+              in_ready[t][p] = 1'b1;
+              position[t][p] = 3'(ptr_t'(ptr_t'(k) - ready_rd[p]));
+            end
+          end
+        end
+        for (int p = 0; p < 2; p++) begin
+          if (d1_valid[p] && d1_tag[p] == TagIdxBits'(t)) begin
+            queued[t] = queued[t] + 1'b1;
+          end
+        end
+        stages[t] = ar_queued[t] + 5'(u_check.in_flight_q[t]) + 5'(in_ret[t]) + queued[t];
+      end
+    end
+
+    always @(posedge clk_i) begin
+      if (rst_ni) begin
+        // tag pool
+        assert ((u_gather.u_tags.used_q & ~u_gather.u_tags.busy_q) == '0);
+        assert (!u_gather.u_tags.cand_valid_q ||
+                (u_gather.u_tags.busy_q[u_gather.u_tags.cand_q] &&
+                 !u_gather.u_tags.used_q[u_gather.u_tags.cand_q]));
+        for (int t = 0; t < Tags; t++) begin
+          assert (!(u_gather.u_tags.busy_q[t] && !u_gather.u_tags.used_q[t]) ||
+                  (u_gather.u_tags.cand_valid_q && u_gather.u_tags.cand_q == TagIdxBits'(t)));
+          assert (u_gather.u_tags.refs_q[t] == '0);
+          // one place per live tag, none for the others
+          assert (stages[t] == 5'(live[t]));
+          assert (u_check.owned_q[t] == live[t]);
+          assert (!u_check.waiter_q[t]);
+          assert (u_check.links_q[t] == '0);
+          assert (u_check.returned_q[t] == (in_ret[t] || queued[t] != '0));
+          assert (!live[t] || u_check.read_q[t] == (ar_queued[t] == '0));
+          assert (!live[t] || ((u_gather.u_tags.data_valid_q[t] || u_gather.u_tags.failed_q[t]) ==
+                               (queued[t] != '0)));
+          assert (!in_ready[t][0] || !u_gather.u_tags.table_q[t]);
+          assert (!in_ready[t][1] || u_gather.u_tags.table_q[t]);
+          assert (!(d1_valid[0] && d1_tag[0] == TagIdxBits'(t)) || !u_gather.u_tags.table_q[t]);
+          assert (!(d1_valid[1] && d1_tag[1] == TagIdxBits'(t)) || u_gather.u_tags.table_q[t]);
+          // progress: age plus the work ahead stays within the bound
+          assert (!in_ret[t] || u_check.age_q[t] == '0);
+          assert (!in_ready[t][0] ||
+                  32'(u_check.age_q[t]) + 32'(position[t][0]) <= Tags - 1);
+          assert (!in_ready[t][1] ||
+                  32'(u_check.age_q[t]) + 2 * 32'(position[t][1]) +
+                  32'(u_gather.u_mont_dispatch.gen_interval.wait_q) <= 2 * Tags - 1);
+          assert (!(d1_valid[0] && d1_tag[0] == TagIdxBits'(t)) || 32'(u_check.age_q[t]) <= Tags);
+          assert (!(d1_valid[1] && d1_tag[1] == TagIdxBits'(t)) ||
+                  32'(u_check.age_q[t]) <= 2 * Tags);
+          assert (u_check.returned_q[t] || u_check.age_q[t] == '0);
+        end
+        // queues
+        assert (pointers_agree(ar_wr, ar_rd, ar_count));
+        assert (pointers_agree(ready_wr[0], ready_rd[0], ready_count[0]));
+        assert (pointers_agree(ready_wr[1], ready_rd[1], ready_count[1]));
+        for (int k = 0; k < QueueDepth; k++) begin
+          assert (!in_window(ptr_t'(k), ar_rd, ar_count) || ar_id[k] < TagBits'(Tags));
+        end
+        assert (!u_gather.u_return.valid_q || u_gather.u_return.id_q < TagBits'(Tags));
+        assert (!u_gather.u_lookup.s1_counted_q);
+        // dispatchers
+        assert (!d1_valid[0] || u_gather.u_small_dispatch.d1_source_q == 2'd1);
+        assert (!d1_valid[1] || u_gather.u_mont_dispatch.d1_source_q == 2'd1);
+        assert (d1_valid[1] == (u_gather.u_mont_dispatch.gen_interval.wait_q != '0));
+        assert (u_gather.u_small_dispatch.credit_count >= 6'(d1_valid[0]));
+        assert (u_gather.u_mont_dispatch.credit_count >= 6'(d1_valid[1]));
+        assert (32'(u_gather.u_small_dispatch.credit_count) + 32'(small_valid) + 32'(small_out_q) ==
+                SmallIntakeDepth);
+        assert (32'(u_gather.u_mont_dispatch.credit_count) + 32'(mont_valid) + 32'(mont_out_q) ==
+                MontIntakeDepth);
+        assert (!idle || u_gather.u_tags.used_q == '0);
+      end
+    end
+  end
 `endif
 
 endmodule

@@ -7,3 +7,4 @@ dv/tb/ksv_tb_apb_host.sv
 dv/tb/ksv_tb_axi_mem.sv
 dv/tb/ksv_tb_axis_sink.sv
 dv/top/ksv_tb_top.sv
+-f formal/ksv_fv_top.f

@@ -1,0 +1,76 @@
+// Binds the formal checkers into the gather, accumulator and output units of the top-level testbench.
+
+// GATHER TAGS
+bind ksv_gather ksv_fv_gather_check #(
+  .NumTags(NumTags),
+  .Cache  (Cache),
+  .Bound  (2 * (Cache ? 3 : 1) * NumTags)
+) u_fv_gather_check (
+  .clk_i          (clk_i),
+  .rst_ni         (rst_ni),
+  .alloc_i        (alloc),
+  .alloc_tag_i    (cand_tag),
+  .alloc_waiter_i (merge),
+  .alloc_primary_i(merge_primary),
+  .count_i        (count),
+  .count_tag_i    (count_tag),
+  .ar_fire_i      (ar_valid && axi_rsp_i.ar_ready),
+  .ar_id_i        (ar.id),
+  .r_valid_i      (axi_rsp_i.r_valid),
+  .r_id_i         (axi_rsp_i.r.id),
+  .done_i         (done),
+  .done_tag_i     (done_tag),
+  .done_waiter_i  (done_waiter),
+  .done_primary_i (done_primary),
+  .path_i         (u_tags.table_q),
+  .credit_ok_i    ({u_mont_dispatch.credit_ok, u_small_dispatch.credit_ok}),
+  .idle_i         (idle_o)
+);
+
+// ACCUMULATOR RING
+bind ksv_acc ksv_fv_acc_check #(
+  .Slots      (Slots),
+  .Width      (Width),
+  .Bound      (256),
+  .PendingBits(PendingBits)
+) u_fv_acc_check (
+  .clk_i        (clk_i),
+  .rst_ni       (rst_ni),
+  .job_start_i  (job_start_i),
+  .num_rows_i   (job_i.desc.num_rows),
+  .kill_row_i   (kill_row_i),
+  .modulus_i    (modulus),
+  .stopped_i    (aborted || abort_i),
+  .open_i       (row_open_valid_i && row_open_ready_o && row_open_i.row < kill_row_i),
+  .open_row_i   (row_open_i.row),
+  .open_empty_i (row_open_i.empty),
+  .count_valid_i(count_valid_i),
+  .count_i      (count_i),
+  .small_valid_i(small_valid_i),
+  .small_meta_i (small_meta_i),
+  .mont_valid_i (mont_valid_i),
+  .mont_meta_i  (mont_meta_i),
+  .release_i    (release_go),
+  .head_i       (head_o),
+  .adder_spare_i(!prod_add),
+  .row_i        (row_o),
+  .row_valid_i  (row_valid_o),
+  .row_ready_i  (row_ready_i)
+);
+
+// OUTPUT STREAMS
+bind ksv_out ksv_fv_out_check #(
+  .Bound(3)
+) u_fv_out_check (
+  .clk_i      (clk_i),
+  .rst_ni     (rst_ni),
+  .job_start_i(job_start_i),
+  .num_rows_i (job_i.desc.num_rows),
+  .modulus_i  (job_i.ctx.modulus),
+  .accept_i   (accept),
+  .valid_i    ({axis_c_req_o.tvalid, axis_b_req_o.tvalid, axis_a_req_o.tvalid}),
+  .ready_i    ({axis_c_rsp_i.tready, axis_b_rsp_i.tready, axis_a_rsp_i.tready}),
+  .data_i     ({axis_c_req_o.tdata, axis_b_req_o.tdata, axis_a_req_o.tdata}),
+  .user_i     ({axis_c_req_o.tuser, axis_b_req_o.tuser, axis_a_req_o.tuser}),
+  .last_i     ({axis_c_req_o.tlast, axis_b_req_o.tlast, axis_a_req_o.tlast})
+);
