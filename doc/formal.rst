@@ -2,159 +2,275 @@ Formal proofs
 =============
 
 We check the three correctness invariants of the engine with SymbiYosys at
-reduced sizes: 4 gather tags, 4 open rows and an 8-bit or 16-bit element. Each
-proof has a harness in ``formal/`` that instantiates the unit with a reduced
-``ksv_cfg_t``, constrains the inputs to the unit's contract with ``assume``,
-keeps shadow state and checks the invariant with immediate assertions.
-``make formal`` runs every proof into ``build/formal/`` and prints one line per
-run with its engine and depth. The target fails when a proof fails, is left
-undecided, or a tool is missing.
+reduced sizes: 4 gather tags, 4 open rows and an 8-bit or 16-bit element.
+Every tag returns and is consumed exactly once, every row is emitted once per
+matrix and in order, and every sum and output lies below the modulus. Beside
+them we check that nothing is lost or duplicated and that a returned tag and a
+waiting output row make progress within a bound.
 
-Yosys reads the harnesses through ``read_slang``, so every property is written
-as an immediate assertion in a clocked block. The same properties are written
-as concurrent SVA in the harness for Verilator. The tag and row harnesses run
-under random stimulus that obeys their assumptions in the ``fv_tags_random``
-and ``fv_rows_random`` tests of ``make test``, with the harness assumptions
-checked as assertions. The concurrent form of the modulus invariant of the
-adder is ``p_sum_below_modulus`` in ``ksv_modadd``, which its unit tests run.
-The accumulator also carries ``p_rows_in_order`` of its own.
+Each property lives in a checker module that keeps shadow state from the
+unit's own events. The same checker is used twice:
 
-Harnesses
----------
+- A formal harness in ``formal/`` instantiates the unit with a reduced
+  ``ksv_cfg_t``, constrains its inputs to the unit's contract with ``assume``
+  and instantiates the checker. The harness adds strengthening assertions
+  that relate the shadow state to the unit's counters, pointers and queues,
+  so that k-induction closes.
+- ``dv/top/ksv_fv_bind.sv`` binds the checkers into ``ksv_gather``,
+  ``ksv_acc`` and ``ksv_out`` of the top-level testbench, so every top-level
+  test of both builds runs them with assertions on.
 
-.. list-table::
-   :header-rows: 1
+Yosys reads the harnesses through ``read_slang``, which takes immediate
+assertions and no SVA sequences. Each check is therefore written twice in its
+checker: as an immediate assertion under ``FORMAL`` and as a concurrent
+property for Verilator. The properties use no ``or``, ``within`` or
+``[->N]``.
 
-   * - harness
-     - unit and size
-     - shadow state
-   * - ``ksv_fv_tags``
-     - ``ksv_gather`` without the witness cache, 4 tags
-     - per tag: owned (allocation to dispatch or discard), in flight (AR to
-       R), returned (R to dispatch or discard)
-   * - ``ksv_fv_rows``
-     - ``ksv_acc`` with 4 open rows, 4 lanes and 8-bit sums
-     - rows opened and emitted, counts owed per slot and matrix, closed
-       flags, intake occupancy
-   * - ``ksv_fv_modadd``
-     - ``ksv_modadd`` at ``Width`` 8 and 16
-     - the reduced sum and the metadata, two cycles deep
-
-The tag harness takes the allocation and done strobes of ``ksv_gather_tags``
-by hierarchical reference (``u_gather.u_tags``), because ``ksv_gather`` has no
-port that shows a discarded entry. A rename of those ports breaks the harness.
-
-Properties and results
-----------------------
-
-The run times are those of one ``make formal`` on one core. The cover runs
-take 6 s (tags), 29 s (rows) and under 1 s (adder).
+Checkers
+--------
 
 .. list-table::
    :header-rows: 1
 
-   * - property
-     - harness
+   * - checker
+     - bound into
+     - properties
+   * - ``ksv_fv_gather_check``
+     - ``ksv_gather``
+     - ``p_alloc_free``, ``p_claim_primary``, ``p_link_to_claimed``,
+       ``p_read_in_range``, ``p_read_once``, ``p_consumed_once``,
+       ``p_waiter_consumed_once``, ``p_done_distinct``,
+       ``p_in_flight_owned``, ``p_idle_owns_nothing``,
+       ``p_return_consumed_in_bound``
+   * - ``ksv_fv_acc_check``
+     - ``ksv_acc``
+     - ``p_rows_in_order``, ``p_rows_opened``, ``p_rows_in_job``,
+       ``p_outputs_reduced``, ``p_release_complete``,
+       ``p_head_released_in_bound``, and on the inputs ``p_count_in_ring``,
+       ``p_small_counted``, ``p_mont_counted``
+   * - ``ksv_fv_out_check``
+     - ``ksv_out``
+     - ``p_stream_in_order`` and ``p_stream_progress`` for each stream
+
+The shadow state follows events only. A tag is owned from its allocation to
+the done strobe of its own entry, in flight from AR to R, and returned from R
+to done. A waiter is claimed by its lookup's count strobe and released by its
+own done strobe, and a tag with claims may not be allocated. A row is opened
+by an accepted open below the kill row, counts and products change what is
+owed per slot and matrix, and emitted rows are counted from the job start.
+A stream counts admitted rows and sent beats.
+
+Some events are not visible at the unit ports, so the bind takes them by
+name inside the unit: the allocation, link and done strobes of
+``ksv_gather`` with ``u_tags.table_q`` and ``credit_ok`` of both dispatchers,
+``release_go``, ``prod_add`` and ``aborted`` of ``ksv_acc``, and ``accept`` of
+``ksv_out``. The harnesses also read queue, intake, lane, bank and stream
+state by name for their strengthening assertions. A rename breaks the bind or
+a harness at compile time, not silently.
+
+Bounds
+------
+
+The progress properties count only the cycles in which the unit can move.
+
+- A tag whose read has returned is dispatched or discarded within
+  2 × NumTags cycles in which its path has a credit (``credit_ok``), without
+  the witness cache. The ready queue is in order and holds each tag at most
+  once, and ksv_mont takes one pair per two cycles, so a tag waits for at
+  most NumTags - 1 others at two cycles each. The strengthening assertion
+  that closes the proof is that age + 2 × position + the interval counter
+  stays at or below 2 × NumTags - 1 for a tag in the ksv_mont queue, and
+  age + position at or below NumTags - 1 in the ksv_small queue. With the
+  witness cache the round-robin arbiter also serves hits and waiters, so the
+  top-level bind uses 6 × NumTags (1,536 cycles) there.
+- A stream that holds an admitted row sends a beat within 2 cycles in which
+  its TREADY is high, independent of the buffer depth, because a row reaches
+  the output slice two cycles after its RAM read. The bind checks 3.
+- A complete head row (every matrix closed and every counted product
+  received) leaves the ring within 256 cycles in which ksv_out can take a row
+  and no product add holds the adder. This bound is checked in simulation
+  only (see below).
+
+Results
+-------
+
+All figures were measured by one ``make formal JOBS=2`` on the shared
+machine. The time is the wall time of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - property
      - engine
      - depth
      - result
      - time
-   * - A tag is allocated only when free, is read once, and is dispatched
-       or discarded once, after its own return. The two dispatchers never
-       name the same tag, and an idle gather owns no tag.
-     - ``ksv_fv_tags``
+   * - ``tags:prove``
+     - tags allocated only when free, read once, consumed once after their
+       own return, dispatchers distinct, idle owns nothing, return to done
+       within 2 × NumTags credited cycles (no witness cache)
      - smtbmc yices
-     - 14
+     - unbounded, k-induction at k = 4
      - pass
-     - 33 s
-   * - Rows leave in order from 0, each once, only after they were opened,
-       and below the job's row count and kill row. Az, Bz and Cz are below
-       the modulus.
-     - ``ksv_fv_rows``
+     - TAGS_PROVE
+   * - ``tags:cache``
+     - the same checks with the witness cache, waiters and claims included
      - smtbmc yices
-     - 14
+     - BMC, depth 12
      - pass
-     - 136 s
-   * - Every sum equals (a + b) mod p and is below p, and the metadata
-       follows it, at ``Width`` 8.
-     - ``ksv_fv_modadd``
+     - TAGS_CACHE
+   * - ``rows:order``
+     - rows leave from 0 in order, each once, only after they were opened,
+       below the row count and the kill row
+     - smtbmc yices
+     - unbounded, k-induction at k = 4
+     - pass
+     - ROWS_ORDER
+   * - ``rows:values``
+     - Az, Bz and Cz below the modulus, with every intake entry, partial sum,
+       adder stage and output entry below it
+     - smtbmc bitwuzla
+     - unbounded, k-induction at k = 2
+     - pass
+     - ROWS_VALUES
+   * - ``rows:release``
+     - a row leaves the ring only when all three matrices are closed and
+       every counted product has arrived
+     - smtbmc bitwuzla
+     - BMC, depth 10
+     - pass
+     - ROWS_RELEASE
+   * - ``out:prove``
+     - each stream sends every admitted row once, in order, below the
+       modulus, TLAST exactly on the job's last row, and a beat within 2
+       TREADY cycles; job starts included
+     - smtbmc bitwuzla
+     - unbounded, k-induction at k = 2
+     - pass
+     - OUT_PROVE
+   * - ``modadd:prove8``
+     - every sum equals (a + b) mod p and the metadata follows it, Width 8
      - abc pdr
      - unbounded
      - pass
-     - 2 s
-   * - The same at ``Width`` 16.
-     - ``ksv_fv_modadd``
-     - smtbmc yices, k-induction
-     - unbounded (induction, depth 6)
+     - MODADD_PROVE8
+   * - ``modadd:prove16``
+     - the same at Width 16
+     - smtbmc yices
+     - unbounded, k-induction at k = 6
      - pass
-     - 1 s
+     - MODADD_PROVE16
 
-Each harness also has a cover run, which must reach every cover point:
+Each harness has a cover run, which must reach every cover point:
 
-- ``ksv_fv_tags``: all 4 tags in flight at once, both dispatchers done in
-  one cycle, an AR issued with the whole pool owned.
-- ``ksv_fv_rows``: row 4 emitted, so the ring has wrapped, a row emitted with
-  nonzero Az and Bz, a full ring taking a product from both paths.
-- ``ksv_fv_modadd``: a sum of p - 1 at the largest modulus, and a sum that
-  wraps to zero.
+- ``tags:cover`` (depth 17): all 4 tags in flight, both dispatchers done in
+  one cycle, an AR with the whole pool owned, and a returned tag waiting more
+  than NumTags credited cycles, so the bound is not vacuous.
+- ``rows:cover`` (depth 18): row 4 emitted, so the ring has wrapped, a row
+  with nonzero Az and Bz, a full ring taking a product from both paths.
+- ``out:cover`` (depth 14): a TLAST beat on one stream while another has sent
+  nothing, and a full stream holding admission.
+- ``modadd:cover`` (depth 6): a sum of p - 1 at the largest modulus, and a
+  sum that wraps to zero.
 
-The tag and row invariants are bounded. k-induction of the tag harness at
-k = 12 fails on unreachable states, and abc pdr ran for ten minutes on the
-tag harness without converging. We have not tried pdr on the row harness.
 A clocked immediate assertion is checked on the step before the last, so a
-run of depth N checks steps 0 to N - 2. The first row with products leaves
-at step 12, so the row proof at depth 14 sees only the first such rows. Step
-14 of the row proof had not finished after more than two minutes, which is
-why the depth stops there.
+BMC run of depth N checks steps 0 to N - 2. The bounded runs stop where the
+next step more than doubles their time on this machine. ``tags:cache`` at
+depth 12 covers the allocation of all 4 tags, their reads and returns and the
+first dispatches, and ``rows:release`` at depth 10 covers the first releases
+of rows with one product per matrix (open, count, product, intake, slice and
+completion take 8 cycles).
 
 Assumptions and what is left out
 --------------------------------
 
-- The tag proof runs without the witness cache, so every entry has its own
-  read. Hits, merges and waiter counts of the full build are not covered.
-- The tag harness narrows rows to 2 bits, columns and the witness length to
-  3 bits and kill rows to 3 bits, and ties the coefficient and read data to
-  zero. Kills, range errors and SLVERR or DECERR returns are left free.
-- The environment returns R only for IDs in flight, one beat each, and
-  returns a credit only for a product it holds. Entries hold while stalled.
-- The row proof sends opens in row order below the job's row count, counts
-  only for open, unclosed slots of the ring, products only against counts
-  already sent, and at most as many products as each intake holds. Values
-  are below an odd modulus of at least 3, and the modulus, row count and
-  kill row are constant. Abort and output backpressure are free.
-- Both proofs start from reset with ``job_start_i`` low, so the change from
-  one job to the next is not covered. Reset under traffic is not covered.
-- The row proof checks order and range of the outputs, not that each sum
-  equals the sum of its products.
-- No bounded liveness property is proved. A return-to-dispatch bound needs a
-  depth beyond what BMC reaches on the tag harness in the CI budget.
+- The tag proof is unbounded only without the witness cache. With the cache,
+  hits, merges and claims are checked by BMC at depth 12 and by every
+  top-level test of the full build, but k-induction was not tried because
+  the line state and the merge queues need invariants of their own.
+- The waiters of a primary are not covered by the progress bound, because
+  the merge queue is in order and a waiter can wait behind a waiter of a
+  primary whose read has not returned.
+- The release check is bounded. Its strengthening assertion (the unit's
+  pending count equals the shadow count owed plus the products held in both
+  intakes and the product slice) sums over all 80 intake entries, and
+  k-induction at k = 2 did not finish in ten minutes.
+- The progress of the head row is not proved. The adder gives a product add
+  priority over a merge, so a steady stream of adds to later rows can hold a
+  complete head row that still needs a merge. The bound is therefore stated
+  over cycles without a product add, and the top-level bind checks it at
+  256 such cycles.
+- The tag harness narrows rows to 2 bits, columns and the witness length to 3
+  bits and kill rows to 3 bits, and ties the coefficient and read data to
+  zero. Kills, range errors and SLVERR or DECERR returns are left free. The
+  environment returns R only for IDs in flight, one beat each, and returns a
+  credit only for a product it holds. Entries hold while stalled.
+- The row harness sends opens in row order below the job's row count, counts
+  only for open, unclosed slots of the ring, at most 7 owed per slot and
+  matrix, products only against counts already sent, and at most as many
+  products as each intake holds. Values are below an odd modulus of at least
+  3, and the modulus, row count and kill row are constant. Abort and output
+  backpressure are free.
+- The output harness sends rows in order below the job's row count, with
+  values below the modulus, held until taken. A job start comes only when the
+  streams are empty. The checker is left out (``SatChecker`` 0).
+- The tag and row harnesses start from reset with ``job_start_i`` low, so the
+  change from one job to the next is covered there only by the top-level
+  tests. No harness covers reset under traffic.
+- The row proofs check order, range and completeness of the outputs, not that
+  each sum equals the sum of its products. The top-level tests check values
+  against the reference model.
 
 Planted faults
 --------------
 
-To confirm that each proof can fail, we applied one one-line fault at a time
-to a scratch copy of the RTL under ``build/formal/`` and reran the proof.
+``formal/plant_faults.py`` applies each one-line fault of
+``formal/faults.txt`` to a scratch copy of ``rtl/`` under
+``build/formal_faults/`` and reruns the proof that must catch it. A fault
+counts as caught only when sby reports FAIL, that is a real counterexample
+from reset.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - fault
+     - run
      - result
    * - ``ksv_gather_tags``
      - ``own_done_q[i]`` removed from the release rule, so a tag returns to
        the pool before its own entry is done
-     - BMC fails at step 7 in 3 s, on the check that a tag is allocated
-       only when free
+     - ``tags:prove``
+     - FAULT1
+   * - ``ksv_gather_return``
+     - a failed return is not queued for dispatch, so its tag is never
+       consumed
+     - ``tags:prove``
+     - FAULT2
+   * - ``ksv_gather_dispatch``
+     - the credit held by the dispatch register is not counted
+     - ``tags:prove``
+     - FAULT3
    * - ``ksv_acc_rows``
      - the head advances by 2 on a release
-     - BMC at depth 12 fails at step 8 in 5 s, on the row order check
+     - ``rows:order``
+     - FAULT4
+   * - ``ksv_acc_rows``
+     - a matrix counts as done with one product still pending
+     - ``rows:release``
+     - FAULT5
    * - ``ksv_modadd``
      - the +1 of the two's complement of p dropped from the carry row
-       (``{csa_majority, 1'b0}``)
-     - the Width 16 proof fails at step 4, on the check that the sum
-       equals (a + b) mod p
+     - ``rows:values``
+     - FAULT6
+   * - ``ksv_out``
+     - TLAST on the last two rows
+     - ``out:prove``
+     - FAULT7
+   * - ``ksv_out_stream``
+     - the write pointer does not advance on a push
+     - ``out:prove``
+     - FAULT8
 
-A first try on ``ksv_modadd``, selecting on bit ``SignBit - 1`` instead of
-the sign bit, passed. The two bits are equal for every operand below the
-modulus, so that fault is equivalent.
+TOPFAULT

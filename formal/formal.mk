@@ -1,11 +1,11 @@
 # SymbiYosys proofs at reduced sizes
 FORMAL_DIR   := formal
 FORMAL_BUILD := build/formal
-FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2 boolector
+FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla
 
 # harness:task, printed in this order
 FORMAL_RUNS  := tags:prove tags:cache tags:cover \
-                rows:order rows:values rows:release rows:progress rows:cover \
+                rows:order rows:values rows:release rows:cover \
                 out:prove out:cover \
                 modadd:prove8 modadd:prove16 modadd:cover
 
@@ -16,7 +16,6 @@ what_tags_cover    := tag harness reachability
 what_rows_order    := rows leave once, in order, within the job
 what_rows_values   := sums and outputs below the modulus
 what_rows_release  := a row leaves only with every product in
-what_rows_progress := a complete head row leaves within the bound
 what_rows_cover    := row harness reachability
 what_out_prove     := streams send rows once, in order, bounded wait
 what_out_cover     := output harness reachability

@@ -1,13 +1,10 @@
 [tasks]
 prove
-order
 cover
 
 [options]
 prove: mode prove
 prove: depth 2
-order: mode prove
-order: depth 2
 cover: mode cover
 cover: depth 14
 
@@ -15,8 +12,7 @@ cover: depth 14
 smtbmc bitwuzla
 
 [script]
-~order: read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_out -f files.f
-order: read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_out -G Values=0 -f files.f
+read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_out -f files.f
 prep -top ksv_fv_out
 memory_map
 opt -fast

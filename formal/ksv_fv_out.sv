@@ -2,7 +2,8 @@
 module ksv_fv_out
   import ksv_pkg::*;
 #(
-  parameter bit Values = 1'b1  // check TDATA against the modulus
+  parameter bit Values     = 1'b1,  // check TDATA against the modulus
+  parameter bit Strengthen = 1'b1   // assertions that only serve the induction
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -94,7 +95,7 @@ module ksv_fv_out
   end
 
   ksv_fv_out_check #(
-    .Bound      (3),
+    .Bound      (2),
     .CheckValues(Values)
   ) u_check (
     .clk_i      (clk_i),
@@ -207,7 +208,7 @@ module ksv_fv_out
 
     if (m == MatA) begin : gen_a
       for (genvar k = 0; k < Depth; k++) begin : gen_mem
-        assign mem[k] = u_out.u_stream_a.u_ram.mem_q[k];
+        assign mem[k] = u_out.u_stream_a.u_ram.gen_flops.mem_q[k];
       end
       assign main       = u_out.u_stream_a.u_slice.main_q;
       assign skid       = u_out.u_stream_a.u_slice.skid_q;
@@ -222,7 +223,7 @@ module ksv_fv_out
       assign held_q     = u_out.u_stream_a.held_q;
     end else if (m == MatB) begin : gen_b
       for (genvar k = 0; k < Depth; k++) begin : gen_mem
-        assign mem[k] = u_out.u_stream_b.u_ram.mem_q[k];
+        assign mem[k] = u_out.u_stream_b.u_ram.gen_flops.mem_q[k];
       end
       assign main       = u_out.u_stream_b.u_slice.main_q;
       assign skid       = u_out.u_stream_b.u_slice.skid_q;
@@ -237,7 +238,7 @@ module ksv_fv_out
       assign held_q     = u_out.u_stream_b.held_q;
     end else begin : gen_c
       for (genvar k = 0; k < Depth; k++) begin : gen_mem
-        assign mem[k] = u_out.u_stream_c.u_ram.mem_q[k];
+        assign mem[k] = u_out.u_stream_c.u_ram.gen_flops.mem_q[k];
       end
       assign main       = u_out.u_stream_c.u_slice.main_q;
       assign skid       = u_out.u_stream_c.u_slice.skid_q;
@@ -288,7 +289,7 @@ module ksv_fv_out
   end
 
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (rst_ni && Strengthen) begin
       assert (&stream_ok);
       assert (!job_seen_q || job_start_i || u_out.last_row_q == row_t'(num_rows_i) - 1'b1);
       assert (job_seen_q || (u_check.admitted_q == '0 && idle));

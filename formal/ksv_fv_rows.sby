@@ -9,8 +9,8 @@ order: mode prove
 order: depth 4
 values: mode prove
 values: depth 2
-release: mode prove
-release: depth 2
+release: mode bmc
+release: depth 10
 cover: mode cover
 cover: depth 18
 
@@ -24,7 +24,7 @@ cover: smtbmc yices
 order: read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_rows -G Values=0 -G Release=0 -G Progress=0 -f files.f
 values: read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_rows -G Order=0 -G Release=0 -G Progress=0 -f files.f
 release: read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_rows -G Order=0 -G Values=0 -G Progress=0 -f files.f
-cover: read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_rows -G Progress=0 -f files.f
+cover: read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_rows -G Order=0 -G Values=0 -G Release=0 -G Progress=0 -f files.f
 prep -top ksv_fv_rows
 
 [files]

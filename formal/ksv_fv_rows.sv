@@ -7,7 +7,8 @@ module ksv_fv_rows
   parameter bit          Order    = 1'b1,
   parameter bit          Values   = 1'b1,
   parameter bit          Release  = 1'b1,
-  parameter bit          Progress = 1'b1
+  parameter bit          Progress = 1'b1,
+  parameter bit          Strengthen = 1'b1  // assertions that only serve the induction
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -218,7 +219,6 @@ module ksv_fv_rows
     end
   end
 
-`ifdef FORMAL
   always @(posedge clk_i) begin
     if (rst_ni) begin
       assume (modulus_i == modulus_q && num_rows_i == num_rows_q && kill_row_i == kill_row_q);
@@ -239,7 +239,6 @@ module ksv_fv_rows
       assume (!mont_valid_i || (32'(mont_held_q) < Held && 32'(mont_held_q) < MontIntakeDepth));
     end
   end
-`endif
 
   // REACHABILITY
 `ifdef FORMAL
@@ -283,6 +282,7 @@ module ksv_fv_rows
   logic     [Slots-1:0] live_expect;
   logic     [Slots-1:0][NumMatrices-1:0][6:0] in_acc;  // products received, not yet issued
   logic     values_reduced;
+  logic     entries_live;   // every product in the unit belongs to a row of the ring
   logic     fifo_rows_ok;
   logic     fifo_values_ok;
 
@@ -290,6 +290,7 @@ module ksv_fv_rows
 
   always_comb begin
     values_reduced = 1'b1;
+    entries_live   = 1'b1;
     for (int s = 0; s < Slots; s++) begin
       logic [SlotBits-1:0] offset;
       offset         = SlotBits'(s) - head[SlotBits-1:0];
@@ -302,39 +303,45 @@ module ksv_fv_rows
     // intakes
     for (int k = 0; k < SmallDepth; k++) begin
       product_t entry;
-      entry = u_acc.u_small_intake.u_ram.mem_q[k];
+      entry = u_acc.u_small_intake.u_ram.gen_flops.mem_q[k];
       if (in_ring(SmallDepth, k, 6'(u_acc.u_small_intake.rd_ptr_q),
                   6'(u_acc.u_small_intake.stored_q))) begin
         in_acc[entry.row[SlotBits-1:0]][entry.matrix] += 1'b1;
         if (entry.value >= modulus_i || entry.matrix == 2'd3) values_reduced = 1'b0;
+        if (row_t'(entry.row - head) >= occupancy) entries_live = 1'b0;
       end
     end
     for (int k = 0; k < MontDepth; k++) begin
       product_t entry;
-      entry = u_acc.u_mont_intake.u_ram.mem_q[k];
+      entry = u_acc.u_mont_intake.u_ram.gen_flops.mem_q[k];
       if (in_ring(MontDepth, k, 6'(u_acc.u_mont_intake.rd_ptr_q),
                   6'(u_acc.u_mont_intake.stored_q))) begin
         in_acc[entry.row[SlotBits-1:0]][entry.matrix] += 1'b1;
         if (entry.value >= modulus_i || entry.matrix == 2'd3) values_reduced = 1'b0;
+        if (row_t'(entry.row - head) >= occupancy) entries_live = 1'b0;
       end
     end
     if (u_acc.u_small_intake.head_valid_q) begin
       in_acc[u_acc.small_head.row[SlotBits-1:0]][u_acc.small_head.matrix] += 1'b1;
       if (u_acc.small_head.value >= modulus_i || u_acc.small_head.matrix == 2'd3) values_reduced = 1'b0;
+        if (row_t'(u_acc.small_head.row - head) >= occupancy) entries_live = 1'b0;
     end
     if (u_acc.u_mont_intake.head_valid_q) begin
       in_acc[u_acc.mont_head.row[SlotBits-1:0]][u_acc.mont_head.matrix] += 1'b1;
       if (u_acc.mont_head.value >= modulus_i || u_acc.mont_head.matrix == 2'd3) values_reduced = 1'b0;
+        if (row_t'(u_acc.mont_head.row - head) >= occupancy) entries_live = 1'b0;
     end
 
     // product slice
     if (u_acc.u_product_slice.main_valid_q) begin
       in_acc[u_acc.u_product_slice.main_q.row[SlotBits-1:0]][u_acc.u_product_slice.main_q.matrix] += 1'b1;
       if (u_acc.u_product_slice.main_q.value >= modulus_i || u_acc.u_product_slice.main_q.matrix == 2'd3) values_reduced = 1'b0;
+        if (row_t'(u_acc.u_product_slice.main_q.row - head) >= occupancy) entries_live = 1'b0;
     end
     if (u_acc.u_product_slice.skid_valid_q) begin
       in_acc[u_acc.u_product_slice.skid_q.row[SlotBits-1:0]][u_acc.u_product_slice.skid_q.matrix] += 1'b1;
       if (u_acc.u_product_slice.skid_q.value >= modulus_i || u_acc.u_product_slice.skid_q.matrix == 2'd3) values_reduced = 1'b0;
+        if (row_t'(u_acc.u_product_slice.skid_q.row - head) >= occupancy) entries_live = 1'b0;
     end
   end
 
@@ -372,7 +379,7 @@ module ksv_fv_rows
   end
 
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (rst_ni && Strengthen) begin
       // ring
       assert (u_acc.u_rows.opened_q == opened);
       assert (row_t'(u_acc.u_rows.occupancy_q) == occupancy && occupancy <= row_t'(Slots));
@@ -433,12 +440,14 @@ module ksv_fv_rows
       // counts owed match the pending counts of the ring
       if (Release) begin
         assert (values_reduced);
+        assert (entries_live);
         for (int s = 0; s < Slots; s++) begin
           for (int m = 0; m < NumMatrices; m++) begin
             assert (!u_acc.u_rows.live_q[s] || unit_closed[m][s] == u_check.closed_q[s][m]);
             assert (!u_acc.u_rows.live_q[s] || u_acc.aborted ||
                     32'(unit_pending[m][s]) == 32'(u_check.owed_q[s][m]) + 32'(in_acc[s][m]));
             assert (u_acc.u_rows.live_q[s] || in_acc[s][m] == '0);
+            assert (!u_acc.u_rows.complete_q[s] || (unit_closed[m][s] && unit_pending[m][s] == '0));
           end
         end
       end
@@ -448,10 +457,10 @@ module ksv_fv_rows
   for (genvar m = 0; m < NumMatrices; m++) begin : gen_bank_matrix
     for (genvar l = 0; l < Cfg.Lanes; l++) begin : gen_bank_lane
       always @(posedge clk_i) begin
-        if (rst_ni && Values) begin
+        if (rst_ni && Strengthen && Values) begin
           for (int s = 0; s < Slots; s++) begin
             assert (!u_acc.u_lanes.valid_q[m][s][l] ||
-                    u_acc.u_loop.gen_matrix[m].gen_lane[l].u_bank.mem_q[s] < Width'(modulus_i));
+                    u_acc.u_loop.gen_matrix[m].gen_lane[l].u_bank.gen_flops.mem_q[s] < Width'(modulus_i));
           end
         end
       end

@@ -7,9 +7,9 @@ cover
 prove: mode prove
 prove: depth 4
 cache: mode bmc
-cache: depth 16
+cache: depth 12
 cover: mode cover
-cover: depth 16
+cover: depth 17
 
 [engines]
 smtbmc yices

@@ -2,7 +2,8 @@
 module ksv_fv_tags
   import ksv_pkg::*;
 #(
-  parameter bit Cache = 1'b0
+  parameter bit Cache      = 1'b0,
+  parameter bit Strengthen = 1'b1  // assertions that only serve the induction
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -198,7 +199,6 @@ module ksv_fv_tags
     end
   end
 
-`ifdef FORMAL
   always @(posedge clk_i) begin
     if (rst_ni) begin
       assume (!entry_hold_q || (entry_valid_i && centry == entry_q));
@@ -207,7 +207,6 @@ module ksv_fv_tags
       assume (!mont_credit_i || mont_out_q != '0);
     end
   end
-`endif
 
   // REACHABILITY
 `ifdef FORMAL
@@ -216,7 +215,7 @@ module ksv_fv_tags
       cover (u_check.in_flight_q == '1);
       cover (&done);
       cover (u_check.owned_q == '1 && ar_fire);
-      cover (32'(u_check.age_q[0]) == Bound);
+      cover (32'(u_check.age_q[0]) > Tags);
       if (Cache) begin
         cover (done[0] && u_gather.done_waiter[0]);
         cover (done[1] && u_gather.done_waiter[1]);
@@ -234,7 +233,7 @@ module ksv_fv_tags
   // return register and dispatchers, so that k-induction closes. They hold
   // for the build without the witness cache only.
 `ifdef FORMAL
-  if (!Cache) begin : gen_induction
+  if (!Cache && Strengthen) begin : gen_induction
     localparam int unsigned QueueDepth = 4;
     localparam int unsigned PtrBits = 2;
     localparam int unsigned CountBits = 3;

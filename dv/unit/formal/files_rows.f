@@ -9,5 +9,6 @@ rtl/ksv_acc_rows.sv
 rtl/ksv_acc_lanes.sv
 rtl/ksv_acc_loop.sv
 rtl/ksv_acc.sv
+formal/ksv_fv_acc_check.sv
 formal/ksv_fv_rows.sv
 dv/unit/formal/tb_ksv_fv_rows.sv

@@ -10,5 +10,6 @@ rtl/ksv_gather_dispatch.sv
 rtl/ksv_gather_issue.sv
 rtl/ksv_gather_return.sv
 rtl/ksv_gather.sv
+formal/ksv_fv_gather_check.sv
 formal/ksv_fv_tags.sv
 dv/unit/formal/tb_ksv_fv_tags.sv

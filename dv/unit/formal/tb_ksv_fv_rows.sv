@@ -63,7 +63,7 @@ module tb_ksv_fv_rows;
     logic [1:0] slot;
     int unsigned owed;
 
-    open_valid   = (u_fv.opened_q < row_t'(NumRows)) && $urandom_range(3) == 0;
+    open_valid   = (u_fv.opened < row_t'(NumRows)) && $urandom_range(3) == 0;
     open_empty   = 3'($urandom) & 3'($urandom);
 
     count_offset = 2'($urandom);
@@ -71,20 +71,20 @@ module tb_ksv_fv_rows;
     count_last   = $urandom_range(3) == 0;
     slot         = slot_of(count_offset);
     count_valid  = $urandom_range(1) && row_t'(count_offset) < u_fv.occupancy &&
-                   !u_fv.closed_q[slot][count_matrix] && u_fv.owed_q[slot][count_matrix] != 3'd7;
+                   !u_fv.u_check.closed_q[slot][count_matrix] && u_fv.u_check.owed_q[slot][count_matrix] != 12'd7;
 
     small_offset = 2'($urandom);
     small_matrix = matrix_e'($urandom_range(2));
     small_value  = 8'($urandom_range(int'(Modulus) - 1));
     slot         = slot_of(small_offset);
     small_valid  = $urandom_range(1) && row_t'(small_offset) < u_fv.occupancy &&
-                   u_fv.owed_q[slot][small_matrix] != '0 && u_fv.small_held_q < 6'(SmallIntakeDepth);
+                   u_fv.u_check.owed_q[slot][small_matrix] != '0 && u_fv.small_held_q < 6'(SmallIntakeDepth);
 
     mont_offset  = 2'($urandom);
     mont_matrix  = matrix_e'($urandom_range(2));
     mont_value   = 8'($urandom_range(int'(Modulus) - 1));
     slot         = slot_of(mont_offset);
-    owed         = u_fv.owed_q[slot][mont_matrix];
+    owed         = u_fv.u_check.owed_q[slot][mont_matrix];
     if (small_valid && slot == slot_of(small_offset) && mont_matrix == small_matrix) begin
       owed = owed - 1;
     end

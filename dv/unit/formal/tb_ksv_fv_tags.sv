@@ -52,7 +52,7 @@ module tb_ksv_fv_tags;
     pick    = $urandom_range(NumTags - 1);
     for (int k = 0; k < NumTags; k++) begin
       int unsigned t = (pick + k) % NumTags;
-      if (!r_valid && u_fv.in_flight_q[t] && $urandom_range(2) == 0) begin
+      if (!r_valid && u_fv.u_check.in_flight_q[t] && $urandom_range(2) == 0) begin
         r_valid = 1'b1;
         r_id    = TagBits'(t);
       end
