@@ -256,3 +256,92 @@ nonzero in any test of either build, counting the unit testbenches.
        ``cov_port0_contention``
      - ARREADY low on each read port, structure and fill requests meeting
        on port 0
+
+Run time
+--------
+
+``dv/run_tests.py`` builds and runs in one queue with as many workers as
+jobs. A test starts as soon as its build is done, and the work expected to
+take longest starts first. The expected times come from the previous run in
+``build/sim/results.json``, or on a clean tree from a short table in the
+runner. The runner prints the wall and CPU time of every build and test,
+the totals and the ccache hits. Verilator's C++ goes through ccache when it
+is installed (``.ci/run`` installs it), with the cache in ``build/ccache``.
+Within one clean run this shares the Verilator runtime objects between the
+builds, and a later run or a mutant copy reuses every file that did not
+change.
+
+Most of the build time is in the testbenches, not in the RTL. Each
+testbench drives its stimulus from one initial block, and Verilator turns
+that block into one C++ function with every task inlined (115,000 lines in
+the top-level testbench, 150,000 in the ``ksv_acc`` one). gcc needs most of
+a build's time for that one function, and no Verilator option splits it.
+The unit testbenches are therefore compiled at ``-O0``, which cuts the
+``ksv_acc`` build from 1,194 s to 116 s of CPU time and costs its tests a
+few seconds. At ``-O0`` the top-level build takes 164 s instead of 879 s,
+but ``top_full_perf_table_only`` takes 446 s instead of 74 s, so the two
+top-level builds stay at ``-O1`` and set the critical path of ``make test``.
+
+``make ci`` runs ``lint`` and ``elab``, then ``test`` with ``formal`` and
+``mutants`` beside it, because neither reads what ``test`` writes, and then
+``coverage``. It prints a summary of each target's result and wall time
+(``build/ci/summary.txt``) and fails if any target failed.
+
+Budget
+------
+
+We measured each target once on the shared 8-core machine while other
+builds and a synthesis run were using it (load about 14), so the wall times
+there are about twice the CPU times. The budget is worked from the CPU
+times. The 8-core figure is the longest chain of work that cannot be split
+(one top-level build and its longest test), and the 2-core figure is the
+total CPU time over two cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 14 14 16
+
+   * - target
+     - measured CPU time
+     - 8 cores
+     - 2 cores
+     - how
+   * - ``lint``
+     - 9 s
+     - 0.2 min
+     - 0.2 min
+     - measured, ``make lint``
+   * - ``elab``
+     - 57 s, two Yosys runs in series
+     - 1.2 min
+     - 1.2 min
+     - measured, ``make elab``
+   * - ``test``
+     - builds: ``top_full`` 879 s, ``top_lite`` TOPLITE s, ``acc`` 116 s,
+       ``acc_ring8`` 89 s, the other 18 builds UNITBUILDS s together. Tests:
+       ``top_full`` TOPFULLTESTS s, ``top_lite`` TOPLITETESTS s, unit and
+       formal-harness tests UNITTESTS s
+     - 17 min
+     - TESTTWO min
+     - builds and tests measured with ``run_tests.py -j 2`` in subsets,
+       summed
+   * - ``coverage``
+     - COVERAGE s
+     - 1 min
+     - 1 min
+     - measured, ``make coverage``
+   * - ``formal``
+     - 224 s, seven runs in series
+     - beside ``test``
+     - 3.7 min
+     - measured, ``make formal``
+   * - ``mutants``
+     - not measured here
+     - beside ``test``
+     - about 12 min
+     - estimated as 30 unit builds at ``-O0`` and one test each
+   * - ``make ci``
+     -
+     - about 20 min
+     - TOTALTWO min
+     - sum of the above, limits 30 min and 2 hours

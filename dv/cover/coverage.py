@@ -80,6 +80,20 @@ def span(fields):
     return lines
 
 
+def function_lines(name, functions, where):
+    """Lines from the header of each named function to its endfunction."""
+    lines = set()
+    text = (ROOT / name).read_text().splitlines() if (ROOT / name).exists() else []
+    for function in functions:
+        start = next((i for i, line in enumerate(text, 1)
+                      if re.search(rf"\bfunction\b.*\b{function}\s*\(", line)), None)
+        if start is None:
+            fail(f"{EXCLUSIONS.name}:{where}: no function {function} in {name}")
+        end = next(i for i, line in enumerate(text, 1) if i > start and "endfunction" in line)
+        lines.update(range(start, end + 1))
+    return lines
+
+
 def read_exclusions():
     rules = []
     for lineno, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
@@ -94,6 +108,11 @@ def read_exclusions():
             continue
         if target.startswith("cover:"):
             rules.append({"kind": "cover", "key": target[6:], "where": lineno, "used": 0})
+            continue
+        match = re.fullmatch(r"(rtl/[\w./]+):function:([\w,]+)", target)
+        if match:
+            rules.append({"kind": "lines", "file": match.group(1), "where": lineno, "used": 0,
+                          "lines": function_lines(match.group(1), match.group(2).split(","), lineno)})
             continue
         match = re.fullmatch(r"(rtl/[\w./]+):(\d+)(?:-(\d+))?", target)
         if not match:
