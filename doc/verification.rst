@@ -317,31 +317,44 @@ total CPU time over two cores.
      - 1.2 min
      - measured, ``make elab``
    * - ``test``
-     - builds: ``top_full`` 879 s, ``top_lite`` TOPLITE s, ``acc`` 116 s,
-       ``acc_ring8`` 89 s, the other 18 builds UNITBUILDS s together. Tests:
-       ``top_full`` TOPFULLTESTS s, ``top_lite`` TOPLITETESTS s, unit and
-       formal-harness tests UNITTESTS s
-     - 17 min
-     - TESTTWO min
-     - builds and tests measured with ``run_tests.py -j 2`` in subsets,
-       summed
+     - builds: ``top_full`` 879 s, ``top_lite`` taken as the same, ``acc``
+       37 s, ``acc_ring8`` 39 s, the other 18 builds 590 s together. Tests:
+       ``top_full`` 336 s (``top_full_perf_table_only`` 74 s of it),
+       ``top_lite`` taken as the same, the unit and formal-harness tests
+       161 s, the ``acc`` tests 81 s
+     - 16 min
+     - 28 min
+     - builds and tests measured with ``run_tests.py -j 2`` in subsets and
+       summed. On 8 cores one top-level build and its longest test set the
+       time. On 2 cores the two top-level builds take both cores for
+       15 min, and the rest follows
    * - ``coverage``
-     - COVERAGE s
-     - 1 min
-     - 1 min
-     - measured, ``make coverage``
+     - 4 s to merge and count 190 files
+     - 0.2 min
+     - 0.2 min
+     - measured with the script of ``make coverage`` on a partial set
    * - ``formal``
      - 224 s, seven runs in series
      - beside ``test``
-     - 3.7 min
+     - beside ``test``
      - measured, ``make formal``
    * - ``mutants``
-     - not measured here
+     - about 1,300 s, not measured here
      - beside ``test``
-     - about 12 min
-     - estimated as 30 unit builds at ``-O0`` and one test each
+     - beside ``test``
+     - estimated as 30 unit builds at ``-O0`` of about 40 s and one test
+       each
    * - ``make ci``
-     -
-     - about 20 min
-     - TOTALTWO min
-     - sum of the above, limits 30 min and 2 hours
+     - about 4,900 s
+     - about 18 min
+     - about 43 min
+     - the chain above on 8 cores, and all CPU time over two cores on 2,
+       against limits of 30 min and 2 hours
+
+The ``top_lite`` build and tests were not run to the end on the measured
+tree and are taken as equal to ``top_full``. The ``mutants`` target was not
+available to measure. We have not run the whole suite or ``make ci`` in one
+go on this machine, so the totals are sums of subsets. A clean ``.ci/run``
+of ``lint``, ``elab`` and ``test`` took 17 minutes on 8 cores before the
+unit testbenches were built at ``-O0``, most of it in the ``ksv_acc`` and
+top-level builds.
