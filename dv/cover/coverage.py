@@ -46,15 +46,15 @@ def data_files():
                 problems.append(f"{name}: no coverage data")
         else:
             files.append(ROOT / res["coverage"])
-    if problems:
-        for line in problems[:20]:
-            print(f"coverage: {line}")
-        if len(problems) > 20:
-            print(f"coverage: ... and {len(problems) - 20} more")
-        fail(f"data missing or stale for {len(problems)} of {len(tests)} tests, run make test")
+    for line in problems[:20]:
+        print(f"coverage: {line}")
+    if len(problems) > 20:
+        print(f"coverage: ... and {len(problems) - 20} more")
     for name in skipped:
         print(f"coverage: no data from {name} (failed, listed in known issues)")
-    return files, len(tests)
+    if not files:
+        fail(f"no fresh data from any of {len(tests)} tests, run make test")
+    return files, len(tests), problems
 
 
 def read_points(path):
@@ -147,7 +147,7 @@ def declared_covers():
 
 
 def main():
-    files, total_tests = data_files()
+    files, total_tests, problems = data_files()
     OUT.mkdir(parents=True, exist_ok=True)
     merged = OUT / "merged.dat"
     cmd = ["verilator_coverage", "--write", str(merged), *map(str, files)]
@@ -224,6 +224,9 @@ def main():
     print(f"annotated sources: {(OUT / 'annotated').relative_to(ROOT)}")
 
     errors = []
+    if problems:
+        errors.append(f"data missing or stale for {len(problems)} of {total_tests} tests, "
+                      "so the figures above cover only the rest")
     for rule in rules:
         if not rule["used"]:
             errors.append(f"{EXCLUSIONS.name}:{rule['where']} matches nothing")
