@@ -64,6 +64,10 @@ build, and every simulation starts from random initial register values
    * - ``dv/unit/ksv_out``
      - full, lite
      - streams, shared admission and the checker, see ``doc/ksv_out.rst``
+   * - ``dv/unit/ksv_ram``
+     - one
+     - the RAM wrappers at every depth, width and kind that the two builds
+       use, against a reference array, at one access per port and cycle
    * - ``dv/unit/formal``
      - ``fv_tags``, ``fv_rows``
      - the formal harnesses under random stimulus, with their assumptions
