@@ -46,15 +46,15 @@ def data_files():
                 problems.append(f"{name}: no coverage data")
         else:
             files.append(ROOT / res["coverage"])
-    if problems:
-        for line in problems[:20]:
-            print(f"coverage: {line}")
-        if len(problems) > 20:
-            print(f"coverage: ... and {len(problems) - 20} more")
-        fail(f"data missing or stale for {len(problems)} of {len(tests)} tests, run make test")
+    for line in problems[:20]:
+        print(f"coverage: {line}")
+    if len(problems) > 20:
+        print(f"coverage: ... and {len(problems) - 20} more")
     for name in skipped:
         print(f"coverage: no data from {name} (failed, listed in known issues)")
-    return files, len(tests)
+    if not files:
+        fail(f"no fresh data from any of {len(tests)} tests, run make test")
+    return files, len(tests), problems
 
 
 def read_points(path):
@@ -80,6 +80,20 @@ def span(fields):
     return lines
 
 
+def function_lines(name, functions, where):
+    """Lines from the header of each named function to its endfunction."""
+    lines = set()
+    text = (ROOT / name).read_text().splitlines() if (ROOT / name).exists() else []
+    for function in functions:
+        start = next((i for i, line in enumerate(text, 1)
+                      if re.search(rf"\bfunction\b.*\b{function}\s*\(", line)), None)
+        if start is None:
+            fail(f"{EXCLUSIONS.name}:{where}: no function {function} in {name}")
+        end = next(i for i, line in enumerate(text, 1) if i > start and "endfunction" in line)
+        lines.update(range(start, end + 1))
+    return lines
+
+
 def read_exclusions():
     rules = []
     for lineno, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
@@ -94,6 +108,11 @@ def read_exclusions():
             continue
         if target.startswith("cover:"):
             rules.append({"kind": "cover", "key": target[6:], "where": lineno, "used": 0})
+            continue
+        match = re.fullmatch(r"(rtl/[\w./]+):function:([\w,]+)", target)
+        if match:
+            rules.append({"kind": "lines", "file": match.group(1), "where": lineno, "used": 0,
+                          "lines": function_lines(match.group(1), match.group(2).split(","), lineno)})
             continue
         match = re.fullmatch(r"(rtl/[\w./]+):(\d+)(?:-(\d+))?", target)
         if not match:
@@ -128,7 +147,7 @@ def declared_covers():
 
 
 def main():
-    files, total_tests = data_files()
+    files, total_tests, problems = data_files()
     OUT.mkdir(parents=True, exist_ok=True)
     merged = OUT / "merged.dat"
     cmd = ["verilator_coverage", "--write", str(merged), *map(str, files)]
@@ -205,6 +224,9 @@ def main():
     print(f"annotated sources: {(OUT / 'annotated').relative_to(ROOT)}")
 
     errors = []
+    if problems:
+        errors.append(f"data missing or stale for {len(problems)} of {total_tests} tests, "
+                      "so the figures above cover only the rest")
     for rule in rules:
         if not rule["used"]:
             errors.append(f"{EXCLUSIONS.name}:{rule['where']} matches nothing")
