@@ -70,6 +70,7 @@ module ksv_acc_intake #(
       .Width(Width)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (push_i),
       .wr_addr_i(wr_ptr_q),
       .wr_data_i(push_data_i),

@@ -102,6 +102,7 @@ module ksv_acc_loop
           .Width(Width)
       ) u_bank (
           .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
           .wr_en_i  (wr_en),
           .wr_addr_i(wr_addr),
           .wr_data_i(wr_data),

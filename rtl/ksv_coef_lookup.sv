@@ -156,6 +156,7 @@ module ksv_coef_lookup
         .Width(CoefTagBits)
     ) u_tag_ram (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .en_i     (ram_en),
         .wr_i     (!lookup_go),
         .addr_i   (ram_addr),
@@ -168,6 +169,7 @@ module ksv_coef_lookup
         .Width(ElemBits)
     ) u_data_ram (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .en_i     (ram_en),
         .wr_i     (!lookup_go),
         .addr_i   (ram_addr),

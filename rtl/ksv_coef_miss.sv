@@ -146,6 +146,7 @@ module ksv_coef_miss
       .Width($bits(coef_park_t))
   ) u_payload_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (park_i),
       .wr_addr_i(free_slot),
       .wr_data_i(park_entry_i),

@@ -281,6 +281,7 @@ module ksv_gather_dispatch
     .Width($bits(context_t))
   ) u_context_ram (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (ctx_wr_i),
     .wr_addr_i(ctx_tag_i),
     .wr_data_i(ctx_wr),
@@ -294,6 +295,7 @@ module ksv_gather_dispatch
     .Width(WitBits)
   ) u_witness_ram (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (wit_wr_i),
     .wr_addr_i(wit_tag_i),
     .wr_data_i(wit_data_i),

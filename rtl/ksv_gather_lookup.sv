@@ -252,6 +252,7 @@ module ksv_gather_lookup
       .Width($bits(line_info_t))
     ) u_line_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (alloc_line),
       .wr_addr_i(s1_line),
       .wr_data_i(alloc_info),
@@ -265,6 +266,7 @@ module ksv_gather_lookup
       .Width(AxiDataBits)
     ) u_data_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (line_ret_i && line_ret_ok_i),
       .wr_addr_i(line_ret_line_i),
       .wr_data_i(line_ret_data_i),

@@ -76,6 +76,7 @@ module ksv_out_check
     .Width($bits(ksv_row_out_t))
   ) u_in_ram (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (push_i),
     .wr_addr_i(in_wr_ptr_q),
     .wr_data_i(row_i),
@@ -194,6 +195,7 @@ module ksv_out_check
     .Width($bits(retire_t))
   ) u_ret_ram (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (stage2_q),
     .wr_addr_i(ret_wr_ptr_q),
     .wr_data_i(ret_entry),

@@ -62,6 +62,7 @@ module ksv_out_stream
     .Width($bits(beat_t))
   ) u_ram (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (push_i),
     .wr_addr_i(wr_ptr_q),
     .wr_data_i(wr_beat),

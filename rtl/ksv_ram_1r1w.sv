@@ -17,6 +17,7 @@ module ksv_ram_1r1w #(
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
+    input logic rst_ni,  // assertions only
 
     input logic                wr_en_i,
     input logic [AddrBits-1:0] wr_addr_i,
@@ -186,12 +187,12 @@ module ksv_ram_1r1w #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   property p_wr_addr_range;
-    @(posedge clk_i) wr_en_i |-> (32'(wr_addr_i) < Depth);
+    @(posedge clk_i) disable iff (!rst_ni) wr_en_i |-> (32'(wr_addr_i) < Depth);
   endproperty
   assert property (p_wr_addr_range);
 
   property p_rd_addr_range;
-    @(posedge clk_i) rd_en_i |-> (32'(rd_addr_i) < Depth);
+    @(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> (32'(rd_addr_i) < Depth);
   endproperty
   assert property (p_rd_addr_range);
 `endif

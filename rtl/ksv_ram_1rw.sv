@@ -17,6 +17,7 @@ module ksv_ram_1rw #(
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
+    input logic rst_ni,  // assertions only
 
     input  logic                en_i,
     input  logic                wr_i,
@@ -331,7 +332,7 @@ module ksv_ram_1rw #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   property p_addr_range;
-    @(posedge clk_i) en_i |-> (32'(addr_i) < Depth);
+    @(posedge clk_i) disable iff (!rst_ni) en_i |-> (32'(addr_i) < Depth);
   endproperty
   assert property (p_addr_range);
 `endif

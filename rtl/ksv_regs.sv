@@ -303,6 +303,7 @@ module ksv_regs
     .Width(DescBits)
   ) u_job_ram (
     .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .wr_en_i  (jq_push),
     .wr_addr_i(jq_wr_ptr_q),
     .wr_data_i(staged),

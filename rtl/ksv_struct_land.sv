@@ -127,6 +127,7 @@ module ksv_struct_land
         .Width(LandBankBits)
     ) u_bank (
         .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
         .wr_en_i  (r_write),
         .wr_addr_i(wr_addr),
         .wr_data_i(r_q.data[b*LandBankBits+:LandBankBits]),
@@ -141,6 +142,7 @@ module ksv_struct_land
       .Width(2)
   ) u_resp (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (r_write),
       .wr_addr_i(wr_addr),
       .wr_data_i(r_q.resp),

@@ -74,6 +74,7 @@ module ksv_struct_rowq
       .Width(Width)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (push),
       .wr_addr_i(wr_ptr_q),
       .wr_data_i(in_i),

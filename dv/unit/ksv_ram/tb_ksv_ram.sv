@@ -57,6 +57,7 @@ module tb_ksv_ram;
   localparam int NumChecks = NumR1w + Num1rw;
 
   logic                 clk;
+  logic                 rst_n;
   logic                 start;
   int                   mode;
   logic [NumChecks-1:0] done;
@@ -70,6 +71,14 @@ module tb_ksv_ram;
     forever #5 clk = ~clk;
   end
 
+  // Reset falls after time zero so the asynchronous reset takes effect
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    rst_n = 1'b1;
+  end
+
   for (genvar i = 0; i < NumR1w; i++) begin : gen_r1w
     tb_ram_1r1w_check #(
         .Depth (R1wDepth[i]),
@@ -77,6 +86,7 @@ module tb_ksv_ram;
         .Cycles(Cycles)
     ) u_check (
         .clk_i      (clk),
+        .rst_ni     (rst_n),
         .start_i    (start),
         .mode_i     (mode),
         .done_o     (done[i]),
@@ -94,6 +104,7 @@ module tb_ksv_ram;
         .Cycles(Cycles)
     ) u_check (
         .clk_i      (clk),
+        .rst_ni     (rst_n),
         .start_i    (start),
         .mode_i     (mode),
         .done_o     (done[NumR1w+i]),
@@ -134,7 +145,7 @@ module tb_ksv_ram;
         $fatal(1, "mode");
       end
     endcase
-    repeat (2) @(posedge clk);
+    repeat (4) @(posedge clk);
     start = 1'b1;
     fork
       wait (&done);

@@ -10,6 +10,7 @@ module tb_ram_1r1w_check #(
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic clk_i,
+    input  logic rst_ni,
     input  logic start_i,
     input  int   mode_i,
     output logic done_o,
@@ -36,6 +37,7 @@ module tb_ram_1r1w_check #(
       .Width(Width)
   ) dut (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (wr_en),
       .wr_addr_i(wr_addr),
       .wr_data_i(wr_data),

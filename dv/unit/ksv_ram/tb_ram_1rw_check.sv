@@ -10,6 +10,7 @@ module tb_ram_1rw_check #(
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic clk_i,
+    input  logic rst_ni,
     input  logic start_i,
     input  int   mode_i,
     output logic done_o,
@@ -35,6 +36,7 @@ module tb_ram_1rw_check #(
       .Width(Width)
   ) dut (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .en_i     (en),
       .wr_i     (wr),
       .addr_i   (addr),
