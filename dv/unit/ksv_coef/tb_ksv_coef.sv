@@ -7,13 +7,19 @@ module tb_ksv_coef;
   localparam row_t NoKill = 32'hffff_ffff;
 
   // CLOCK AND RESET
-  logic clk;
-  logic rst_n;
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
 
+  // The clock starts one unit late so that the reset can drop before its first edge
   initial begin
     clk = 1'b0;
+    #1;
     forever #1 clk = ~clk;
   end
+
+  // Drop the reset after time 0, so that every asynchronous reset sees a falling edge before
+  // the first clock edge whatever the random initial state.
+  initial #1 rst_n = 1'b0;
 
   // DUT
   ksv_job_t    job;
@@ -1115,7 +1121,6 @@ module tb_ksv_coef;
     if (!$value$plusargs("test=%s", test)) begin
       test = "coef_smoke";
     end
-    rst_n         = 1'b0;
     job           = '0;
     job_start     = 1'b0;
     kill_row      = NoKill;

@@ -24,8 +24,8 @@ module tb_ksv_modadd;
   } expect_t;
 
   // DUT
-  logic   clk;
-  logic   rst_n;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b1;
   logic   in_valid;
   value_t a;
   value_t b;
@@ -58,6 +58,10 @@ module tb_ksv_modadd;
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
+
+  // Drop the reset after time 0, so that every asynchronous reset sees a falling edge before
+  // the first clock edge whatever the random initial state.
+  initial #1 rst_n = 1'b0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -342,7 +346,6 @@ module tb_ksv_modadd;
     next_id     = '0;
     num_checked = 0;
     num_errors  = 0;
-    rst_n       = 1'b0;
     in_valid    = 1'b0;
     a           = '0;
     b           = '0;

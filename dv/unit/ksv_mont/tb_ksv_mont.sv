@@ -27,11 +27,15 @@ module tb_ksv_mont;
 
   // CLOCK, RESET AND WATCHDOG
   logic            clk = 1'b0;
-  logic            rst_n = 1'b0;
+  logic            rst_n = 1'b1;
   longint unsigned cycle = 0;
   longint unsigned max_cycles;
 
   always #5 clk = ~clk;
+
+  // Drop the reset after time 0, so that every asynchronous reset sees a falling edge before
+  // the first clock edge whatever the random initial state.
+  initial #1 rst_n = 1'b0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;

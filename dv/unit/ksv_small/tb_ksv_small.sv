@@ -28,8 +28,8 @@ module tb_ksv_small;
   } expect_t;
 
   // DUT
-  logic                        clk;
-  logic                        rst_n;
+  logic                        clk = 1'b0;
+  logic                        rst_n = 1'b1;
   logic                        in_valid;
   small_coef_t                 coef;
   value_t                      elem;
@@ -66,6 +66,10 @@ module tb_ksv_small;
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
+
+  // Drop the reset after time 0, so that every asynchronous reset sees a falling edge before
+  // the first clock edge whatever the random initial state.
+  initial #1 rst_n = 1'b0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -445,7 +449,6 @@ module tb_ksv_small;
     next_id     = '0;
     num_checked = 0;
     num_errors  = 0;
-    rst_n       = 1'b0;
     in_valid    = 1'b0;
     coef        = '0;
     elem        = '0;
