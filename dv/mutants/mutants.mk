@@ -1,0 +1,5 @@
+# MUTANTS
+.PHONY: mutants
+
+mutants:
+	python3 dv/mutants/mutants.py run -j $(JOBS)
