@@ -210,9 +210,11 @@ def run(jobs):
     def clean_run(build):
         results = []
         for test in sorted({m["test"] for m in per_build[build]}):
+            begin = time.time()
             outcome, out = run_test(clean, test)
+            (WORK / f"clean_{test}.out").write_text(out)
             keep_log(clean, test, "clean")
-            results.append((test, outcome))
+            results.append((test, outcome, time.time() - begin))
         return build, results
 
     def mutant_run(mutant):
@@ -227,7 +229,7 @@ def run(jobs):
             shutil.rmtree(copy, ignore_errors=True)
             return mutant, run_proof(mutant), "", time.time() - begin
         outcome, out = run_test(copy, mutant["test"])
-        (WORK / f"{name}.log").write_text(out)
+        (WORK / f"{name}.out").write_text(out)
         keep_log(copy, mutant["test"], name)
         shutil.rmtree(copy, ignore_errors=True)
         return mutant, outcome, "", time.time() - begin
@@ -241,8 +243,9 @@ def run(jobs):
         runs = [pool.submit(mutant_run, m) for m in proofs]
         for future in concurrent.futures.as_completed(cleans):
             build, results = future.result()
-            for test, outcome in results:
-                print(f"{'CLEAN' if outcome == 'pass' else 'CLEAN-FAIL':10s} {test} ({outcome})", flush=True)
+            for test, outcome, secs in results:
+                print(f"{'CLEAN' if outcome == 'pass' else 'CLEAN-FAIL':10s} {test} ({outcome}, {secs:.0f} s)",
+                      flush=True)
                 if outcome != "pass":
                     bad_clean.append(test)
             runs += [pool.submit(mutant_run, m) for m in per_build[build]]
