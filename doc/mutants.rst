@@ -101,10 +101,8 @@ top-level build, and none of the drawn lines needed the top level.
 Results
 -------
 
-The figures below are from one ``make mutants JOBS=2`` with an empty
-``build/mutants/``, in which m06 still ran against ``regs_perf_full`` and
-survived, and from one run of ``regs_perf_walk_full`` against m06 and the
-clean tree with the ``ksv_regs`` testbench that adds that test.
+The results below are from one ``make mutants JOBS=2`` on the tree as
+committed. It passed, and every catching test passed on the clean tree.
 
 .. list-table::
    :header-rows: 1
@@ -193,20 +191,20 @@ Equivalent, waived and surviving mutants
   ``push``) is waived. The two differ only when a write meets a full queue,
   which the queue's own assertion ``p_no_overflow`` rules out in every test.
 - m06 (the cache merge counter fed from the cache hit event) survived every
-  test of the ``ksv_regs`` testbench as it stood, because ``regs_perf_full``
-  drives all eight event inputs together. ``regs_perf_walk_full``, which
-  raises one event input at a time, was added to that testbench for it. We
-  ran it against m06 and against the clean tree with that testbench, and it
-  kills the mutant.
+  test of the ``ksv_regs`` testbench until ``regs_perf_walk_full`` was added,
+  because ``regs_perf_full`` drives all eight event inputs together. The new
+  test raises one event input at a time and kills it.
 
 Run time
 --------
 
-Compiling the testbenches is nearly all of the cost. The run above took
-989 s of wall time at ``JOBS=2`` on a shared machine with a load of about 20
-on 8 cores, and 962 CPU seconds in all. Of those, the 29 mutant builds took
+Compiling the testbenches is nearly all of the cost. A run with an empty
+``build/mutants/`` (cold compiler cache) took 989 s of wall time at
+``JOBS=2`` on a shared machine with a load of about 20 on 8 cores, and 962
+CPU seconds in all. Of those, the 29 mutant builds took
 646 s, their simulations 33 s, the proof about 20 s, and the seven clean
-builds and the runner took the rest.
+builds and the runner took the rest. The run of the results above found part
+of the cache filled and took 710 s of wall time and 687 CPU seconds.
 
 .. list-table::
    :header-rows: 1
@@ -214,10 +212,10 @@ builds and the runner took the rest.
    * - figure
      - value
      - how it was found
-   * - wall time at ``JOBS=2``, loaded machine
+   * - wall time at ``JOBS=2``, loaded machine, cold cache
      - 989 s
      - measured, ``make mutants JOBS=2``
-   * - CPU time
+   * - CPU time, cold cache
      - 962 s
      - measured, same run
    * - wall time on 2 free cores
@@ -225,12 +223,13 @@ builds and the runner took the rest.
      - estimated, CPU time over 2
    * - wall time on 8 cores
      - about 3 min
-     - estimated, the cold ``struct`` build followed by its slowest mutant
+     - estimated, the slowest cold clean build (``regs_full`` or ``struct``)
+       followed by its slowest mutant
 
 A mutant build takes 6 to 55 CPU seconds, depending on how much of the
 generated C++ its change touches, and the ``ksv_regs`` and ``ksv_struct``
-mutants cost the most. We did not run the target on 8 free cores, nor pin a run to two
-cores with ``taskset``, because the machine was shared.
+mutants cost the most. We did not run the target on 8 free cores, nor pin a
+run to two cores with ``taskset``, because the machine was shared.
 
 Tools
 -----
