@@ -4,9 +4,10 @@ Design review
 The architecture was reviewed before design work began, by reviewers who had
 only the requirements and the plan. They worked concrete cases through the
 plan and reported the faults below, each with a failing case. The plan was
-fixed before the RTL was written. The last column names the tests and runs
-that cover each finding, with their result in the last full run of
-``make test`` and ``make model``.
+fixed before the RTL was written. A second reading of the plan against the
+requirements, after the RTL was written, found DR10 to DR12. The last column
+names the tests and runs that cover each finding, with their result in the
+last full run of ``make test`` and ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -110,3 +111,50 @@ that cover each finding, with their result in the last full run of
        both.
      - the performance tests, which count each job from its push to its
        completion (pass)
+   * - DR10
+     - Column 0 misses and its primary reads the 64-byte beat of elements 0
+       and 1. Before the return, column 1 links to that primary. If the
+       return kept only the primary's own element in a 256-bit witness RAM,
+       column 1 would be multiplied by z[0]. The cache line cannot stand in,
+       because it may be replaced before the waiter is dispatched.
+     - high
+     - In the full build the witness RAM copies are 512 bits wide and hold
+       the whole beat at the primary's tag. Every entry selects its half by
+       its own column bit 0. The RTL already did this when the case was
+       checked.
+     - the unit test ``gather_cache_merge_half`` (both orders, both paths,
+       a 32-byte read at the witness end, a line replaced before the
+       waiter's dispatch) and the top-level test ``top_full_line_race``
+       (pass). With the return writing only its own element, on a copy,
+       ``gather_cache_merge_half`` fails.
+   * - DR11
+     - On uniform columns almost every lookup allocates, and an allocating
+       miss writes line state twice, pending at lookup and valid at return.
+       With one line-state write port and RREADY high, lookups would stall
+       and the full build would settle near 0.56 nonzeros per cycle.
+     - high
+     - Pending and valid bits of each line sit in flops with separate
+       lookup and return update ports, inside the lookup bypass. The tag and
+       primary array is written only on allocation. The RTL already did
+       this when the case was checked.
+     - the unit test ``gather_cache_miss_stream`` (one lookup per cycle with
+       a return in almost every cycle) and the top-level test
+       ``top_full_perf_mixed`` (pass). With the allocation waiting for a
+       free write port, on a copy, the unit test drops to 0.52 lookups per
+       cycle and fails.
+   * - DR12
+     - Job 5 has 20 rows and all of them are already in the stalled output
+       buffers, with ``tlast`` on row 19, when software aborts. The abort
+       reports row 20 and contradicts the ``tlast`` already sent. Written a
+       little later it lands after job 5 has ended and ends job 6, because
+       the abort names no job.
+     - medium
+     - The abort names its job in ``CTRL.ABORT_JOB`` and acts only while
+       that job runs, compared when the write takes effect. A row is
+       released when it enters the output buffers, and an abort after the
+       last release reports at or above N and is ignored, so the job ends OK
+       with ``tlast``.
+     - the top-level tests ``top_full_abort_released``,
+       ``top_full_abort_other_id``, ``top_full_abort_at_job_end``,
+       ``top_full_abort_drain`` and their lite copies, and the unit tests of
+       ``ksv_regs`` and ``ksv_acc`` for the abort
