@@ -300,13 +300,28 @@ The 64-bit paths are split as follows:
 - The R channel is registered before the slot counters and the RAM, and AR
   and the entries leave through register slices.
 
-Yosys and post-synthesis STA (the block's flow configuration and
-constraints, 20% of the period as port delay) were run on
-``ksv_struct_stream``, ``ksv_struct_fetch``, ``ksv_struct_open``,
-``ksv_struct_emit`` and ``ksv_axi_rd_mux`` separately, before the open queue
-was added. All had positive setup slack at the slow corner, the least being
-652 ps in ``ksv_struct_fetch``. The landing buffer and the whole unit were not
-synthesized.
+The whole unit was synthesized with its RAMs on the platform's macros by
+``make synth UNIT=ksv_struct BUILD=full``, after the slot admission and the
+kill point were added. The figures are from the post-synthesis timing report
+at the slow corner with the 2.5 ns clock, before placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - worst setup slack
+     - +670 ps (stream reader head slot to the read address of the RRESP RAM)
+   * - worst hold slack, fast corner
+     - +1.4 ps
+   * - cells
+     - 71,078, with 34 ``fakeregfile_128x64`` macros
+   * - area
+     - 19,469 um2
+
+No path failed, so no timing change was made. The lite build was not
+synthesized, because the unit is the same in both builds. ``ksv_axi_rd_mux``
+is outside the run.
 
 Verification
 ------------
