@@ -119,10 +119,10 @@ Slot budget
 A stream that uses up one 1 KiB block in T cycles holds each slot from issue
 until its last beat is read, which is about L + 10 + 7T/8 cycles at a memory
 latency of L. The 10 cycles cover the candidate pipeline, the AR slice, the
-port register and the R register, and the last beat leaves the landing RAM
-two beats before the block is used up. At one entry per cycle the stream therefore needs k slots, where
-k * T >= L + 10 + 7T/8. A pointer block holds 128 rows and an entry block 128
-entries.
+port register and the R register, and the last beat leaves the landing RAM two
+beats before the block is used up. At one entry per cycle the stream therefore
+needs k slots, where k * T >= L + 10 + 7T/8. A pointer block holds 128 rows
+and an entry block 128 entries.
 
 .. list-table::
    :header-rows: 1
@@ -179,17 +179,18 @@ two queues in the same cycle:
 - the open queue, with its row number and empty bits, for every row,
 - the emitter queue, with its three lengths, for a row with an entry.
 
-The opener takes a row only while both queues have room for the rows still
-in its pipeline. A row that passes its checks and has entries in a matrix
-whose entry stream holds no slot and no reserve is admitted only while the
-free slots beyond the reserve exceed the number of such matrices in the row.
+The opener takes a row only while both queues have room for the rows still in
+its pipeline. A row that passes its checks and has entries in a matrix whose
+entry stream holds no slot and no reserve is admitted only while the free
+slots beyond the reserve exceed the number of such matrices in the row.
 Otherwise the row waits in the last stage and the whole pipeline holds. The
 other streams then leave the awaited slots free, so the wait ends when the
-next slot is freed. The wait cannot deadlock, because the pointer streams
-hold at most 12 slots and every entry slot holds data of rows already in the
-queue, which the emitter drains. Because P moves when a row is checked rather than when it is
-opened, entry reads run up to 512 rows ahead of the emitter while opens are
-accepted, and up to 256 rows ahead while the accumulator ring is full.
+next slot is freed. The wait cannot deadlock, because the pointer streams hold
+at most 12 slots and every entry slot holds data of rows already in the queue,
+which the emitter drains. Because P moves when a row is checked rather than
+when it is opened, entry reads run up to 512 rows ahead of the emitter while
+opens are accepted, and up to 256 rows ahead while the accumulator ring is
+full.
 
 The emitter queue sets how far P runs ahead when every row is short. An entry
 burst goes out only once P passes its block end, and its data arrives one
@@ -257,16 +258,16 @@ When K falls, the opener stops taking rows at K and the emitter stops at the
 first row at or above K. Up to two entries already in the output slice still
 leave, and one offered open may still be accepted.
 
-The emitter registers its kill point, which is reached once its active or
-head row is at or above K or it has halted on an entry error. Rows reach the
-queue in order and a killed row is never emitted, so from then on no entry is
-needed and no entry stream sends a burst. A burst granted in the cycle before
-still leaves. Every error row is at or below every row still to be emitted,
-so a kill from another unit or an abort arrives at or below the emitter's row
-and entry reads stop within three cycles of K. A pointer error stops P at the
-failing row, so no entry past it is justified. Only a ``kill_row`` above the
-emitter's row, which no unit of the block reports, lets entry bursts go on up
-to P until the emitter reaches it.
+The emitter registers its kill point, which is reached once its active or head
+row is at or above K or it has halted on an entry error. Rows reach the queue
+in order and a killed row is never emitted, so from then on no entry is needed
+and no entry stream sends a burst. A burst granted in the cycle before still
+leaves. Every error row is at or below every row still to be emitted, so a
+kill from another unit or an abort arrives at or below the emitter's row and
+no entry burst is granted later than two cycles after K falls. A pointer error
+stops P at the failing row, so no entry past it is justified. Only a
+``kill_row`` above the emitter's row, which no unit of the block reports, lets
+entry bursts go on up to P until the emitter reaches it.
 
 The unit drains once the opener and the emitter are done and no error is
 waiting. In drain it sends no AR, drops queued rows and drops beats as they
