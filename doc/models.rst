@@ -94,7 +94,10 @@ What it leaves out: the second dispatch path, the credit counter (a credit is
 an environment choice), the AR queue (a read is in flight as soon as it
 issues, which only widens the return timing), the candidate tag register
 (tags are reused in the cycle after release, earlier than in the RTL), range
-errors and more than one line.
+errors and more than one line. The RTL reads a returning tag's line and
+path as its beat arrives, a cycle before the return, and the model reads
+them at the return. The two agree because a tag with a read in flight is
+never allocated, which an assertion in ``ksv_gather_tags`` checks.
 
 Results
 -------
