@@ -327,13 +327,53 @@ fails at least one test. The late-count fault was caught only after
 ``starve`` was added. The own-element fault fails ``merge_half``, and the
 waiting allocation drops ``miss_stream`` to 0.52 lookups per cycle.
 
+Timing
+------
+
+We synthesized the full build three times while fixing its timing, each
+with ``make synth UNIT=ksv_gather`` as it stood before the per-unit wrappers,
+with the fakeregfile macro libraries added to the flow configuration and the
+RAM wrappers that tile arrays over 4,096 bits onto ``fakeregfile_128x64``.
+Slack is the worst setup slack at the slow corner after synthesis, with
+ideal clocks, read with OpenSTA from the synthesized netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - RTL
+     - worst slack
+     - failing endpoints
+     - worst path
+   * - 1
+     - as before
+     - -262 ps
+     - 914
+     - returned tag, per-tag line mux, decode into the line flops
+   * - 2
+     - tag state read as the beat arrives
+     - -601 ps
+     - 1,983
+     - line register decoded into 2,048 line flops, with one weak
+       inverter driving 68 loads
+   * - 3
+     - return line predecoded into two registered one-hot halves
+     - -282 ps
+     - 2
+     - hold mux of the line register, whose net also drives the write
+       address of the 64 data RAM tiles
+
+Run 3 has 180,839 cells and 118 macros, and every other endpoint has at
+least +300 ps, the least being the data RAM write address. The line
+register is now loaded in every cycle, which removes its hold mux. That
+last change has not been synthesized, and neither has the lite build.
+
 Known limits
 ------------
 
 - The merge queue is in order, so a waiter whose primary is slow holds back
   later waiters of the same path. Merges are rare at the targets.
-- The design has not been synthesized. The 256-bit candidate search, the
-  1,024-to-1 line flop read and the per-tag waiter counters are the paths to
-  watch.
+- The write address of the cache data RAM fans out to 64 macros, so its
+  margin depends on how synthesis buffers that net.
 - The unit testbench checks the rate of each path alone, not the rate
   targets of the whole engine, which are left to the top-level tests.
