@@ -51,7 +51,7 @@ def endpoints(path):
     for line in path.read_text().splitlines():
         if not line.strip() or line.startswith("Startpoint") or set(line.strip()) <= {"-"}:
             continue
-        match = re.fullmatch(r"(\S+) \(\S+\) (\S+) \(\S+\)\s+(-?[\d.]+)", line.strip())
+        match = re.fullmatch(r"(\S+) \(\S+\)\s+(\S+) \(\S+\)\s+(-?[\d.]+)", line.strip())
         if not match:
             fail(f"unparsed line in {path.name}: {line!r}")
         rows.append(match.groups())
