@@ -35,10 +35,9 @@ Runs
      - ``<unit>_syn``
      - the unit through its wrapper in ``syn/wrappers/``
    * - ``ksv_glue``
-     - ``ksv_top_syn``
-     - the whole block with the eight units as black boxes
-       (``SYNTH_BLACKBOXES``), which leaves ``ksv_axi_rd_mux`` and the top's
-       own logic
+     - ``ksv_glue_syn``
+     - the logic of ``ksv_top`` outside the units, that is the reset
+       synchronizer and the port 0 read multiplexer, wired as in ``ksv_top``
    * - ``ksv_top_syn``
      - ``ksv_top_syn``
      - the whole block flat, not part of ``make synth``
@@ -54,6 +53,12 @@ to the unit, with the bus types of ``ksv_top``. The multiplier wrappers use
 as ``ksv_top`` does. Every run reads the ``.sv`` lines of the build's file
 list (``rtl/ksv_<build>.f``) and its wrapper, and the frontend elaborates
 only the tree under the top module.
+
+We meant to synthesize the glue as ``ksv_top_syn`` with the units as black
+boxes (``SYNTH_BLACKBOXES``), but the slang frontend refuses to blackbox a
+module with a type parameter, and every unit but ``ksv_acc`` has one. The
+top holds no logic of its own besides ``ksv_rst_sync`` and
+``ksv_axi_rd_mux``, so ``ksv_glue_syn`` instantiates exactly those two.
 
 Whole block
 -----------
@@ -302,6 +307,16 @@ Flow settings
      - ``WC``
    * - ``CORNERS``
      - ``WC BC``, each with its NLDM libraries and ``ADDITIONAL_LIBS``
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - the LEF and Liberty files of fakeregfile_128x64, fakeregfile_64x64,
+       fakeregfile_32x46 and fakeram7_256x256
+   * - ``MACRO_PLACE_HALO``
+     - ``2 2``
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``, because the fake macros have no GDS
+   * - ``SYNTH_MEMORY_MAX_BITS``
+     - the flow's default of 4,096, so an array left in flops above that
+       size fails synthesis
    * - ``CORE_UTILIZATION``
      - 40, used only from floorplan on
 

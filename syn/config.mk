@@ -11,8 +11,9 @@ KSV_LITE := $(if $(filter lite,$(BUILD)),1,0)
 
 # UNITS
 # A unit of the block is synthesized through its wrapper in syn/wrappers/, which binds the
-# configuration of the build. ksv_glue is ksv_top_syn with every unit as a black box, and
-# ksv_top_syn is the whole block flat. Any other module is synthesized with its defaults.
+# configuration of the build. ksv_glue is the logic of ksv_top outside the units, through
+# its own wrapper, because the slang frontend cannot blackbox a module with a type
+# parameter. ksv_top_syn is the whole block flat. Any other module keeps its defaults.
 KSV_UNITS := ksv_regs ksv_struct ksv_coef ksv_gather ksv_small ksv_mont ksv_acc ksv_out
 
 # FILES
@@ -25,13 +26,9 @@ ifeq ($(wildcard $(KSV_FILE_LIST)),)
 endif
 KSV_FILES := $(addprefix $(KSV_ROOT)/,$(filter %.sv,$(shell cat $(KSV_FILE_LIST))))
 
-ifneq ($(filter $(UNIT),$(KSV_UNITS)),)
+ifneq ($(filter $(UNIT),$(KSV_UNITS) ksv_glue),)
   KSV_DESIGN := $(UNIT)_syn
   KSV_FILES  += $(KSV_ROOT)/syn/wrappers/$(UNIT)_syn.sv
-  export VERILOG_TOP_PARAMS = Lite $(KSV_LITE)
-else ifeq ($(UNIT),ksv_glue)
-  KSV_DESIGN := ksv_top_syn
-  export SYNTH_BLACKBOXES = $(KSV_UNITS)
   export VERILOG_TOP_PARAMS = Lite $(KSV_LITE)
 else ifeq ($(UNIT),ksv_top_syn)
   KSV_DESIGN := ksv_top_syn
