@@ -66,12 +66,14 @@ Whole block
 We synthesize the block unit by unit and do not run ``ksv_top_syn`` flat.
 The ``ksv_coef`` run (``make synth UNIT=ksv_coef``, 161,640 cells) peaked at
 582 MB in yosys and 690 MB in the timing report, about 3.6 kB and 4.3 kB per
-cell. The full build is about 1.8 million cells (``ksv_mont`` alone is
-518,000, and ``ksv_out`` holds a second one for the checker), so a flat run
-would take about 7 GB in yosys and 8 GB in the timing report. That would fit
-the 24 GB of the machine only with little else running, but the run time
-decides it: yosys took 55 minutes of wall time (22 minutes of CPU time) for
-``ksv_coef``, so a flat run would take about ten hours. Each unit run has the
+cell. The full build holds two ``ksv_mont`` multipliers of about 518,000
+cells each (one in ``ksv_out`` for the checker), ``ksv_small`` (114,000),
+``ksv_coef`` and ``ksv_regs`` (29,000) and the other units, so we expect 1.4
+to 1.8 million cells. A flat run would then take 5 to 6.5 GB in yosys and 6
+to 8 GB in the timing report. That fits the 24 GB of the machine only with
+little else running, and the run time decides it: yosys took 55 minutes of
+wall time (22 minutes of CPU time) for ``ksv_coef``, so a flat run would take
+eight to ten hours. Each unit run has the
 same SDC, so every unit port has 500 ps of input or output delay. Note that a
 path that leaves one unit and enters another without a register on either
 side is then timed only against those two budgets, not as one path.
@@ -337,9 +339,9 @@ Results
 
 Setup figures are at the slow corner (``WC``, SS libraries, 0.63 V, 100 C)
 and hold figures at the fast corner (``BC``), after synthesis and before
-placement, with ideal clocks and no wire load.
-Each was measured with the make target in its row and read from
-``build/syn/<unit>/summary.txt``.
+placement, with ideal clocks and no wire load. Each was measured with the
+make target in its row and read from ``build/syn/<unit>_<build>/summary.txt``.
+Area includes the macros.
 
 .. list-table::
    :header-rows: 1
@@ -348,34 +350,69 @@ Each was measured with the make target in its row and read from
      - make target
      - cells
      - area (um2)
+     - macros
      - worst setup slack (ps)
      - worst setup path
      - worst hold slack (ps)
+   * - ``ksv_coef``
+     - ``make synth UNIT=ksv_coef BUILD=full``
+     - 161,640
+     - 32,947
+     - 6
+     - +922.6
+     - ``u_fill.state_q[16]`` to the enable of a coefficient data macro
+     - -1.9
+   * - ``ksv_regs``
+     - ``make synth UNIT=ksv_regs BUILD=full``
+     - 28,821
+     - 5,295
+     - 14
+     - +1,091.1
+     - ``apb_req_i[46]`` to ``jq_valid_q[0]`` (input port to the job queue)
+     - +3.1
    * - ``ksv_modadd``
      - ``make synth UNIT=ksv_modadd``
      - 8,878
      - 1,272
+     - 0
      - +570.9
      - ``b_i[194]`` to ``sub_piece_q[193]`` (input port to stage 1)
-     - +30.8 (BC)
+     - +30.8
    * - ``ksv_small``
-     - ``make synth UNIT=ksv_small``
+     - see below
      - 114,347
      - 14,903
+     - 0
      - +323.7
      - ``sub_twice_part_q[69]`` to ``reduced_q[116]`` (stage 12 to 13)
-     - +30.8 (BC)
+     - +30.8
    * - ``ksv_mont``
-     - ``make synth UNIT=ksv_mont``
+     - see below
      - 517,812
      - 64,216
+     - 0
      - +297.2
      - ``piece_sum_q[65]`` to ``result_o[255]`` (final carry select)
-     - +48.7 (BC)
+     - +48.7
 
-All three units meet the 2500 ps clock at the slow corner with no timing
-exception beyond the reset rule above. In ``ksv_small`` the worst path is the
-carry resolution and three-way select of the conditional subtractions, and in
-``ksv_mont`` it is the carry select of the final addition into the output
-register. Yosys took about 37 minutes for ``ksv_small`` and about 96 minutes
-for ``ksv_mont`` on a loaded machine, most of it in abc.
+The ``ksv_small`` and ``ksv_mont`` figures were measured before the
+synthesis wrappers, with ``make synth UNIT=ksv_small`` and ``make synth
+UNIT=ksv_mont`` at the modules' defaults (a one-bit ``meta_t`` and, in
+``ksv_mont``, ``addend_i`` as a port). Today those targets synthesize the
+wrappers, with ``ksv_mul_meta_t`` and ``addend_i`` tied low, and have not
+been rerun. ``ksv_modadd`` has no wrapper and its target is unchanged.
+
+The ``ksv_coef`` figure replaces an earlier rough run outside the make
+targets that showed about -190 ps with the RAMs in flops. With the
+coefficient data on fakeram7_256x256 macros and the miss payload on
+fakeregfile_64x64 macros, the unit meets the clock by 922 ps and needs no
+RTL change. Its worst hold slack is a flop that drives a macro's write data
+directly, against the macro's 50 ps hold time, which the hold repair after
+clock tree synthesis is expected to fix. ``ksv_regs`` was run on the RTL
+just before a later change to ``ksv_regs`` from main.
+
+Runs we did not make: ``ksv_struct``, ``ksv_gather``, ``ksv_acc``,
+``ksv_out`` and ``ksv_glue`` in the full build, and every unit in the lite
+build. Yosys took 55 minutes for ``ksv_coef`` and 16 minutes for
+``ksv_regs`` on the shared machine, and runs go one at a time, so
+``make synth BUILD=full`` and ``make synth BUILD=lite`` have not completed.
