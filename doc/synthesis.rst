@@ -12,9 +12,10 @@ configuration (``full`` or ``lite``, default ``full``), and the flow works in
     make synth UNIT=ksv_coef BUILD=lite   # one unit
     make synth BUILD=full                 # every unit and the glue, then the table
 
-A run takes yosys and the flow's post-synthesis timing report
-(``synth-report``) and stops there. ``syn/endpoints.tcl`` then lists the five
-worst setup endpoints, and ``syn/synth_summary.py`` writes the figures to
+A run takes the flow's ``synth`` step (yosys and the netlist database) and
+stops there. ``syn/timing.tcl`` then reports the worst setup and hold paths
+and the five worst setup endpoints with OpenSTA, in place of the flow's
+longer ``synth-report``, and ``syn/synth_summary.py`` writes the figures to
 ``build/syn/<unit>_<build>/summary.txt``. ``make synth`` without ``UNIT``
 runs the nine runs below one after the other and prints one table (unit,
 build, worst setup slack, cells, area, macros). It fails on negative setup
@@ -65,7 +66,7 @@ Whole block
 
 We synthesize the block unit by unit and do not run ``ksv_top_syn`` flat.
 The ``ksv_coef`` run (``make synth UNIT=ksv_coef``, 161,640 cells) peaked at
-582 MB in yosys and 690 MB in the timing report, about 3.6 kB and 4.3 kB per
+582 MB in yosys and 690 MB in the flow's timing report, about 3.6 kB and 4.3 kB per
 cell. The full build holds two ``ksv_mont`` multipliers of about 518,000
 cells each (one in ``ksv_out`` for the checker), ``ksv_small`` (114,000),
 ``ksv_coef`` and ``ksv_regs`` (29,000) and the other units, so we expect 1.4
@@ -73,8 +74,9 @@ to 1.8 million cells. A flat run would then take 5 to 6.5 GB in yosys and 6
 to 8 GB in the timing report. That fits the 24 GB of the machine only with
 little else running, and the run time decides it: yosys took 55 minutes of
 wall time (22 minutes of CPU time) for ``ksv_coef``, so a flat run would take
-eight to ten hours. Each unit run has the
-same SDC, so every unit port has 500 ps of input or output delay. Note that a
+eight to ten hours.
+
+Each unit run has the same SDC, so every unit port has 500 ps of input or output delay. Note that a
 path that leaves one unit and enters another without a register on either
 side is then timed only against those two budgets, not as one path.
 
