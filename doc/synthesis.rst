@@ -372,6 +372,23 @@ Area includes the macros.
      - +1,091.1
      - ``apb_req_i[46]`` to ``jq_valid_q[0]`` (input port to the job queue)
      - +3.1
+   * - ``ksv_struct``
+     - ``make synth UNIT=ksv_struct BUILD=full``
+     - 71,078
+     - 19,469
+     - 34
+     - +670.4
+     - ``u_land.gen_reader[0].u_slots.rd_ptr_q[0]`` to
+       ``u_land.u_resp.rd_data_o[1]`` (read pointer to the response flops)
+     - +1.4
+   * - ``ksv_glue``
+     - ``make synth UNIT=ksv_glue BUILD=full``
+     - 1,567
+     - 149
+     - 0
+     - +1,363.4
+     - ``axi_rsp_i[524]`` to ``struct_rsp_o[524]`` (port to port)
+     - +30.8
    * - ``ksv_modadd``
      - ``make synth UNIT=ksv_modadd``
      - 8,878
@@ -413,8 +430,15 @@ directly, against the macro's 50 ps hold time, which the hold repair after
 clock tree synthesis is expected to fix. ``ksv_regs`` was run on the RTL
 just before a later change to ``ksv_regs`` from main.
 
-Runs we did not make: ``ksv_struct``, ``ksv_gather``, ``ksv_acc``,
-``ksv_out`` and ``ksv_glue`` in the full build, and every unit in the lite
-build. Yosys took 55 minutes for ``ksv_coef`` and 16 minutes for
-``ksv_regs`` on the shared machine, and runs go one at a time, so
-``make synth BUILD=full`` and ``make synth BUILD=lite`` have not completed.
+``python3 syn/synth_summary.py table build/syn full ksv_regs ksv_struct
+ksv_coef ksv_glue`` prints these four rows as one table, 263,106 cells and
+57,860 um2 with 54 macros, worst slack +670.4 ps.
+
+Runs we did not make: ``ksv_gather``, ``ksv_acc`` and ``ksv_out`` in the
+full build, ``ksv_small`` and ``ksv_mont`` since the wrappers, and every unit
+in the lite build. Yosys took 55 minutes for ``ksv_coef``, 16 for
+``ksv_regs`` and 17 for ``ksv_struct`` on the shared machine, and runs go one
+at a time, so ``make synth BUILD=full`` and ``make synth BUILD=lite`` have
+not completed. Only ``ksv_regs``, ``ksv_gather`` and ``ksv_out`` read the
+build options, so ``ksv_struct``, ``ksv_coef``, ``ksv_small``, ``ksv_mont``
+and ``ksv_acc`` elaborate to the same logic in both builds.
