@@ -372,6 +372,14 @@ Area includes the macros.
      - +1,091.1
      - ``apb_req_i[46]`` to ``jq_valid_q[0]`` (input port to the job queue)
      - +3.1
+   * - ``ksv_regs`` (lite)
+     - ``make synth UNIT=ksv_regs BUILD=lite``
+     - 26,003
+     - 4,840
+     - 14
+     - +882.6
+     - ``apb_req_i[47]`` to ``jq_ctx_q[0]`` (input port to the job queue)
+     - +3.5
    * - ``ksv_struct``
      - ``make synth UNIT=ksv_struct BUILD=full``
      - 71,078
@@ -427,8 +435,9 @@ coefficient data on fakeram7_256x256 macros and the miss payload on
 fakeregfile_64x64 macros, the unit meets the clock by 922 ps and needs no
 RTL change. Its worst hold slack is a flop that drives a macro's write data
 directly, against the macro's 50 ps hold time, which the hold repair after
-clock tree synthesis is expected to fix. ``ksv_regs`` was run on the RTL
-just before a later change to ``ksv_regs`` from main.
+clock tree synthesis is expected to fix. The full-build ``ksv_regs`` figure
+is for its RTL before a later change from main, and the lite figure is for
+the RTL with that change.
 
 ``python3 syn/synth_summary.py table build/syn full ksv_regs ksv_struct
 ksv_coef ksv_glue`` prints these four rows as one table, 263,106 cells and
@@ -436,7 +445,7 @@ ksv_coef ksv_glue`` prints these four rows as one table, 263,106 cells and
 
 Runs we did not make: ``ksv_gather``, ``ksv_acc`` and ``ksv_out`` in the
 full build, ``ksv_small`` and ``ksv_mont`` since the wrappers, and every unit
-in the lite build. Yosys took 55 minutes for ``ksv_coef``, 16 for
+in the lite build but ``ksv_regs``. Yosys took 55 minutes for ``ksv_coef``, 16 for
 ``ksv_regs`` and 17 for ``ksv_struct`` on the shared machine, and runs go one
 at a time, so ``make synth BUILD=full`` and ``make synth BUILD=lite`` have
 not completed. Only ``ksv_regs``, ``ksv_gather`` and ``ksv_out`` read the
