@@ -440,8 +440,10 @@ is for its RTL before a later change from main, and the lite figure is for
 the RTL with that change.
 
 ``python3 syn/synth_summary.py table build/syn full ksv_regs ksv_struct
-ksv_coef ksv_glue`` prints these four rows as one table, 263,106 cells and
-57,860 um2 with 54 macros, worst slack +670.4 ps.
+ksv_coef ksv_glue`` prints the four full-build rows as one table, 263,106
+cells and 57,860 um2 with 54 macros, worst slack +670.4 ps. The glue in the
+lite build (``make synth UNIT=ksv_glue BUILD=lite``) gives the same figures
+as in the full build.
 
 Runs we did not make: ``ksv_gather``, ``ksv_acc`` and ``ksv_out`` in the
 full build, ``ksv_small`` and ``ksv_mont`` since the wrappers, and every unit
