@@ -94,8 +94,11 @@ The progress properties count only the cycles in which the unit can move.
 Results
 -------
 
-All figures were measured by one ``make formal JOBS=2`` on the shared
-machine. The time is the wall time of the run.
+All figures were measured by ``make formal JOBS=2`` on the shared machine
+(8 cores at a load average near 19, so each run had well under one core).
+The time is the wall time of each run. The whole target took 11 min 54 s with two
+runs at a time. It was not measured on an idle machine or with 8 jobs. There
+its wall time is bounded below by the longest run, ``rows:values``.
 
 .. list-table::
    :header-rows: 1
@@ -113,34 +116,34 @@ machine. The time is the wall time of the run.
      - smtbmc yices
      - unbounded, k-induction at k = 4
      - pass
-     - TAGS_PROVE
+     - 123 s
    * - ``tags:cache``
      - the same checks with the witness cache, waiters and claims included
      - smtbmc yices
      - BMC, depth 12
      - pass
-     - TAGS_CACHE
+     - 120 s
    * - ``rows:order``
      - rows leave from 0 in order, each once, only after they were opened,
        below the row count and the kill row
      - smtbmc yices
      - unbounded, k-induction at k = 4
      - pass
-     - ROWS_ORDER
+     - 42 s
    * - ``rows:values``
      - Az, Bz and Cz below the modulus, with every intake entry, partial sum,
        adder stage and output entry below it
      - smtbmc bitwuzla
      - unbounded, k-induction at k = 2
      - pass
-     - ROWS_VALUES
+     - 414 s
    * - ``rows:release``
      - a row leaves the ring only when all three matrices are closed and
        every counted product has arrived
      - smtbmc bitwuzla
-     - BMC, depth 10
+     - BMC, depth 14
      - pass
-     - ROWS_RELEASE
+     - 259 s
    * - ``out:prove``
      - each stream sends every admitted row once, in order, below the
        modulus, TLAST exactly on the job's last row, and a beat within 2
@@ -148,29 +151,33 @@ machine. The time is the wall time of the run.
      - smtbmc bitwuzla
      - unbounded, k-induction at k = 2
      - pass
-     - OUT_PROVE
+     - 34 s
    * - ``modadd:prove8``
      - every sum equals (a + b) mod p and the metadata follows it, Width 8
      - abc pdr
      - unbounded
      - pass
-     - MODADD_PROVE8
+     - 11 s
    * - ``modadd:prove16``
      - the same at Width 16
      - smtbmc yices
      - unbounded, k-induction at k = 6
      - pass
-     - MODADD_PROVE16
+     - 7 s
 
 Each harness has a cover run, which must reach every cover point:
+
+The cover runs took 129 s (tags), 204 s (rows), 13 s (output streams) and
+5 s (adder).
 
 - ``tags:cover`` (depth 17): all 4 tags in flight, both dispatchers done in
   one cycle, an AR with the whole pool owned, and a returned tag waiting more
   than NumTags credited cycles, so the bound is not vacuous.
-- ``rows:cover`` (depth 18): row 4 emitted, so the ring has wrapped, a row
-  with nonzero Az and Bz, a full ring taking a product from both paths.
-- ``out:cover`` (depth 14): a TLAST beat on one stream while another has sent
-  nothing, and a full stream holding admission.
+- ``rows:cover`` (depth 13): a full ring taking a product from both paths
+  (step 6), row 4 emitted, so the ring has wrapped (step 10), and a row with
+  nonzero Az and Bz (step 12).
+- ``out:cover`` (depth 8): a TLAST beat on one stream while another has sent
+  nothing (step 6), and a full stream holding admission (step 7).
 - ``modadd:cover`` (depth 6): a sum of p - 1 at the largest modulus, and a
   sum that wraps to zero.
 
@@ -178,9 +185,11 @@ A clocked immediate assertion is checked on the step before the last, so a
 BMC run of depth N checks steps 0 to N - 2. The bounded runs stop where the
 next step more than doubles their time on this machine. ``tags:cache`` at
 depth 12 covers the allocation of all 4 tags, their reads and returns and the
-first dispatches, and ``rows:release`` at depth 10 covers the first releases
-of rows with one product per matrix (open, count, product, intake, slice and
-completion take 8 cycles).
+first dispatches (the tag cover reaches all 4 tags in flight at step 9 and
+both dispatchers in one cycle at step 11). ``rows:release`` at depth 14
+covers a full wrap of the 4-slot ring and the first rows with products in
+every matrix, which the row cover reaches at steps 10 and 12. It runs
+without the strengthening assertions, which only serve the induction.
 
 Assumptions and what is left out
 --------------------------------
@@ -194,8 +203,10 @@ Assumptions and what is left out
   primary whose read has not returned.
 - The release check is bounded. Its strengthening assertion (the unit's
   pending count equals the shadow count owed plus the products held in both
-  intakes and the product slice) sums over all 80 intake entries, and
-  k-induction at k = 2 did not finish in ten minutes.
+  intakes and the product slice) sums over all 80 intake entries. With
+  bitwuzla k-induction at k = 2 did not finish in ten minutes, and with
+  boolector it failed on an unreachable state that we did not resolve, so
+  the relation is still missing an invariant.
 - The progress of the head row is not proved. The adder gives a product add
   priority over a merge, so a steady stream of adds to later rows can hold a
   complete head row that still needs a merge. The bound is therefore stated
@@ -227,9 +238,10 @@ Planted faults
 
 ``formal/plant_faults.py`` applies each one-line fault of
 ``formal/faults.txt`` to a scratch copy of ``rtl/`` under
-``build/formal_faults/`` and reruns the proof that must catch it. A fault
-counts as caught only when sby reports FAIL, that is a real counterexample
-from reset.
+``build/formal_faults/`` and reruns the run that must catch it, turned into
+BMC at the depth the table gives and without the strengthening assertions.
+A fault counts as caught only when sby reports FAIL, that is a real
+counterexample from reset to a checker property.
 
 .. list-table::
    :header-rows: 1
@@ -237,40 +249,60 @@ from reset.
    * - unit
      - fault
      - run
-     - result
+     - caught by
    * - ``ksv_gather_tags``
      - ``own_done_q[i]`` removed from the release rule, so a tag returns to
        the pool before its own entry is done
-     - ``tags:prove``
-     - FAULT1
+     - ``tags:prove`` as BMC, depth 12
+     - allocation only of a free tag, 19 s
    * - ``ksv_gather_return``
      - a failed return is not queued for dispatch, so its tag is never
        consumed
-     - ``tags:prove``
-     - FAULT2
-   * - ``ksv_gather_dispatch``
-     - the credit held by the dispatch register is not counted
-     - ``tags:prove``
-     - FAULT3
+     - ``tags:prove`` as BMC, depth 18
+     - the bound on the wait after a return, 676 s
+   * - ``ksv_gather_tags``
+     - the candidate tag is not reloaded after an allocation
+     - ``tags:prove`` as BMC, depth 12
+     - allocation only of a free tag, 17 s
    * - ``ksv_acc_rows``
      - the head advances by 2 on a release
-     - ``rows:order``
-     - FAULT4
+     - ``rows:order`` as BMC, depth 12
+     - rows in order, 27 s
    * - ``ksv_acc_rows``
      - a matrix counts as done with one product still pending
-     - ``rows:release``
-     - FAULT5
+     - ``rows:release``, depth 10
+     - release only with every product in, 29 s
    * - ``ksv_modadd``
      - the +1 of the two's complement of p dropped from the carry row
-     - ``rows:values``
-     - FAULT6
+     - ``modadd:prove16`` as BMC, depth 6
+     - the sum equals (a + b) mod p, 5 s
    * - ``ksv_out``
      - TLAST on the last two rows
-     - ``out:prove``
-     - FAULT7
+     - ``out:prove`` as BMC, depth 10
+     - the stream beat check, 14 s
    * - ``ksv_out_stream``
      - the write pointer does not advance on a push
-     - ``out:prove``
-     - FAULT8
+     - ``out:prove`` as BMC, depth 10
+     - the stream beat check, 14 s
 
-TOPFAULT
+The modular adder fault is not caught by ``rows:values``, which checks only
+that outputs are below the modulus. With the fault a sum of exactly p comes
+out as p, and in the row harness that first reaches an output after more
+steps than the BMC run covers. The progress fault needs depth 18 because the
+bound of 8 credited cycles must pass after the first return.
+
+The table was measured before the last merge from main, which moved the tag
+state of a return into the return register of ``ksv_gather_return``. Fault 2
+was rewritten for the new text but its result above is for the old text,
+and it was not rerun. All eight fault texts still match the tree.
+
+With the strengthening assertions on, the same faults fail earlier on them
+(for example the one-place-per-tag assertion of the tag harness).
+
+The concurrent forms were tried the same way in Verilator. In scratch copies
+with ``SYNTHESIS`` defined, so that the units' own assertions are left out,
+the ``fv_rows_random`` test with the head advancing by 2 stops on
+``p_rows_in_order`` at 635 ns, and the ``fv_tags_random`` test with the
+candidate not reloaded stops on ``p_alloc_free`` at 135 ns. A planted fault
+was not built into the top-level testbench, because one top-level build
+takes more than half an hour on the shared machine.

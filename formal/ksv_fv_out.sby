@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 14
+cover: depth 8
 
 [engines]
 smtbmc bitwuzla

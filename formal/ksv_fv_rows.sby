@@ -10,9 +10,9 @@ order: depth 4
 values: mode prove
 values: depth 2
 release: mode bmc
-release: depth 10
+release: depth 14
 cover: mode cover
-cover: depth 18
+cover: depth 13
 
 [engines]
 order: smtbmc yices
@@ -23,7 +23,7 @@ cover: smtbmc yices
 [script]
 order: read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_rows -G Values=0 -G Release=0 -G Progress=0 -f files.f
 values: read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_rows -G Order=0 -G Release=0 -G Progress=0 -f files.f
-release: read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_rows -G Order=0 -G Values=0 -G Progress=0 -f files.f
+release: read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_rows -G Order=0 -G Values=0 -G Progress=0 -G Strengthen=0 -f files.f
 cover: read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_rows -G Order=0 -G Values=0 -G Release=0 -G Progress=0 -f files.f
 prep -top ksv_fv_rows
 

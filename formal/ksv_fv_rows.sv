@@ -408,8 +408,9 @@ module ksv_fv_rows
                 2'(u_acc.u_out_fifo.rd_ptr_q + u_acc.u_out_fifo.count_q));
       end
       if (Order) begin
+        assert (!u_acc.aborted || (u_acc.u_out_fifo.count_q == '0 && !u_acc.u_loop.release_valid_q));
         assert (u_check.emitted_q <= head);
-        assert (u_check.emitted_q + row_t'(u_acc.u_out_fifo.count_q) +
+        assert (u_acc.aborted || u_check.emitted_q + row_t'(u_acc.u_out_fifo.count_q) +
                 row_t'(u_acc.u_loop.release_valid_q) == head);
         assert (!u_acc.u_loop.release_valid_q || u_acc.release_row_q == head - 1'b1);
         assert (fifo_rows_ok);

@@ -365,6 +365,8 @@ module ksv_fv_tags
           assert (!in_window(ptr_t'(k), ar_rd, ar_count) || ar_id[k] < TagBits'(Tags));
         end
         assert (!u_gather.u_return.valid_q || u_gather.u_return.id_q < TagBits'(Tags));
+        assert (!u_gather.u_return.valid_q || u_gather.u_return.table_q ==
+                u_gather.u_tags.table_q[u_gather.u_return.id_q[TagIdxBits-1:0]]);
         assert (!u_gather.u_lookup.s1_counted_q);
         // dispatchers
         assert (!d1_valid[0] || u_gather.u_small_dispatch.d1_source_q == 2'd1);
