@@ -98,7 +98,9 @@ All figures were measured by ``make formal JOBS=2`` on the shared machine
 (8 cores at a load average near 19, so each run had well under one core).
 The time is the wall time of each run. The whole target took 11 min 54 s with two
 runs at a time. It was not measured on an idle machine or with 8 jobs. There
-its wall time is bounded below by the longest run, ``rows:values``.
+its wall time is bounded below by the longest run, ``rows:values``. The two
+tag runs were measured again by ``make formal FORMAL_RUNS="tags:prove
+tags:cache" JOBS=2`` after the harness moved to 8 cache lines.
 
 .. list-table::
    :header-rows: 1
@@ -116,13 +118,13 @@ its wall time is bounded below by the longest run, ``rows:values``.
      - smtbmc yices
      - unbounded, k-induction at k = 4
      - pass
-     - 123 s
+     - 108 s
    * - ``tags:cache``
      - the same checks with the witness cache, waiters and claims included
      - smtbmc yices
      - BMC, depth 12
      - pass
-     - 120 s
+     - 123 s
    * - ``rows:order``
      - rows leave from 0 in order, each once, only after they were opened,
        below the row count and the kill row
@@ -212,9 +214,11 @@ Assumptions and what is left out
   complete head row that still needs a merge. The bound is therefore stated
   over cycles without a product add, and the top-level bind checks it at
   256 such cycles.
-- The tag harness narrows rows to 2 bits, columns and the witness length to 3
+- The tag harness narrows rows to 2 bits, columns and the witness length to 4
   bits and kill rows to 3 bits, and ties the coefficient and read data to
-  zero. Kills, range errors and SLVERR or DECERR returns are left free. The
+  zero. With the cache it has 4 lines of two elements, so columns 8 apart
+  meet on one line. ``ksv_gather_return`` does not elaborate with one line
+  bit (2 lines), which the harness used before. Kills, range errors and SLVERR or DECERR returns are left free. The
   environment returns R only for IDs in flight, one beat each, and returns a
   credit only for a product it holds. Entries hold while stalled.
 - The row harness sends opens in row order below the job's row count, counts
@@ -232,6 +236,23 @@ Assumptions and what is left out
 - The row proofs check order, range and completeness of the outputs, not that
   each sum equals the sum of its products. The top-level tests check values
   against the reference model.
+
+Top-level runs
+--------------
+
+The binds were compiled into both top-level builds, and ``verilator
+--lint-only`` of ``dv/top/full.f`` and ``dv/top/lite.f`` elaborates them
+with the current RTL. On an earlier tree, before the testbench started its
+reset high, ``top_full_basic``, ``top_full_two_errors``,
+``top_full_reset_traffic``, ``top_full_long_row``, ``top_full_hold_stream``
+and ``top_full_dup_column`` passed with the checkers on. Seven others stopped
+on the first clock edge, six on the unreset range assertions of
+``ksv_ram_1r1w`` and one on ``p_return_consumed_in_bound``, because the
+internal reset had not yet reached any flop. After the testbench change
+``top_full_basic`` passed and ``top_lite_basic`` stopped on the
+``ksv_ram_1r1w`` range assertion at the first edge. The other top-level tests
+were not rerun with the checkers after the last merge, because each build
+took over 40 minutes on the shared machine.
 
 Planted faults
 --------------

@@ -7,11 +7,11 @@ module tb_ksv_fv_tags;
 
   logic          clk = 1'b0;
   logic          rst_n;
-  logic [   2:0] witness_len;
+  logic [   3:0] witness_len;
   logic [   2:0] kill_row;
   logic [   1:0] entry_row;
   matrix_e       entry_matrix;
-  logic [   2:0] entry_column;
+  logic [   3:0] entry_column;
   logic          entry_is_table;
   logic          entry_valid;
   logic          ar_ready;
@@ -65,13 +65,13 @@ module tb_ksv_fv_tags;
       entry_valid    = $urandom_range(1);
       entry_row      = 2'($urandom);
       entry_matrix   = matrix_e'($urandom_range(2));
-      entry_column   = 3'($urandom);
+      entry_column   = 4'($urandom);
       entry_is_table = $urandom_range(1);
     end
   endtask
 
   initial begin
-    witness_len = 3'd6;
+    witness_len = 4'd11;
     kill_row    = 3'd3;
     entry_valid = 1'b0;
     dispatched  = 0;
