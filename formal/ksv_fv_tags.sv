@@ -8,11 +8,11 @@ module ksv_fv_tags
   input logic clk_i,
   input logic rst_ni,
 
-  input logic [       2:0] witness_len_i,
+  input logic [       3:0] witness_len_i,
   input logic [       2:0] kill_row_i,
   input logic [       1:0] entry_row_i,
   input matrix_e           entry_matrix_i,
-  input logic [       2:0] entry_column_i,
+  input logic [       3:0] entry_column_i,
   input logic              entry_is_table_i,
   input logic              entry_valid_i,
   input logic              ar_ready_i,
@@ -29,7 +29,7 @@ module ksv_fv_tags
     Lanes:             2,
     StructBursts:      2,
     CoefLines:         4,
-    WitnessCacheLines: 4,
+    WitnessCacheLines: 8,
     OutDepth:          4,
     JobDepth:          2,
     NumContexts:       1,
@@ -365,6 +365,8 @@ module ksv_fv_tags
           assert (!in_window(ptr_t'(k), ar_rd, ar_count) || ar_id[k] < TagBits'(Tags));
         end
         assert (!u_gather.u_return.valid_q || u_gather.u_return.id_q < TagBits'(Tags));
+        assert (!u_gather.u_return.valid_q || u_gather.u_return.table_q ==
+                u_gather.u_tags.table_q[u_gather.u_return.id_q[TagIdxBits-1:0]]);
         assert (!u_gather.u_lookup.s1_counted_q);
         // dispatchers
         assert (!d1_valid[0] || u_gather.u_small_dispatch.d1_source_q == 2'd1);
