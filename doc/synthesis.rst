@@ -441,13 +441,14 @@ the RTL with that change.
 
 ``python3 syn/synth_summary.py table build/syn full ksv_regs ksv_struct
 ksv_coef ksv_glue`` prints the four full-build rows as one table, 263,106
-cells and 57,860 um2 with 54 macros, worst slack +670.4 ps. The glue in the
-lite build (``make synth UNIT=ksv_glue BUILD=lite``) gives the same figures
-as in the full build.
+cells and 57,860 um2 with 54 macros, worst slack +670.4 ps. The glue and
+``ksv_struct`` in the lite build (``make synth UNIT=ksv_glue BUILD=lite``,
+``make synth UNIT=ksv_struct BUILD=lite``) give the same figures as in the
+full build.
 
 Runs we did not make: ``ksv_gather``, ``ksv_acc`` and ``ksv_out`` in the
 full build, ``ksv_small`` and ``ksv_mont`` since the wrappers, and every unit
-in the lite build but ``ksv_regs``. Yosys took 55 minutes for ``ksv_coef``, 16 for
+in the lite build but ``ksv_regs``, ``ksv_struct`` and the glue. Yosys took 55 minutes for ``ksv_coef``, 16 for
 ``ksv_regs`` and 17 for ``ksv_struct`` on the shared machine, and runs go one
 at a time, so ``make synth BUILD=full`` and ``make synth BUILD=lite`` have
 not completed. Only ``ksv_regs``, ``ksv_gather`` and ``ksv_out`` read the
