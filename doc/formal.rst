@@ -250,9 +250,10 @@ on the first clock edge, six on the unreset range assertions of
 ``ksv_ram_1r1w`` and one on ``p_return_consumed_in_bound``, because the
 internal reset had not yet reached any flop. After the testbench change
 ``top_full_basic`` passed and ``top_lite_basic`` stopped on the
-``ksv_ram_1r1w`` range assertion at the first edge. The other top-level tests
-were not rerun with the checkers after the last merge, because each build
-took over 40 minutes on the shared machine.
+``ksv_ram_1r1w`` range assertion at the first edge. The RAM wrapper assertions
+are now held off during reset, but no top-level test was rerun with the
+checkers after that change, because each build took over 40 minutes on the
+shared machine.
 
 Planted faults
 --------------
