@@ -281,7 +281,7 @@ counterexample from reset to a checker property.
      - a failed return is not queued for dispatch, so its tag is never
        consumed
      - ``tags:prove`` as BMC, depth 18
-     - the bound on the wait after a return, 676 s
+     - the bound on the wait after a return, 393 s
    * - ``ksv_gather_tags``
      - the candidate tag is not reloaded after an allocation
      - ``tags:prove`` as BMC, depth 12
@@ -313,10 +313,10 @@ out as p, and in the row harness that first reaches an output after more
 steps than the BMC run covers. The progress fault needs depth 18 because the
 bound of 8 credited cycles must pass after the first return.
 
-The table was measured before the last merge from main, which moved the tag
-state of a return into the return register of ``ksv_gather_return``. Fault 2
-was rewritten for the new text but its result above is for the old text,
-and it was not rerun. All eight fault texts still match the tree.
+Faults 1 and 3 to 8 were run before the last merge from main, which moved
+the tag state of a return into the return register of
+``ksv_gather_return``. Fault 2 was rewritten for the new text and rerun
+after it. All eight fault texts still match the tree.
 
 With the strengthening assertions on, the same faults fail earlier on them
 (for example the one-place-per-tag assertion of the tag harness).
