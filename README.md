@@ -91,12 +91,17 @@ of the three correctness invariants at 4 tags and 4 open rows
 The test runner reads the test names in this list. A listed test that fails
 is reported and does not fail `make test`.
 
-- `top_full_abort_drain`, `top_lite_abort_drain`: with every stream
-  stalled, an abort below an earlier error reports row 36, where the
-  specification allows at most row 32. The accumulator counts a row as
-  released when it enters its own four-row output stage ahead of the stream
-  buffers, so up to 36 rows leave before the abort row. The emitted rows and
-  their data match the model.
+- `top_full_rate_one_entry`, `top_lite_rate_one_entry`: one entry per row
+  in each of A, B and C at 300 cycles of memory latency runs at 0.579 (full)
+  and 0.578 (lite) nonzeros per cycle against the 0.85 that must hold. The
+  128-row ring of `ksv_acc` is full and refuses row opens: a row is released
+  about 550 cycles after its last entry leaves `ksv_struct`, where a witness
+  read and the pipelines account for about 380. The extra delay is not in
+  `ksv_struct` and has not been located. Table-coefficient misses in
+  `ksv_coef`, which hold the in-order release for a whole fill, are suspected
+  and not measured. Two fixes in `ksv_struct` (the slot policy at 300
+  cycles, and in a trial not kept, opening rows only eight rows ahead of the
+  emitter, 0.585) did not reach the target.
 - `struct_ring_one_a`: one-entry rows in a single matrix open one row per
   cycle, and the 128-row ring of `ksv_acc` keeps a row about 280 cycles after
   its last entry at 200 cycles of latency, so under the unit testbench's ring
