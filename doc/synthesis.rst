@@ -405,13 +405,23 @@ Area includes the macros.
      - +570.9
      - ``b_i[194]`` to ``sub_piece_q[193]`` (input port to stage 1)
      - +30.8
+   * - ``ksv_gather``
+     - ``make synth UNIT=ksv_gather BUILD=full``
+     - 179,944
+     - 56,454
+     - 118
+     - +316.0
+     - ``u_return.line_ret_line_o[0]`` to the write address of a cache data
+       macro (the address fans out to all 64 tiles)
+     - +30.1
    * - ``ksv_small``
-     - see below
-     - 114,347
-     - 14,903
+     - ``make synth UNIT=ksv_small BUILD=full``
+     - 115,132
+     - 15,111
      - 0
-     - +323.7
-     - ``sub_twice_part_q[69]`` to ``reduced_q[116]`` (stage 12 to 13)
+     - +353.2
+     - ``sub_once_part_q[69]`` to ``reduced_q[209]`` (the last reduction
+       stage)
      - +30.8
    * - ``ksv_mont``
      - see below
@@ -422,12 +432,11 @@ Area includes the macros.
      - ``piece_sum_q[65]`` to ``result_o[255]`` (final carry select)
      - +48.7
 
-The ``ksv_small`` and ``ksv_mont`` figures were measured before the
-synthesis wrappers, with ``make synth UNIT=ksv_small`` and ``make synth
-UNIT=ksv_mont`` at the modules' defaults (a one-bit ``meta_t`` and, in
-``ksv_mont``, ``addend_i`` as a port). Today those targets synthesize the
-wrappers, with ``ksv_mul_meta_t`` and ``addend_i`` tied low, and have not
-been rerun. ``ksv_modadd`` has no wrapper and its target is unchanged.
+The ``ksv_mont`` figure was measured before the synthesis wrappers, with
+``make synth UNIT=ksv_mont`` at the module's defaults (a one-bit ``meta_t``
+and ``addend_i`` as a port). Today that target synthesizes the wrapper, with
+``ksv_mul_meta_t`` and ``addend_i`` tied low, and its rerun had not finished
+when these figures were recorded. ``ksv_modadd`` has no wrapper and its target is unchanged.
 
 The ``ksv_coef`` figure replaces an earlier rough run outside the make
 targets that showed about -190 ps with the RAMs in flops. With the
@@ -446,9 +455,11 @@ cells and 57,860 um2 with 54 macros, worst slack +670.4 ps. The glue and
 ``make synth UNIT=ksv_struct BUILD=lite``) give the same figures as in the
 full build.
 
-Runs we did not make: ``ksv_gather``, ``ksv_acc`` and ``ksv_out`` in the
-full build, ``ksv_small`` and ``ksv_mont`` since the wrappers, and every unit
-in the lite build but ``ksv_regs``, ``ksv_struct`` and the glue. Yosys took 55 minutes for ``ksv_coef``, 16 for
+Runs that did not finish: ``ksv_acc``, ``ksv_out`` and ``ksv_mont`` in the
+full build stayed in yosys's ABC mapping for over an hour on the shared
+machine, and ``ksv_gather`` in the lite build did not finish in time, so
+their timing is open. The lite build of ``ksv_small``, ``ksv_coef`` and
+``ksv_acc`` is the same logic as the full build. Yosys took 55 minutes for ``ksv_coef``, 16 for
 ``ksv_regs`` and 17 for ``ksv_struct`` on the shared machine, and runs go one
 at a time, so ``make synth BUILD=full`` and ``make synth BUILD=lite`` have
 not completed. Only ``ksv_regs``, ``ksv_gather`` and ``ksv_out`` read the
