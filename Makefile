@@ -91,6 +91,7 @@ regs-check:
 
 -include model/model.mk
 -include syn/synth.mk
+-include syn/pnr.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk
 

@@ -1,0 +1,153 @@
+Layout
+======
+
+We lay the block out with the stock OpenROAD flow on the ASAP7 PDK, from the
+flow configuration and the SDC of synthesis (``syn/config.mk`` and
+``syn/constraints.sdc``). The clock is 2.5 ns on ``clk_i``, every other port
+has 500 ps of input or output delay, and the flow times the slow (``WC``)
+and the fast (``BC``) corner. The RAM macros are placed by the flow's macro
+placer with the 2 um halo of ``MACRO_PLACE_HALO``.
+
+We expect 1.4 to 1.8 million cells for the full block (see Synthesis), far
+past the 40,000 cells up to which the specification asks for the block to
+be laid out whole. We therefore lay it out unit by unit, and every unit at
+the smallest configuration that keeps its structure.
+
+.. code-block:: text
+
+    make pnr UNIT=ksv_regs   # one unit, in build/pnr/ksv_regs/
+    make pnr                 # every unit and the glue, then the table
+
+``make pnr UNIT=<unit>`` clears ``build/pnr/<unit>/``, runs the flow to the
+end (``6_final.odb``), then ``syn/layout/corners.tcl`` on the final
+database, then ``syn/pnr_check.py``. ``make pnr`` does this for the nine
+runs below one after the other and prints one table. ``PNR_CORES`` sets
+the flow's thread count (default 2).
+
+Flow configuration
+------------------
+
+``syn/layout/config.mk`` includes ``syn/config.mk`` and changes only what a
+layout needs:
+
+- A unit with a layout wrapper (``syn/layout/<unit>_pnr.sv``) is laid out
+  through it. The wrapper has the ports of the synthesis wrapper and passes
+  the build's ``ksv_cfg_t`` to the unit with the fields below reduced.
+- ``syn/layout/<unit>.mk``, where it exists, holds the other settings of
+  that unit.
+
+Every run uses the full build (``BUILD=full``), so the witness cache and the
+checker are in. Core utilization is 40% and placement density 0.60 from
+``syn/config.mk`` unless the table says otherwise.
+
+Reduced configurations
+----------------------
+
+The structure of a unit is kept when every pipeline stage, every arbiter and
+queue, and every RAM is still there and every RAM is built as in the full
+configuration, that is from the same kind of part (macros or flops). A RAM
+of ``ksv_ram_1r1w`` goes to flops at 4,096 bits or less, so each count below
+is the smallest that keeps the unit's macro RAMs above that size. We read
+the RAM mapping from Yosys (``read_slang``, ``hierarchy -check``, ``proc``,
+``flatten``, ``stat``, with the macro Liberty files read as ``-lib``), and
+every configuration below elaborates there with no latch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - top module
+     - configuration (full value in parentheses)
+     - RAMs in flops / macros (full)
+     - why the structure is kept
+   * - ``ksv_glue``
+     - ``ksv_glue_syn``
+     - as synthesized, core utilization 5%
+     - none
+     - The glue has no configuration. It has 1,860 ports and about 150 um2
+       of cells, and at 40% the core edge holds fewer than half the pins.
+   * - ``ksv_regs``
+     - ``ksv_regs_pnr``
+     - ``NumContexts`` 2 (4)
+     - 1 / 14 (1 / 14)
+     - ``JobDepth`` stays 8, because at 4 the job RAM (8 x 618) would go
+       to flops. Two contexts keep the context table, its select and the
+       named-context check.
+   * - ``ksv_small``
+     - ``ksv_small``
+     - ``ElemWidth`` 64 (256)
+     - none
+     - Four 16-bit digits and two 64-bit pieces keep every stage from the
+       digit products to the negation.
+   * - ``ksv_mont``
+     - ``ksv_mont``
+     - ``ElemWidth`` 64 (256)
+     - none
+     - Four 16-bit digits and one 64-bit piece keep every stage of the
+       digit loop and the final subtraction.
+   * - ``ksv_gather``
+     - ``ksv_gather_pnr``
+     - ``NumTags`` 64 (256), ``WitnessCacheLines`` 512 (2,048)
+     - 7 / 41 (7 / 118)
+     - At 32 tags the per-tag witness RAM goes to flops. 512 lines keep the
+       line RAM and the data RAM in macros and every hit, miss and merge
+       path.
+   * - ``ksv_acc``
+     - ``ksv_acc_pnr``
+     - ``NumOpenRows`` 64 (128), ``ElemWidth`` 128 (256)
+     - 1 / 31 (1 / 60)
+     - The four lanes stay. Fewer rows or a narrower element take the lane
+       banks (rows x width) to flops.
+   * - ``ksv_out``
+     - ``ksv_out_pnr``
+     - ``OutDepth`` 16 (32), ``ElemWidth`` 64 (256)
+     - 1 / 39 (0 / 44)
+     - The stream buffers stay in macros at 16 entries and go to flops at 8.
+       The checker's multiplier is ``ksv_mont`` at 64 bits as above, and
+       its retire RAM, whose width follows ``ElemWidth``, goes to flops.
+   * - ``ksv_struct``
+     - ``ksv_struct_syn``
+     - full
+     - 1 / 34
+     - Not reduced, see below.
+   * - ``ksv_coef``
+     - ``ksv_coef_syn``
+     - full
+     - 4 / 6
+     - Not reduced, see below.
+
+``ksv_struct`` and ``ksv_coef`` cannot be reduced through ``ksv_cfg_t``.
+Their sizes are package constants (``NumSlots`` = 16 in ``ksv_struct_pkg``,
+``CoefWays`` = 4 and ``CoefSets`` = 256 in ``ksv_coef_pkg``), and the
+configuration field is only compared against them (``StructBursts``,
+``CoefLines``). A smaller field value would fail that check and leave the
+logic at full size. Both are laid out at full size (71,078 and 161,640
+cells after synthesis).
+
+Checks
+------
+
+``syn/layout/corners.tcl`` reads ``6_final.odb`` with the Liberty files of
+both corners, the SDC and the extracted ``6_final.spef``, and writes
+``reports/asap7/<unit>/base/6_corners.rpt``. It gives the worst setup and
+hold slack and the total negative slack at each corner, and the count of
+unrouted nets (a signal net of two or more pins with no wire). The SDC
+leaves the reset pins untimed until the reset tree is built, and the flow
+keeps the SDC of synthesis to the end, so this run sets
+``KSV_TIME_RESET=1`` and times recovery and removal as well.
+
+``syn/pnr_check.py`` then reads:
+
+- ``logs/asap7/<unit>/base/5_2_route.json``, the router's DRC count;
+- ``logs/asap7/<unit>/base/6_report.json``, the final cell count, area and
+  the flow's worst setup and hold slack over both corners;
+- ``reports/asap7/<unit>/base/6_finish.rpt``, which must hold the sections
+  ``report_tns``, ``report_wns``, ``report_worst_slack`` and
+  ``report_check_types``;
+- ``reports/asap7/<unit>/base/5_route_drc.rpt``, the router's violations;
+- ``reports/asap7/<unit>/base/6_corners.rpt``.
+
+A run fails on a missing report, metric or section, on a line of
+``6_corners.rpt`` or ``5_route_drc.rpt`` that it cannot parse, on any
+router DRC violation or unrouted net, and on negative setup or hold slack at
+either corner.

@@ -1,0 +1,175 @@
+#!/usr/bin/env python3
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+FINISH_SECTIONS = ("report_tns", "report_wns", "report_worst_slack",
+                   "report_check_types -max_slew -max_cap -max_fanout -violators")
+
+CORNER_LINE = re.compile(r"corner (\w+) (setup|hold) worst_slack (-?[\d.]+) tns (-?[\d.]+)$")
+UNROUTED_COUNT = re.compile(r"unrouted_nets (\d+)$")
+UNROUTED_NAME = re.compile(r"unrouted_net (\S+)$")
+DRC_START = re.compile(r"violation type: (.+)$")
+DRC_DETAIL = re.compile(r"\s+(srcs|bbox|layer|comment):? .*$|\s+\S.*$")
+
+
+class CheckError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise CheckError(f"missing report {path}")
+    return path.read_text().splitlines()
+
+
+def read_metrics(path, keys):
+    if not path.is_file():
+        raise CheckError(f"missing metrics {path}")
+    metrics = json.loads(path.read_text())
+    values = {}
+    for key in keys:
+        if key not in metrics:
+            raise CheckError(f"{path.name} has no {key}")
+        value = metrics[key]
+        if not isinstance(value, (int, float)):
+            raise CheckError(f"{path.name} {key} is {value!r}, not a number")
+        values[key] = value
+    return values
+
+
+def read_corners(path):
+    slack = {}
+    unrouted = None
+    names = []
+    for line in read_text(path):
+        if match := CORNER_LINE.match(line):
+            corner, check, worst, _ = match.groups()
+            slack[(corner, check)] = float(worst)
+        elif match := UNROUTED_COUNT.match(line):
+            unrouted = int(match.group(1))
+        elif match := UNROUTED_NAME.match(line):
+            names.append(match.group(1))
+        else:
+            raise CheckError(f"unparsed line in {path.name}: {line!r}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in slack:
+                raise CheckError(f"{path.name} has no {check} slack at {corner}")
+    if unrouted is None:
+        raise CheckError(f"{path.name} has no unrouted net count")
+    return slack, unrouted, names
+
+
+def count_drc(path):
+    # The router writes the report only where it found violations
+    if not path.is_file():
+        return 0
+    violations = 0
+    for line in path.read_text().splitlines():
+        if DRC_START.match(line):
+            violations += 1
+        elif not line.strip():
+            continue
+        elif violations and DRC_DETAIL.match(line):
+            continue
+        else:
+            raise CheckError(f"unparsed line in {path.name}: {line!r}")
+    return violations
+
+
+def read_finish(path):
+    lines = read_text(path)
+    sections = set()
+    worst_setup = None
+    for number, line in enumerate(lines):
+        if line.startswith("=" * 20) and number + 1 < len(lines):
+            title = lines[number + 1]
+            if title.startswith("finish "):
+                sections.add(title[len("finish "):])
+        if line.startswith("worst slack max"):
+            fields = line.split()
+            try:
+                worst_setup = float(fields[3])
+            except (IndexError, ValueError):
+                raise CheckError(f"unparsed line in {path.name}: {line!r}")
+    for section in FINISH_SECTIONS:
+        if section not in sections:
+            raise CheckError(f"{path.name} has no section '{section}'")
+    if worst_setup is None:
+        raise CheckError(f"{path.name} has no worst setup slack")
+    return worst_setup
+
+
+def check_run(run):
+    designs = sorted((run / "logs" / "asap7").glob("*/base"))
+    if len(designs) != 1:
+        raise CheckError(f"{run} holds {len(designs)} designs, not one")
+    design = designs[0].parent.name
+    logs = designs[0]
+    reports = run / "reports" / "asap7" / design / "base"
+
+    route = read_metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+    finish = read_metrics(logs / "6_report.json", [
+        "finish__timing__setup__ws", "finish__timing__hold__ws",
+        "finish__design__instance__count__stdcell", "finish__design__instance__count__macros",
+        "finish__design__instance__area"])
+    finish_setup = read_finish(reports / "6_finish.rpt")
+    drc = count_drc(reports / "5_route_drc.rpt")
+    slack, unrouted, names = read_corners(reports / "6_corners.rpt")
+
+    row = {
+        "unit": design,
+        "cells": int(finish["finish__design__instance__count__stdcell"]),
+        "macros": int(finish["finish__design__instance__count__macros"]),
+        "area": finish["finish__design__instance__area"],
+        "drc": drc,
+        "unrouted": unrouted,
+        "slack": slack,
+        "flow": (finish["finish__timing__setup__ws"], finish["finish__timing__hold__ws"]),
+        "faults": [],
+    }
+    if drc or route["detailedroute__route__drc_errors"]:
+        row["faults"].append(f"{max(drc, route['detailedroute__route__drc_errors'])} router DRC violations")
+    if unrouted:
+        row["faults"].append(f"{unrouted} unrouted nets ({' '.join(names[:3])})")
+    for (corner, check), worst in sorted(slack.items()):
+        if worst < 0:
+            row["faults"].append(f"{check} slack {worst:.2f} ps at {corner}")
+    if finish_setup < 0 or min(row["flow"]) < 0:
+        row["faults"].append(f"flow's final slack setup {row['flow'][0]:.2f} hold {row['flow'][1]:.2f} ps")
+    return row
+
+
+def main(runs):
+    header = f"{'unit':12} {'cells':>7} {'macros':>6} {'area um2':>9} {'drc':>4} {'unrouted':>8}"
+    header += "".join(f" {c + ' ' + k:>10}" for c in CORNERS for k in CHECKS) + "  result"
+    print(header)
+    failed = 0
+    for run in map(Path, runs):
+        try:
+            row = check_run(run)
+        except (CheckError, json.JSONDecodeError) as error:
+            failed += 1
+            print(f"{run.name:12} FAIL {error}")
+            continue
+        line = f"{row['unit']:12} {row['cells']:7d} {row['macros']:6d} {row['area']:9.0f} "
+        line += f"{row['drc']:4d} {row['unrouted']:8d}"
+        line += "".join(f" {row['slack'][(c, k)]:10.2f}" for c in CORNERS for k in CHECKS)
+        if row["faults"]:
+            failed += 1
+            line += "  FAIL " + ", ".join(row["faults"])
+        else:
+            line += "  PASS"
+        print(line)
+    print("slack in ps at 2500 ps, reset pins timed, from reports/.../6_corners.rpt")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    if len(sys.argv) < 2:
+        sys.exit("usage: pnr_check.py RUN_DIR...")
+    sys.exit(main(sys.argv[1:]))
