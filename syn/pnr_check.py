@@ -65,11 +65,8 @@ def read_corners(path):
 
 
 def count_drc(path):
-    # The router writes the report only where it found violations
-    if not path.is_file():
-        return 0
     violations = 0
-    for line in path.read_text().splitlines():
+    for line in read_text(path):
         if DRC_START.match(line):
             violations += 1
         elif not line.strip():
