@@ -65,7 +65,8 @@ every configuration below elaborates there with no latch.
      - as synthesized, core utilization 5%
      - none
      - The glue has no configuration. It has 1,860 ports and about 150 um2
-       of cells, and at 40% the core edge holds fewer than half the pins.
+       of cells. At 40% the flow's pin placer stops (PPL-0024, 824 pin
+       positions on an 85 um edge), and at 5% the edge is about 220 um.
    * - ``ksv_regs``
      - ``ksv_regs_pnr``
      - ``NumContexts`` 2 (4)
@@ -151,3 +152,25 @@ A run fails on a missing report, metric or section, on a line of
 ``6_corners.rpt`` or ``5_route_drc.rpt`` that it cannot parse, on any
 router DRC violation or unrouted net, and on negative setup or hold slack at
 either corner.
+
+Results
+-------
+
+Slack is in ps at the 2.5 ns clock, from ``6_corners.rpt``. Each row was
+measured by ``make pnr UNIT=<unit>`` with ``PNR_CORES=2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - cells / macros
+     - DRC / unrouted
+     - WC setup / hold
+     - BC setup / hold
+     - result
+   * - ``ksv_glue``
+     - 1,419 / 0
+     - 0 / 0
+     - +1311.96 / +68.63
+     - +1414.71 / +30.32
+     - pass
