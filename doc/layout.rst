@@ -174,3 +174,47 @@ measured by ``make pnr UNIT=<unit>`` with ``PNR_CORES=2``.
      - +1311.96 / +68.63
      - +1414.71 / +30.32
      - pass
+
+The other runs have not reached the end of the flow. The figures below are
+the flow's worst slack over both corners at the last finished step of
+``make pnr UNIT=<unit>`` (from ``logs/asap7/<unit>/base/<step>.json``),
+before detailed routing and before the reset pins are timed. They are not
+sign-off figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - cells / macros
+     - last finished step
+     - setup / hold
+     - state
+   * - ``ksv_regs``
+     - 31,065 / 14
+     - global routing (``5_1_grt``)
+     - +898.11 / +0.83
+     - detailed routing
+   * - ``ksv_small``
+     - 33,603 / 0
+     - global routing (``5_1_grt``)
+     - +555.53 / +18.28
+     - detailed routing
+   * - ``ksv_mont``
+     -
+     -
+     -
+     - not run
+   * - ``ksv_gather``, ``ksv_acc``, ``ksv_out``
+     -
+     -
+     -
+     - not run
+   * - ``ksv_struct``, ``ksv_coef``
+     -
+     -
+     -
+     - not run, full size
+
+The ``ksv_regs`` hold slack is small because its worst hold path ends at a
+job RAM macro (50 ps of library hold at the BC corner), which the flow's
+hold repair pads to just above zero (+0.05 ps after the clock tree).
