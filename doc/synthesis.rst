@@ -414,6 +414,15 @@ Area includes the macros.
      - ``u_return.line_ret_line_o[0]`` to the write address of a cache data
        macro (the address fans out to all 64 tiles)
      - +30.1
+   * - ``ksv_gather`` (lite)
+     - ``make synth UNIT=ksv_gather BUILD=lite``
+     - 50,662
+     - 15,036
+     - 30
+     - +711.7
+     - ``u_mont_dispatch.u_ready_fifo.rd_ptr_q[1]`` to
+       ``u_mont_dispatch.d1_decerr_q`` (ready queue to the dispatch stage)
+     - +13.8
    * - ``ksv_small``
      - ``make synth UNIT=ksv_small BUILD=full``
      - 115,132
@@ -457,8 +466,7 @@ full build.
 
 Runs that did not finish: ``ksv_acc``, ``ksv_out`` and ``ksv_mont`` in the
 full build stayed in yosys's ABC mapping for over an hour on the shared
-machine, and ``ksv_gather`` in the lite build did not finish in time, so
-their timing is open. The lite build of ``ksv_small``, ``ksv_coef`` and
+machine, so their timing is open. The lite build of ``ksv_small``, ``ksv_coef`` and
 ``ksv_acc`` is the same logic as the full build. Yosys took 55 minutes for ``ksv_coef``, 16 for
 ``ksv_regs`` and 17 for ``ksv_struct`` on the shared machine, and runs go one
 at a time, so ``make synth BUILD=full`` and ``make synth BUILD=lite`` have

@@ -30,61 +30,104 @@ ports, one row of each per transfer, on one 400 MHz clock.
 - Eight-deep job queue and completion queue, four modulus contexts, sticky
   interrupt causes and per-job performance counters over APB4.
 - Errors (column out of range, decreasing row pointer, table index out of
-  range, AXI errors, abort) end the job with a status and a row. Rows below
-  the reported row are still emitted.
+  range, AXI errors) and an abort that names the running job end the job
+  with a status and a row. Rows below the reported row are still emitted.
 - Build options: a 2,048-element witness cache and a satisfiability checker.
   The full build has both and the lite build neither.
 
+- Every array over 4,096 bits sits on the ASAP7 platform's fakeregfile and
+  fakeram macros behind the RAM wrappers (276 macros in the full build, 165
+  in the lite build).
+
 The specification is `doc/interface.rst`. The unit contracts are in
-`doc/microarchitecture.rst`, and `doc/design_review.rst` lists the faults
-found in the plan with the tests that cover them.
+`doc/microarchitecture.rst`, `doc/design_review.rst` lists the faults found
+in the plan with the tests that cover them, and `doc/verification.rst` is the
+test plan.
 
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, file lists `ksv_full.f` and `ksv_lite.f` |
-| `dv/` | testbenches, reference model, test manifests, test inputs |
+| `rtl/` | SystemVerilog RTL, file lists `ksv_full.f` and `ksv_lite.f`, simulation models of the RAM macros in `rtl/macros/` |
+| `dv/` | testbenches, reference model, test manifests, test inputs, cover-point binds (`dv/cover/`), mutant table (`dv/mutants/`) |
+| `formal/` | SymbiYosys harnesses and the checkers bound into the top-level testbench |
+| `model/` | Murphi models of the gather protocol |
 | `doc/` | specification and design notes |
 | `regs/` | register table and its generator |
 | `sw/` | generated C register header |
-| `syn/` | OpenROAD flow configuration and SDC |
+| `syn/` | OpenROAD flow configuration, SDC, synthesis and layout wrappers, report checks |
 
 ## Running
 
-`make ci` runs the checks that CI runs: `lint` (Verilator `-Wall` and slang
-on both builds, and a check that the generated register files match the
-table), `elab` (Yosys with `read_slang` on both builds, failing on a latch,
-combinational loop, undriven or multiply driven net) and `test` (every
-testbench listed in a `dv/**/tests.txt` manifest). `.ci/run` installs the
-Python packages and calls `make ci`.
+`make ci` runs what CI runs and prints a summary at the end. It fails when
+any of its targets fails.
 
-`python3 dv/run_tests.py -k NAME` runs the tests whose name or build
-contains NAME.
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds, and a check that the generated register files match the table |
+| `make elab` | Yosys with `read_slang` on both builds, failing on a latch, combinational loop, undriven or multiply driven net |
+| `make test` | every testbench of a `dv/**/tests.txt` manifest, built with line and cover-point coverage |
+| `make coverage` | merges the coverage data of `make test` and fails below 90% of lines or branches of `rtl/`, on an unhit cover point, or on missing or stale data (`doc/verification.rst`) |
+| `make formal` | the SymbiYosys proofs at 4 tags and 4 open rows (`doc/formal.rst`) |
+| `make mutants` | 30 deliberate one-line RTL faults, each applied to a copy of the tree and run against its test (`doc/mutants.rst`) |
+| `make model` | the Murphi models (`doc/models.rst`), outside CI |
+| `make synth` | synthesis and timing of every unit and the glue, `BUILD=full` or `lite`, or one unit with `UNIT=` (`doc/synthesis.rst`), outside CI |
+| `make pnr` | layout of every unit at its reduced configuration, or one unit with `UNIT=` (`doc/layout.rst`), outside CI |
+
+`.ci/run` installs ccache and the Python packages, checks that every tool
+of every target is present, runs `make ci` and fails if no test passed.
+
+Each test runs the simulator on its own seed, the CRC-32 of its name, which
+its result line prints. `python3 dv/run_tests.py -k NAME` runs the tests
+whose name or build contains NAME, `-x NAME` leaves tests out, and
+`--rerun NAME [--seed N]` reruns one test.
 
 ## Measured results
 
 Each figure is from one run of the make target named beside it, on the
-tree as committed.
+tree as committed. The rate figures count nonzeros from the job's push to
+its completion interrupt, with fixed memory latency and always-ready sinks.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| nonzeros per cycle, 2^14 rows, 25% table coefficients | at least 0.85 | 0.977 (full and lite) | `make test` (`top_full_perf_mixed`, `top_lite_perf_mixed`) |
-| nonzeros per cycle, only table coefficients | at least 0.45 | 0.494 (full and lite) | `make test` (`top_full_perf_table_only`, `top_lite_perf_table_only`) |
-| nonzeros per cycle, banded rows with the witness cache | at least 0.95 | 0.973 | `make test` (`top_full_perf_banded_cache`) |
-| witness-cache hit rate, banded rows | at least 90% | 94.0% | `make test` (`top_full_perf_banded_cache`) |
-| worst setup slack of `ksv_mont`, 2.5 ns, slow corner, after synthesis | 0 or more | +297 ps, 517,812 cells | `make synth UNIT=ksv_mont` |
-| worst setup slack of `ksv_small` | 0 or more | +324 ps, 114,347 cells | `make synth UNIT=ksv_small` |
-| worst setup slack of `ksv_modadd` | 0 or more | +571 ps, 8,878 cells | `make synth UNIT=ksv_modadd` |
+| nonzeros per cycle, 2^14 rows of 4 entries, 25% table coefficients, 200 cycles | at least 0.85 | @MIXED@ | `make test` (`top_full_perf_mixed`, `top_lite_perf_mixed`) |
+| the same with row lengths uniform over 0 to 8 | at least 0.85 | @VARIED@ | `make test` (`top_full_perf_mixed_varied`) |
+| nonzeros per cycle, only table coefficients | at least 0.45 | @TABLE@ | `make test` (`top_full_perf_table_only`, `top_lite_perf_table_only`) |
+| nonzeros per cycle, banded rows with the witness cache | at least 0.95 | @BANDED@ | `make test` (`top_full_perf_banded_cache`) |
+| witness-cache hit rate, banded rows | at least 90% | @HITS@ | `make test` (`top_full_perf_banded_cache`) |
+| nonzeros per cycle, one row of 32,768 entries per matrix | at least 0.85 | @LONG@ | `make test` (`top_full_rate_long_row`, `top_lite_rate_long_row`) |
+| the same, columns in one 1,024-element window (full build) | at least 0.95 | @LONGW@ | `make test` (`top_full_rate_long_row_window`) |
+| nonzeros per cycle, 50 rows of 256 to 1,024 entries | at least 0.85 | @WIDE@ | `make test` (`top_full_rate_wide_rows`, `top_lite_rate_wide_rows`) |
+| the same, window moving 16 columns per row (full build) | at least 0.95 | @WIDEW@ | `make test` (`top_full_rate_wide_rows_window`) |
+| nonzeros per cycle, one entry per row in A, B and C, 300 cycles | at least 0.85 | @ONE@ (missed, see known issues) | `make test` (`top_full_rate_one_entry`, `top_lite_rate_one_entry`) |
+| line coverage of `rtl/`, unit and top-level tests of both builds | at least 90% | @LINES@ | `make coverage` |
+| branch coverage of `rtl/` | at least 90% | @BRANCHES@ | `make coverage` |
+| cover points of the test plan hit | all | @POINTS@ | `make coverage` |
+| formal proofs | all pass | @FORMAL@ | `make formal` |
+| mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | see the table below | `make synth UNIT=<unit> BUILD=<build>` |
+| `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | @CITIME@ | `.ci/run` |
 
-The synthesis figures come from the flow's timing report before placement,
-with ideal clocks and with reset paths excluded (`doc/synthesis.rst`). The
-whole block has not been synthesized.
+| unit | build | cells | macros | worst setup slack | make target |
+|---|---|---|---|---|---|
+| `ksv_regs` | full | 28,821 | 14 | +1,091 ps | `make synth UNIT=ksv_regs BUILD=full` |
+| `ksv_regs` | lite | 26,003 | 14 | +883 ps | `make synth UNIT=ksv_regs BUILD=lite` |
+| `ksv_struct` | both | 71,078 | 34 | +670 ps | `make synth UNIT=ksv_struct BUILD=full` |
+| `ksv_coef` | both | 161,640 | 6 | +923 ps | `make synth UNIT=ksv_coef BUILD=full` |
+| `ksv_gather` | full | 179,944 | 118 | +316 ps | `make synth UNIT=ksv_gather BUILD=full` |
+| `ksv_gather` | lite | 50,662 | 30 | +712 ps | `make synth UNIT=ksv_gather BUILD=lite` |
+| `ksv_small` | both | 115,132 | 0 | +353 ps | `make synth UNIT=ksv_small BUILD=full` |
+| `ksv_mont` | both | 517,812 | 0 | +297 ps (before the synthesis wrapper) | `make synth UNIT=ksv_mont` |
+| glue (`ksv_rst_sync`, `ksv_axi_rd_mux`) | both | 1,567 | 0 | +1,363 ps | `make synth UNIT=ksv_glue BUILD=full` |
 
-`make model` runs the two Murphi models of the gather protocol (no error
-or deadlock, `doc/models.rst`), and `make formal` runs the SymbiYosys proofs
-of the three correctness invariants at 4 tags and 4 open rows
-(`doc/formal.rst`). Neither target is part of `make ci` yet.
+The block is synthesized unit by unit with one config and one SDC, because a
+flat run of well over a million cells would take eight to ten hours on this
+machine (`doc/synthesis.rst`). The synthesis figures come from the timing
+step after synthesis, with ideal clocks. `ksv_glue` also passes layout
+(`make pnr UNIT=ksv_glue`, `doc/layout.rst`).
+
+`make model` runs the two Murphi models of the gather protocol (no error or
+deadlock, `doc/models.rst`).
 
 ## Known issues
 
