@@ -155,30 +155,47 @@ is reported and does not fail `make test`.
 - The memory self-test `tb_selftest_odd` does not check interleaved read
   data, because its tiny image seldom has two bursts of several beats in
   flight together. The other self-tests check it.
-- Only `ksv_mont`, `ksv_small` and `ksv_modadd` have been synthesized and
-  timed. The other units and the whole block have not been run through
-  `make synth`, and the RAM wrappers are not yet mapped to the platform's
-  macros. A rough timing run of `ksv_coef` outside the make targets showed
-  negative slack, so its timing is open.
-- `make pnr`, `make coverage` and `make mutants` do not exist yet, and no
-  gate-level simulation has been run.
-- The tag and row proofs of `make formal` are bounded at depth 14. Only the
-  modular adder's proof is unbounded. The proofs leave out the witness
-  cache and job changes (`doc/formal.rst`).
+- `ksv_acc`, `ksv_out` (with the checker's `ksv_mont`) and the rerun of
+  `ksv_mont` through its synthesis wrapper stayed in yosys's ABC mapping for
+  over an hour on the shared machine and did not finish, so their timing
+  after synthesis is open and `make synth BUILD=full` and `BUILD=lite` have
+  not completed. The `ksv_mont` figure above is from before the wrapper.
+- Each unit is synthesized with 500 ps of input and output delay on its own
+  ports, so a combinational path that crosses two units is not timed as one
+  path.
+- After synthesis, flops that drive macro pins directly show -1.9 ps of hold
+  slack at the fast corner (`ksv_coef`), left to the hold repair after clock
+  tree synthesis.
+- The low write and read address bits of the witness-cache data RAM each
+  drive 64 macros, so the +316 ps margin of `ksv_gather` depends on how that
+  net is buffered.
+- The simulation models of the macros hold read data between reads and
+  return the old contents on a read of the address written in the same
+  cycle. The fake macros' Liberty files state neither.
+- `make pnr` has laid out only the glue to the end (`doc/layout.rst`).
+  `ksv_regs` and `ksv_small` were still in detailed routing and `ksv_mont`,
+  `ksv_struct`, `ksv_coef`, `ksv_gather`, `ksv_acc` and `ksv_out` have not
+  been laid out. `ksv_struct` and `ksv_coef` take their sizes from package
+  constants rather than from `ksv_cfg_t`, so they cannot be reduced for
+  layout.
+- No gate-level simulation of the synthesized netlist has been run.
+- In `make formal` the row release check (depth 14) and the witness-cache
+  tag check (depth 12) are bounded. The release of a complete head row is
+  bounded only over cycles without a product add, and a steady stream of
+  product adds to later rows can delay the merges of the head row. The tag
+  harness runs the witness cache at 8 lines, because `ksv_gather_return`
+  does not elaborate with 4 (`doc/formal.rst`).
 - The cycle-by-cycle Murphi model of the cache lookup covers one path and
   one line. A copy with four entries did not finish within ten minutes.
-- No top-level test measures the rate at which one row takes every
-  product. The `ksv_acc` unit test `acc_stream_one_row` measures 1.000
-  products per cycle into one row, and the top-level `long_row` tests check
-  the values of rows longer than all 256 tags.
 - The `_LO`/`_HI` counter shadow across a carry is tested only in the
   `ksv_regs` unit testbench.
-- The top-level testbench varies its data only through the case builder's
-  seed. The simulator's own seed is the same for every test.
 - After a kill, `ksv_struct` stops entry reads within three cycles once no
   row below `kill_row` is left to emit. A `kill_row` above the row being
   emitted, which no unit of the block reports, still lets entry reads run up
   to the last checked row until the emitter reaches it.
-- A clean run of `.ci/run` took 17 minutes on 8 cores, over the ten-minute
-  aim. The `ksv_acc` unit testbench alone takes about 14 minutes to compile
-  and sets that time.
+- Two mutants are waived (m11, m19) and m20 is shown equivalent by a
+  SymbiYosys proof rather than by eqy (`doc/mutants.rst`).
+- Each top-level testbench build spends about 15 CPU minutes on one C++
+  function, because Verilator inlines every task of the testbench's main
+  initial block into it. Those two builds set the wall time of `make test`
+  on any number of cores.
