@@ -163,7 +163,8 @@ def main():
     for fields, count in read_points(merged):
         kind = fields.get("t")
         if kind == "user":
-            module = re.sub(r"__pi\d+$", "", fields.get("page", "").split("/", 1)[-1])
+            # Verilator names each parameter specialization with a suffix such as __pi2 or __Cz2
+            module = re.sub(r"__[A-Za-z]+\d+$", "", fields.get("page", "").split("/", 1)[-1])
             path = fields.get("h", "").split(".u_cover.", 1)[-1]
             path = path.replace("__DOT__", ".").replace("__BRA__", "[").replace("__KET__", "]")
             cover_hits[f"{module}.{path}"] += count
