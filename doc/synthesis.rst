@@ -405,6 +405,15 @@ Area includes the macros.
      - +570.9
      - ``b_i[194]`` to ``sub_piece_q[193]`` (input port to stage 1)
      - +30.8
+   * - ``ksv_acc``
+     - ``make synth UNIT=ksv_acc BUILD=full``
+     - 126,963
+     - 30,771
+     - 60
+     - +679.0
+     - ``job_i[467]`` to a lane bank macro (input port to the bank write
+       data)
+     - +21.4
    * - ``ksv_gather``
      - ``make synth UNIT=ksv_gather BUILD=full``
      - 179,944
@@ -464,9 +473,9 @@ cells and 57,860 um2 with 54 macros, worst slack +670.4 ps. The glue and
 ``make synth UNIT=ksv_struct BUILD=lite``) give the same figures as in the
 full build.
 
-Runs that did not finish: ``ksv_acc``, ``ksv_out`` and ``ksv_mont`` in the
-full build stayed in yosys's ABC mapping for over an hour on the shared
-machine, so their timing is open. The lite build of ``ksv_small``, ``ksv_coef`` and
+Runs that did not finish: ``ksv_out`` and ``ksv_mont`` in the full build
+stayed in yosys's ABC mapping for over an hour on the shared machine, so
+their timing through the wrappers is open. ``ksv_acc`` took 75 minutes. The lite build of ``ksv_small``, ``ksv_coef`` and
 ``ksv_acc`` is the same logic as the full build. Yosys took 55 minutes for ``ksv_coef``, 16 for
 ``ksv_regs`` and 17 for ``ksv_struct`` on the shared machine, and runs go one
 at a time, so ``make synth BUILD=full`` and ``make synth BUILD=lite`` have

@@ -90,23 +90,23 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| nonzeros per cycle, 2^14 rows of 4 entries, 25% table coefficients, 200 cycles | at least 0.85 | @MIXED@ | `make test` (`top_full_perf_mixed`, `top_lite_perf_mixed`) |
-| the same with row lengths uniform over 0 to 8 | at least 0.85 | @VARIED@ | `make test` (`top_full_perf_mixed_varied`) |
-| nonzeros per cycle, only table coefficients | at least 0.45 | @TABLE@ | `make test` (`top_full_perf_table_only`, `top_lite_perf_table_only`) |
-| nonzeros per cycle, banded rows with the witness cache | at least 0.95 | @BANDED@ | `make test` (`top_full_perf_banded_cache`) |
-| witness-cache hit rate, banded rows | at least 90% | @HITS@ | `make test` (`top_full_perf_banded_cache`) |
-| nonzeros per cycle, one row of 32,768 entries per matrix | at least 0.85 | @LONG@ | `make test` (`top_full_rate_long_row`, `top_lite_rate_long_row`) |
-| the same, columns in one 1,024-element window (full build) | at least 0.95 | @LONGW@ | `make test` (`top_full_rate_long_row_window`) |
-| nonzeros per cycle, 50 rows of 256 to 1,024 entries | at least 0.85 | @WIDE@ | `make test` (`top_full_rate_wide_rows`, `top_lite_rate_wide_rows`) |
-| the same, window moving 16 columns per row (full build) | at least 0.95 | @WIDEW@ | `make test` (`top_full_rate_wide_rows_window`) |
-| nonzeros per cycle, one entry per row in A, B and C, 300 cycles | at least 0.85 | @ONE@ (missed, see known issues) | `make test` (`top_full_rate_one_entry`, `top_lite_rate_one_entry`) |
-| line coverage of `rtl/`, unit and top-level tests of both builds | at least 90% | @LINES@ | `make coverage` |
-| branch coverage of `rtl/` | at least 90% | @BRANCHES@ | `make coverage` |
-| cover points of the test plan hit | all | @POINTS@ | `make coverage` |
-| formal proofs | all pass | @FORMAL@ | `make formal` |
+| nonzeros per cycle, 2^14 rows of 4 entries, 25% table coefficients, 200 cycles | at least 0.85 | 0.977 (full and lite) | `make test` (`top_full_perf_mixed`, `top_lite_perf_mixed`) |
+| the same with row lengths uniform over 0 to 8 | at least 0.85 | 0.905 | `make test` (`top_full_perf_mixed_varied`) |
+| nonzeros per cycle, only table coefficients | at least 0.45 | 0.494 (full and lite) | `make test` (`top_full_perf_table_only`, `top_lite_perf_table_only`) |
+| nonzeros per cycle, banded rows with the witness cache | at least 0.95 | 0.973 | `make test` (`top_full_perf_banded_cache`) |
+| witness-cache hit rate, banded rows | at least 90% | 94.0% | `make test` (`top_full_perf_banded_cache`) |
+| nonzeros per cycle, one row of 32,768 entries per matrix | at least 0.85 | 0.953 (full and lite) | `make test` (`top_full_rate_long_row`, `top_lite_rate_long_row`) |
+| the same, columns in one 1,024-element window (full build) | at least 0.95 | 0.963 | `make test` (`top_full_rate_long_row_window`) |
+| nonzeros per cycle, 50 rows of 256 to 1,024 entries | at least 0.85 | 0.964 (full and lite) | `make test` (`top_full_rate_wide_rows`, `top_lite_rate_wide_rows`) |
+| the same, window moving 16 columns per row (full build) | at least 0.95 | 0.958 | `make test` (`top_full_rate_wide_rows_window`) |
+| nonzeros per cycle, one entry per row in A, B and C, 300 cycles | at least 0.85 | 0.579 (full), 0.578 (lite) (missed, see known issues) | `make test` (`top_full_rate_one_entry`, `top_lite_rate_one_entry`) |
+| line coverage of `rtl/`, unit and top-level tests of both builds | at least 90% | 99.5% (1,909 of 1,919) | `make coverage` |
+| branch coverage of `rtl/` | at least 90% | 98.0% (625 of 638) | `make coverage` |
+| cover points of the test plan hit | all | 102 of 103, one excluded as unreachable with its reason | `make coverage` |
+| formal proofs | all pass | 12 of 12 runs pass: 6 proofs unbounded, 2 bounded (depth 12 and 14), 4 cover runs | `make formal` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | see the table below | `make synth UNIT=<unit> BUILD=<build>` |
-| `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | @CITIME@ | `.ci/run` |
+| `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 28 min 13 s (111 CPU minutes, so about an hour on 2 cores) | `.ci/run` |
 
 | unit | build | cells | macros | worst setup slack | make target |
 |---|---|---|---|---|---|
@@ -114,6 +114,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | `ksv_regs` | lite | 26,003 | 14 | +883 ps | `make synth UNIT=ksv_regs BUILD=lite` |
 | `ksv_struct` | both | 71,078 | 34 | +670 ps | `make synth UNIT=ksv_struct BUILD=full` |
 | `ksv_coef` | both | 161,640 | 6 | +923 ps | `make synth UNIT=ksv_coef BUILD=full` |
+| `ksv_acc` | both | 126,963 | 60 | +679 ps | `make synth UNIT=ksv_acc BUILD=full` |
 | `ksv_gather` | full | 179,944 | 118 | +316 ps | `make synth UNIT=ksv_gather BUILD=full` |
 | `ksv_gather` | lite | 50,662 | 30 | +712 ps | `make synth UNIT=ksv_gather BUILD=lite` |
 | `ksv_small` | both | 115,132 | 0 | +353 ps | `make synth UNIT=ksv_small BUILD=full` |
@@ -155,11 +156,12 @@ is reported and does not fail `make test`.
 - The memory self-test `tb_selftest_odd` does not check interleaved read
   data, because its tiny image seldom has two bursts of several beats in
   flight together. The other self-tests check it.
-- `ksv_acc`, `ksv_out` (with the checker's `ksv_mont`) and the rerun of
-  `ksv_mont` through its synthesis wrapper stayed in yosys's ABC mapping for
-  over an hour on the shared machine and did not finish, so their timing
-  after synthesis is open and `make synth BUILD=full` and `BUILD=lite` have
-  not completed. The `ksv_mont` figure above is from before the wrapper.
+- `ksv_out` (with the checker's `ksv_mont`) and the rerun of `ksv_mont`
+  through its synthesis wrapper stayed in yosys's ABC mapping for over an
+  hour on the shared machine and did not finish, so their timing after
+  synthesis is open and `make synth BUILD=full` and `BUILD=lite` have not
+  completed. The `ksv_mont` figure above is from before the wrapper, and
+  `ksv_out` in the lite build has not been run.
 - Each unit is synthesized with 500 ps of input and output delay on its own
   ports, so a combinational path that crosses two units is not timed as one
   path.
