@@ -355,10 +355,11 @@ total CPU time over two cores.
      - the chain above on 8 cores, and all CPU time over two cores on 2,
        against limits of 30 min and 2 hours
 
-The ``top_lite`` build and tests were not run to the end on the measured
-tree and are taken as equal to ``top_full``. The ``mutants`` target was not
-available to measure. We have not run the whole suite or ``make ci`` in one
-go on this machine, so the totals are sums of subsets. A clean ``.ci/run``
-of ``lint``, ``elab`` and ``test`` took 17 minutes on 8 cores before the
-unit testbenches were built at ``-O0``, most of it in the ``ksv_acc`` and
-top-level builds.
+The table is the estimate made before the targets were complete. A clean
+``.ci/run`` of the whole ``make ci`` on a clone with an empty HOME then took
+28 min 13 s of wall time and 111 minutes of CPU time on 8 cores, with two or
+three synthesis runs on the same machine. By the rule above that is about an
+hour on 2 cores. In that run ``test`` took 1,586 s with ``formal`` (577 s)
+and ``mutants`` (365 s) beside it, ``elab`` 77 s and ``lint`` 10 s. The two
+top-level builds, each one C++ function of the testbench's inlined main
+initial block, set the wall time of ``test``.
