@@ -357,9 +357,10 @@ total CPU time over two cores.
 
 The table is the estimate made before the targets were complete. A clean
 ``.ci/run`` of the whole ``make ci`` on a clone with an empty HOME then took
-28 min 13 s of wall time and 111 minutes of CPU time on 8 cores, with two or
-three synthesis runs on the same machine. By the rule above that is about an
-hour on 2 cores. In that run ``test`` took 1,586 s with ``formal`` (577 s)
-and ``mutants`` (365 s) beside it, ``elab`` 77 s and ``lint`` 10 s. The two
+27 min 35 s of wall time and 110 minutes of CPU time on 8 cores, with two
+synthesis runs on the same machine. By the rule above that is about an hour
+on 2 cores. In that run ``test`` took 1,558 s with ``formal`` (385 s) and
+``mutants`` (313 s) beside it, ``elab`` 68 s, ``lint`` 10 s and
+``coverage`` 8 s. The two
 top-level builds, each one C++ function of the testbench's inlined main
 initial block, set the wall time of ``test``.

@@ -106,7 +106,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | formal proofs | all pass | 12 of 12 runs pass: 6 proofs unbounded, 2 bounded (depth 12 and 14), 4 cover runs | `make formal` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | see the table below | `make synth UNIT=<unit> BUILD=<build>` |
-| `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 28 min 13 s (111 CPU minutes, so about an hour on 2 cores) | `.ci/run` |
+| `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 27 min 35 s (110 CPU minutes, so about an hour on 2 cores) | `.ci/run` |
 
 | unit | build | cells | macros | worst setup slack | make target |
 |---|---|---|---|---|---|
