@@ -113,11 +113,12 @@ module ksv_out_stream
     .out_ready_i(axis_rsp_i.tready)
   );
 
+  // The slice data has no reset, so tlast is gated by tvalid to be known from reset on
   always_comb begin
     axis_req_o        = '0;
     axis_req_o.tdata  = out_beat.data;
     axis_req_o.tuser  = out_beat.user;
-    axis_req_o.tlast  = out_beat.last;
+    axis_req_o.tlast  = out_valid && out_beat.last;
     axis_req_o.tvalid = out_valid;
   end
 
