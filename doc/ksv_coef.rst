@@ -29,12 +29,14 @@ or are small. It is split into four modules:
    * - ``ksv_coef_miss``
      - 64-entry miss buffer and its drain into the output
    * - ``ksv_coef_pkg``
-     - cache geometry, set fold, pseudo-LRU functions and internal types
+     - ways, legal sizes, set fold, pseudo-LRU functions and internal types
 
 Cache
 -----
 
-The cache has 4 ways of 256 sets. The set of table index ``t`` is
+The cache has 4 ways of ``CoefLines`` / 4 sets, which is 256 in the full
+and lite builds, and this section gives the sizes at 256 sets. The rule for
+other sizes is in ``microarchitecture.rst``. The set of table index ``t`` is
 ``t[7:0] ^ t[15:8] ^ {4'b0, t[19:16]}``, so values at a large power-of-two
 stride still spread over the sets. The tag is ``t[19:8]``, because the low
 byte follows from the set and the tag. Each way has a 256 x 256 data RAM and

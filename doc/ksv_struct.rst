@@ -9,6 +9,10 @@ stream and an entry stream, so six sequential streams share 16 bursts in
 flight and a landing buffer of 16 slots of 1 KiB. ``ksv_axi_rd_mux`` puts the
 unit and the table fills of ``ksv_coef`` on one port.
 
+The slot count is ``StructBursts`` of the configuration, 16 in the full and
+lite builds, and these notes describe 16 slots. The rule for other counts is
+in ``microarchitecture.rst``.
+
 .. list-table::
    :header-rows: 1
 

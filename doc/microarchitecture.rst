@@ -177,6 +177,52 @@ Each event is a one-cycle pulse, at most one per cycle.
      - ``ksv_out``
      - cycles in which a stream holds TVALID with TREADY low
 
+Unit sizes
+----------
+
+Two fields of ``ksv_cfg_t`` size the structure fetch and the coefficient
+cache. The unit checks its field when it is elaborated and stops on an
+illegal value. A Verilator build with ``-Wno-fatal`` only warns at
+elaboration, so the unit checks again at time 0 and stops there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - unit
+     - what it sets
+     - legal values
+     - full and lite
+   * - ``StructBursts``
+     - ``ksv_struct``
+     - landing slots, one per burst in flight (ARID 0 to
+       ``StructBursts`` - 1)
+     - 8, 16
+     - 16
+   * - ``CoefLines``
+     - ``ksv_coef``
+     - 4 ways of ``CoefLines`` / 4 sets
+     - 4 x S for S a power of two from 2 to 4,096
+     - 1,024
+
+In ``ksv_struct`` the slot ID width, the depth of the landing RAMs (16
+beats per slot) and the pointer stream cap follow the slot count. A pointer
+stream holds at most (``StructBursts`` - 4) / 3 slots, rounded down, which
+is 4 at 16 slots and 1 at 8. Beyond max(cap - 1, 1) slots it takes one only
+while the opener has queue slack. The cap makes the three pointer streams
+leave a slot for every entry stream plus one, because the opener admits a
+row only while more slots are spare than the row needs, and without that
+margin it could wait on slots that only its own pointer reads would free.
+At 4 slots the pointer streams would get none, and above 16 the IDs would
+run into those of ``ksv_coef``.
+
+In ``ksv_coef`` the ways are fixed at 4 by the pseudo-LRU tree. With S sets
+the set of table index ``t`` is the XOR of the bits of ``t`` folded onto
+log2(S) bits (bit b lands on set bit b mod log2(S)), and the tag is ``t``
+above the set bits. The tag and data RAMs and the valid and pseudo-LRU
+flops are S deep. At 256 sets this is the fold and the 12-bit tag of
+``ksv_coef.rst``.
+
 Common blocks
 -------------
 

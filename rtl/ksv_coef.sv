@@ -37,6 +37,12 @@ module ksv_coef
   localparam int unsigned LookupDepth = 4;
   localparam int unsigned LookupCountBits = $clog2(LookupDepth + 1);
 
+  // CACHE SIZE
+  if (!lines_legal(Cfg.CoefLines)) begin : gen_bad_lines
+    $fatal(1, "CoefLines is %0d, legal values are %0d times a power of two from %0d to %0d",
+           Cfg.CoefLines, CoefWays, MinSets, MaxSets);
+  end
+
   // INPUT SLICE
   // The word is decoded and range checked on the way in, off the S0 accept path.
   coef_in_t in_decoded;
@@ -88,7 +94,8 @@ module ksv_coef
   assign lookup_free = LookupCountBits'(LookupDepth) - lookup_count;
 
   ksv_coef_lookup #(
-      .OutCountBits(LookupCountBits)
+      .OutCountBits(LookupCountBits),
+      .Sets        (coef_sets(Cfg.CoefLines))
   ) u_lookup (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -345,10 +352,11 @@ module ksv_coef
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  initial begin
-    assert (Cfg.CoefLines == CoefWays * CoefSets)
-    else $fatal(1, "ksv_coef is built for %0d lines", CoefWays * CoefSets);
-  end
+  // An elaboration $fatal is only a warning in a Verilator build with -Wno-fatal,
+  // so the size check is repeated at time 0.
+  initial
+    assert (lines_legal(Cfg.CoefLines))
+    else $fatal(1, "CoefLines is %0d, which is not legal", Cfg.CoefLines);
 
   property p_entry_stable;
     @(posedge clk_i) disable iff (!rst_ni)

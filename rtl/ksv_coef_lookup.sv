@@ -3,7 +3,10 @@ module ksv_coef_lookup
   import ksv_pkg::*;
   import ksv_coef_pkg::*;
 #(
-    parameter int unsigned OutCountBits = 3
+    parameter  int unsigned OutCountBits = 3,
+    parameter  int unsigned Sets         = 256,
+    localparam int unsigned SetBits      = $clog2(Sets),
+    localparam int unsigned CoefTagBits  = TableIdxBits - SetBits
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -41,11 +44,23 @@ module ksv_coef_lookup
     output logic       busy_o
 );
 
+  typedef logic [SetBits-1:0] set_t;
+  typedef logic [CoefTagBits-1:0] tag_t;
+
+  function automatic set_t coef_set(table_idx_t index);
+    return SetBits'(coef_fold(index, SetBits));
+  endfunction
+
+  // The low index bits follow from the set and the tag, so they are not stored
+  function automatic tag_t coef_tag(table_idx_t index);
+    return CoefTagBits'(index >> SetBits);
+  endfunction
+
   // INPUT DECODE
   logic                       in_small;
   logic       [SmallBits-1:0] in_index_full;
   table_idx_t                 in_index;
-  coef_set_t                  in_set;
+  set_t                       in_set;
   logic                       in_in_range;
   logic                       in_killed;
   logic                       in_lookup;
@@ -63,7 +78,7 @@ module ksv_coef_lookup
   coef_park_t                 s1_entry_q;
   logic       [SmallBits-1:0] s1_small_q;
   table_idx_t                 s1_index_q;
-  coef_set_t                  s1_set_q;
+  set_t                       s1_set_q;
   logic       [ CoefWays-1:0] s1_line_valid_q;
   logic                       s2_valid_q;
 
@@ -98,10 +113,10 @@ module ksv_coef_lookup
   // A fill write takes the RAM ports only in a cycle without a lookup read.
   // After WriteWaitMax blocked cycles the lookup side yields for one cycle.
   logic       [WriteWaitBits-1:0] write_wait_q;
-  coef_set_t                      wr_set;
+  set_t                           wr_set;
   coef_way_t                      wr_way;
-  logic       [     CoefWays-1:0] line_valid_q  [CoefSets];
-  coef_plru_t                     plru_q        [CoefSets];
+  logic       [     CoefWays-1:0] line_valid_q  [Sets];
+  coef_plru_t                     plru_q        [Sets];
   logic       [     CoefWays-1:0] wr_line_valid;
   logic                           wr_has_free;
   coef_way_t                      wr_free_way;
@@ -137,7 +152,7 @@ module ksv_coef_lookup
   assign wr_way = wr_has_free ? wr_free_way : plru_victim(plru_q[wr_set]);
 
   // CACHE ARRAYS
-  coef_tag_t                tag_rd       [CoefWays];
+  tag_t                     tag_rd       [CoefWays];
   elem_t                    data_rd      [CoefWays];
   logic      [CoefWays-1:0] s1_hit_way;
   logic                     s1_hit;
@@ -146,13 +161,13 @@ module ksv_coef_lookup
 
   for (genvar way = 0; way < CoefWays; way++) begin : gen_way
     logic      ram_en;
-    coef_set_t ram_addr;
+    set_t      ram_addr;
 
     assign ram_en   = lookup_go || (wr_done_o && (wr_way == WayBits'(way)));
     assign ram_addr = lookup_go ? in_set : wr_set;
 
     ksv_ram_1rw #(
-        .Depth(CoefSets),
+        .Depth(Sets),
         .Width(CoefTagBits)
     ) u_tag_ram (
         .clk_i    (clk_i),
@@ -165,7 +180,7 @@ module ksv_coef_lookup
     );
 
     ksv_ram_1rw #(
-        .Depth(CoefSets),
+        .Depth(Sets),
         .Width(ElemBits)
     ) u_data_ram (
         .clk_i    (clk_i),
@@ -184,12 +199,12 @@ module ksv_coef_lookup
   // Valid bits and pseudo-LRU bits live in flops, so a job start clears them in one cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int set = 0; set < CoefSets; set++) begin
+      for (int set = 0; set < Sets; set++) begin
         line_valid_q[set] <= '0;
         plru_q[set]       <= '0;
       end
     end else if (job_start_i) begin
-      for (int set = 0; set < CoefSets; set++) begin
+      for (int set = 0; set < Sets; set++) begin
         line_valid_q[set] <= '0;
         plru_q[set]       <= '0;
       end

@@ -3,12 +3,12 @@ package ksv_coef_pkg;
   import ksv_pkg::*;
 
   // CACHE GEOMETRY
+  // The ways are fixed by the pseudo-LRU tree. The sets are CoefLines / CoefWays.
   localparam int unsigned CoefWays = 4;
-  localparam int unsigned CoefSets = 256;
   localparam int unsigned WayBits = 2;
-  localparam int unsigned SetBits = 8;
-  localparam int unsigned CoefTagBits = TableIdxBits - SetBits;  // index bits 19:8
   localparam int unsigned PlruBits = CoefWays - 1;
+  localparam int unsigned MinSets = 2;
+  localparam int unsigned MaxSets = 4096;
 
   // FILL REGISTERS AND MISS BUFFER
   localparam int unsigned FillBits = 4;
@@ -22,8 +22,6 @@ package ksv_coef_pkg;
   localparam int unsigned WriteWaitBits = 3;
 
   typedef logic [TableIdxBits-1:0] table_idx_t;
-  typedef logic [SetBits-1:0] coef_set_t;
-  typedef logic [CoefTagBits-1:0] coef_tag_t;
   typedef logic [WayBits-1:0] coef_way_t;
   typedef logic [PlruBits-1:0] coef_plru_t;
   typedef logic [FillBits-1:0] fill_id_t;
@@ -50,17 +48,25 @@ package ksv_coef_pkg;
     FillFailed  = 2'd3   // error response, waiting for lookups in flight
   } fill_state_e;
 
-  // XOR fold of the table index onto the set index
-  function automatic coef_set_t coef_set(table_idx_t index);
-    return index[7:0] ^ index[15:8] ^ {4'b0000, index[19:16]};
+  function automatic int unsigned coef_sets(int unsigned lines);
+    return lines / CoefWays;
   endfunction
 
-  // The low index bits follow from the set and the tag, so they are not stored
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic coef_tag_t coef_tag(table_idx_t index);
-    return index[TableIdxBits-1:SetBits];
+  function automatic bit lines_legal(int unsigned lines);
+    int unsigned sets = coef_sets(lines);
+    return sets * CoefWays == lines && sets >= MinSets && sets <= MaxSets
+        && (sets & (sets - 1)) == 0;
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
+
+  // XOR fold of the table index onto the set index: index bit b lands on set bit
+  // b mod set_bits. The result is zero above set_bits.
+  function automatic table_idx_t coef_fold(table_idx_t index, int unsigned set_bits);
+    table_idx_t fold = '0;
+    for (int unsigned b = 0; b < TableIdxBits; b++) begin
+      fold[b%set_bits] ^= index[b];
+    end
+    return fold;
+  endfunction
 
   // Tree pseudo-LRU: bit 0 picks the half, bits 1 and 2 the way inside it
   function automatic coef_way_t plru_victim(coef_plru_t plru);

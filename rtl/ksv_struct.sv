@@ -38,6 +38,15 @@ module ksv_struct
   localparam int unsigned WarmCycles = 6;
   localparam int unsigned WarmBits = $clog2(WarmCycles + 1);
 
+  // LANDING SLOTS
+  localparam int unsigned NumSlots = Cfg.StructBursts;
+  localparam int unsigned SlotBits = $clog2(NumSlots);
+
+  if (!slots_legal(NumSlots)) begin : gen_bad_bursts
+    $fatal(1, "StructBursts is %0d, legal values are %0d to %0d in powers of two", NumSlots,
+           MinSlots, MaxSlots);
+  end
+
   // JOB STATE
   addr_t [NumMatrices-1:0] ptr_base;
   addr_t [NumMatrices-1:0] entry_base;
@@ -110,7 +119,7 @@ module ksv_struct
   logic                        open_busy;
   logic                        open_slack;
   logic                        slot_free_valid;
-  slot_t                       slot_free;
+  logic      [   SlotBits-1:0] slot_free;
   logic      [     SlotBits:0] slot_free_count;
   logic      [ NumStreams-1:0] stream_room;
   logic      [ NumStreams-1:0] stream_none;
@@ -121,7 +130,9 @@ module ksv_struct
   axi_ar_t                     ar;
   logic                        ar_valid;
 
-  ksv_struct_fetch u_fetch (
+  ksv_struct_fetch #(
+      .NumSlots(NumSlots)
+  ) u_fetch (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (job_start_i),
@@ -167,7 +178,9 @@ module ksv_struct
   logic       [NumStreams-1:0] beat_pop;
   logic                        land_busy;
 
-  ksv_struct_land u_land (
+  ksv_struct_land #(
+      .NumSlots(NumSlots)
+  ) u_land (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (job_start_i),
@@ -202,7 +215,9 @@ module ksv_struct
   status_e                     open_err_code;
   logic                        open_err_taken;
 
-  ksv_struct_open u_open (
+  ksv_struct_open #(
+      .NumSlots(NumSlots)
+  ) u_open (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (job_start_i),
@@ -342,9 +357,11 @@ module ksv_struct
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // An elaboration $fatal is only a warning in a Verilator build with -Wno-fatal,
+  // so the size check is repeated at time 0.
   initial
-    assert (Cfg.StructBursts == NumSlots)
-    else $fatal(1, "ksv_struct is built for %0d bursts in flight", NumSlots);
+    assert (slots_legal(NumSlots))
+    else $fatal(1, "StructBursts is %0d, which is not legal", NumSlots);
 
   property p_row_queue_room;
     @(posedge clk_i) disable iff (!rst_ni) open_desc_valid |-> open_desc_ready;

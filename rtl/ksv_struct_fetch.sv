@@ -2,7 +2,10 @@
 module ksv_struct_fetch
   import ksv_pkg::*;
   import ksv_struct_pkg::*;
-(
+#(
+    parameter  int unsigned NumSlots = 16,
+    localparam int unsigned SlotBits = $clog2(NumSlots)
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
@@ -27,7 +30,7 @@ module ksv_struct_fetch
     input  logic [     SlotBits:0] admit_wait_i,  // slots the stalled opener waits for
 
     input  logic                       slot_free_valid_i,
-    input  slot_t                      slot_free_i,
+    input  logic      [  SlotBits-1:0] slot_free_i,
     input  logic      [    SlotBits:0] slot_free_count_i,
     input  logic      [NumStreams-1:0] stream_room_i,
     input  logic      [NumStreams-1:0] stream_none_i,
@@ -180,9 +183,9 @@ module ksv_struct_fetch
 
   // RESERVE
   // A stream that holds no slot but has data to fetch is hungry, and one free
-  // slot is kept for each hungry stream. The caps add up to more than 16, and
-  // without the reserve the buffer could fill while the emitter waits on a
-  // stream without a slot. A stream with nothing to fetch needs no reserve,
+  // slot is kept for each hungry stream. The caps add up to more than the
+  // slots, and without the reserve the buffer could fill while the emitter
+  // waits on a stream without a slot. A stream with nothing to fetch needs no reserve,
   // because the opener admits a row that gives it data only while a slot is
   // spare. The candidate lags a limit move, so a recent move counts as data.
   logic    [NeedSettleCycles-1:0] grow_q       [NumMatrices];

@@ -1,8 +1,12 @@
-// Landing buffer of the structure streams: 16 slots of 1 KiB, reserved at issue.
+// Landing buffer of the structure streams: slots of 1 KiB, reserved at issue.
 module ksv_struct_land
   import ksv_pkg::*;
   import ksv_struct_pkg::*;
-(
+#(
+    parameter  int unsigned NumSlots     = 16,
+    localparam int unsigned SlotBits     = $clog2(NumSlots),
+    localparam int unsigned LandAddrBits = SlotBits + BeatIdxBits
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
@@ -10,7 +14,7 @@ module ksv_struct_land
 
     // Reservation at issue
     output logic                       free_valid_o,
-    output slot_t                      free_slot_o,
+    output logic      [  SlotBits-1:0] free_slot_o,
     output logic      [    SlotBits:0] free_count_o,
     output logic      [NumStreams-1:0] stream_room_o,
     output logic      [NumStreams-1:0] stream_none_o,
@@ -33,8 +37,11 @@ module ksv_struct_land
 
   localparam int unsigned BeatFifoDepth = 2;
   localparam int unsigned RecvBits = BeatIdxBits + 1;
+  localparam int unsigned PtrStreamCap = ptr_stream_cap(NumSlots);
+  localparam int unsigned PtrBaseCap = ptr_base_cap(NumSlots);
 
   typedef logic [RecvBits-1:0] recv_t;
+  typedef logic [SlotBits-1:0] slot_t;
 
   typedef struct packed {
     slot_t     slot;

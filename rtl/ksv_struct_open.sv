@@ -2,7 +2,10 @@
 module ksv_struct_open
   import ksv_pkg::*;
   import ksv_struct_pkg::*;
-(
+#(
+    parameter  int unsigned NumSlots = 16,
+    localparam int unsigned SlotBits = $clog2(NumSlots)
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,

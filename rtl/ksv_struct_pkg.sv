@@ -7,14 +7,13 @@ package ksv_struct_pkg;
   localparam int unsigned NumStreams = 6;
   localparam int unsigned StreamBits = 3;
   localparam int unsigned EntryStream0 = 3;
-  localparam int unsigned PtrStreamCap = 4;
-  localparam int unsigned PtrBaseCap = 3;  // beyond this only while the opener has queue slack
   localparam int unsigned EntryStreamCap = 4;
   localparam int unsigned NeedSettleCycles = 5;  // from a limit move to its candidate
 
   // LANDING BUFFER
-  localparam int unsigned NumSlots = 16;
-  localparam int unsigned SlotBits = 4;
+  // One slot per burst in flight, StructBursts of the configuration
+  localparam int unsigned MinSlots = 8;
+  localparam int unsigned MaxSlots = 16;  // coefficient fills own ARID 16 and up
   localparam int unsigned BeatsPerSlot = 16;
   localparam int unsigned BeatIdxBits = 4;
   localparam int unsigned BeatShift = 6;  // 64-byte beats
@@ -24,7 +23,6 @@ package ksv_struct_pkg;
   localparam int unsigned WordBits = 64;
   localparam int unsigned LandBanks = 8;
   localparam int unsigned LandBankBits = AxiDataBits / LandBanks;
-  localparam int unsigned LandAddrBits = SlotBits + BeatIdxBits;
   localparam logic [2:0] ArSizeBeat = 3'd6;
   localparam logic [3:0] ArCache = 4'b0000;
 
@@ -35,7 +33,6 @@ package ksv_struct_pkg;
 
   typedef logic [WordBits-1:0] word_t;
   typedef logic [StreamBits-1:0] stream_t;
-  typedef logic [SlotBits-1:0] slot_t;
   typedef logic [BeatIdxBits-1:0] beat_idx_t;
   typedef logic [LaneBits-1:0] lane_t;
 
@@ -57,5 +54,23 @@ package ksv_struct_pkg;
     ksv_entry_t entry;
     logic       last;
   } emit_entry_t;
+
+  // SLOT CAPS
+  // The pointer streams together must leave a slot for every entry stream plus
+  // one, because the opener admits a row only while more slots are spare than
+  // the row needs. With fewer left the opener can wait forever on slots that
+  // only its own pointer reads would free.
+  function automatic int unsigned ptr_stream_cap(int unsigned slots);
+    return (slots - NumMatrices - 1) / NumMatrices;
+  endfunction
+
+  // A pointer stream goes beyond this only while the opener has queue slack
+  function automatic int unsigned ptr_base_cap(int unsigned slots);
+    return (ptr_stream_cap(slots) > 1) ? ptr_stream_cap(slots) - 1 : 1;
+  endfunction
+
+  function automatic bit slots_legal(int unsigned slots);
+    return slots >= MinSlots && slots <= MaxSlots && (slots & (slots - 1)) == 0;
+  endfunction
 
 endpackage

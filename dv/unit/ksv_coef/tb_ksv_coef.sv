@@ -6,6 +6,24 @@ module tb_ksv_coef;
   localparam longint unsigned WatchdogCycles = 2_000_000;
   localparam row_t NoKill = 32'hffff_ffff;
 
+  // CONFIGURATION
+  // TB_COEF_LINES builds the unit with a smaller cache
+  function automatic ksv_cfg_t tb_cfg();
+    ksv_cfg_t cfg = KsvFullCfg;
+`ifdef TB_COEF_LINES
+    cfg.CoefLines = `TB_COEF_LINES;
+`endif
+    return cfg;
+  endfunction
+
+  localparam ksv_cfg_t Cfg = tb_cfg();
+  localparam int unsigned Sets = ksv_coef_pkg::coef_sets(Cfg.CoefLines);
+  localparam int unsigned SetBits = $clog2(Sets);
+
+  function automatic int unsigned set_of(int unsigned index);
+    return int'(ksv_coef_pkg::coef_fold(20'(index), SetBits));
+  endfunction
+
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -39,7 +57,7 @@ module tb_ksv_coef;
   logic        perf_miss;
 
   ksv_coef #(
-      .Cfg      (KsvFullCfg),
+      .Cfg      (Cfg),
       .axi_req_t(axi_rd_req_t),
       .axi_rsp_t(axi_rd_rsp_t)
   ) dut (
@@ -771,18 +789,13 @@ module tb_ksv_coef;
     for (int unsigned high = 0; high < 12; high++) begin
       for (int unsigned set = 3; set < 5; set++) begin
         int unsigned index;
-        index = (high << 8) | (set ^ (high & 8'hff) ^ (high >> 8));
+        index = (high << 8) | (set ^ set_of(high << 8));
         values.push_back(index);
       end
     end
     foreach (values[i]) begin
-      if ((ksv_coef_pkg::coef_set(
-              20'(values[i])
-          ) != 3) && (ksv_coef_pkg::coef_set(
-              20'(values[i])
-          ) != 4)) begin
-        fail($sformatf(
-             "index %0d folds onto set %0d", values[i], ksv_coef_pkg::coef_set(20'(values[i]))));
+      if ((set_of(values[i]) != 3) && (set_of(values[i]) != 4)) begin
+        fail($sformatf("index %0d folds onto set %0d", values[i], set_of(values[i])));
       end
     end
     u_mem.latency_min = 2;
@@ -862,9 +875,9 @@ module tb_ksv_coef;
   endtask
 
   // Reference cache for one lookup at a time: tree pseudo-LRU, invalid way first
-  int unsigned       ref_tag  [256] [4];
-  bit                ref_valid[256] [4];
-  bit          [2:0] ref_plru [256];
+  int unsigned       ref_tag  [Sets] [4];
+  bit                ref_valid[Sets] [4];
+  bit          [2:0] ref_plru [Sets];
 
   function automatic void ref_touch(int unsigned set, int unsigned way);
     if (way < 2) begin
@@ -879,7 +892,7 @@ module tb_ksv_coef;
   function automatic bit ref_lookup(int unsigned index);
     int unsigned set;
     int victim;
-    set = (index & 255) ^ ((index >> 8) & 255) ^ (index >> 16);
+    set = set_of(index);
     for (int way = 0; way < 4; way++) begin
       if (ref_valid[set][way] && (ref_tag[set][way] == index)) begin
         ref_touch(set, way);
@@ -906,7 +919,7 @@ module tb_ksv_coef;
     int unsigned values[$];
     for (int unsigned high = 1; high < 8; high++) begin
       for (int unsigned set = 20; set < 23; set++) begin
-        values.push_back((high << 12) | ((set ^ ((high << 4) & 255)) & 255));
+        values.push_back((high << 12) | (set ^ set_of(high << 12)));
       end
     end
     u_mem.latency_min = 3;
@@ -1118,7 +1131,8 @@ module tb_ksv_coef;
   // MAIN
   initial begin
     string test;
-    if (!$value$plusargs("test=%s", test)) begin
+    // A test of a reduced build names the case it runs
+    if (!$value$plusargs("case=%s", test) && !$value$plusargs("test=%s", test)) begin
       test = "coef_smoke";
     end
     job           = '0;

@@ -11,6 +11,18 @@ module tb_ksv_struct;
   localparam longint KillFetchWindow = 6;
   localparam logic [63:0] TableBase = 64'h0000_0070_0000_0000;
 
+  // CONFIGURATION
+  // TB_STRUCT_BURSTS builds the unit with fewer landing slots
+  function automatic ksv_cfg_t tb_cfg();
+    ksv_cfg_t cfg = KsvFullCfg;
+`ifdef TB_STRUCT_BURSTS
+    cfg.StructBursts = `TB_STRUCT_BURSTS;
+`endif
+    return cfg;
+  endfunction
+
+  localparam ksv_cfg_t Cfg = tb_cfg();
+
   // CLOCK AND RESET
   logic   clk;
   logic   rst_n;
@@ -46,7 +58,7 @@ module tb_ksv_struct;
   logic          perf_nonzero;
 
   ksv_struct #(
-      .Cfg(KsvFullCfg)
+      .Cfg(Cfg)
   ) u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),

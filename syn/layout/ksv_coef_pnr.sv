@@ -1,0 +1,58 @@
+// Layout wrapper of ksv_coef in a reduced configuration of the full or lite build.
+module ksv_coef_pnr
+  import ksv_pkg::*;
+#(
+    parameter bit Lite = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input ksv_job_t job_i,
+    input logic job_start_i,
+    input row_t kill_row_i,
+    input ksv_entry_t entry_i,
+    input logic entry_valid_i,
+    output logic entry_ready_o,
+    output axi_rd_req_t axi_req_o,
+    input axi_rd_rsp_t axi_rsp_i,
+    output ksv_centry_t centry_o,
+    output logic centry_valid_o,
+    input logic centry_ready_i,
+    output ksv_err_t err_o,
+    output logic idle_o,
+    output logic perf_coef_lookup_o,
+    output logic perf_coef_miss_o
+);
+
+  function automatic ksv_cfg_t layout_cfg(ksv_cfg_t build_cfg);
+    ksv_cfg_t cfg = build_cfg;
+    cfg.CoefLines = 128;
+    return cfg;
+  endfunction
+
+  localparam ksv_cfg_t Cfg = layout_cfg(Lite ? KsvLiteCfg : KsvFullCfg);
+
+  ksv_coef #(
+      .Cfg(Cfg),
+      .axi_req_t(axi_rd_req_t),
+      .axi_rsp_t(axi_rd_rsp_t)
+  ) u_unit (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .job_i(job_i),
+      .job_start_i(job_start_i),
+      .kill_row_i(kill_row_i),
+      .entry_i(entry_i),
+      .entry_valid_i(entry_valid_i),
+      .entry_ready_o(entry_ready_o),
+      .axi_req_o(axi_req_o),
+      .axi_rsp_i(axi_rsp_i),
+      .centry_o(centry_o),
+      .centry_valid_o(centry_valid_o),
+      .centry_ready_i(centry_ready_i),
+      .err_o(err_o),
+      .idle_o(idle_o),
+      .perf_coef_lookup_o(perf_coef_lookup_o),
+      .perf_coef_miss_o(perf_coef_miss_o)
+  );
+
+endmodule
