@@ -107,23 +107,28 @@ every configuration below elaborates there with no latch.
        The checker's multiplier is ``ksv_mont`` at 64 bits as above, and
        its retire RAM, whose width follows ``ElemWidth``, goes to flops.
    * - ``ksv_struct``
-     - ``ksv_struct_syn``
-     - full
-     - 1 / 34
-     - Not reduced, see below.
+     - ``ksv_struct_pnr``
+     - ``StructBursts`` 8 (16)
+     - 1 / 26 (1 / 34)
+     - The eight landing banks (128 x 64 bits each) stay in macros, and 8 is
+       the smallest legal count. The pointer streams hold one slot each
+       instead of four, so their slot FIFOs are one deep. The row queues
+       do not follow the configuration and keep their 18 macros.
    * - ``ksv_coef``
-     - ``ksv_coef_syn``
-     - full
-     - 4 / 6
-     - Not reduced, see below.
+     - ``ksv_coef_pnr``
+     - ``CoefLines`` 128 (1,024)
+     - 4 / 26 (4 / 6)
+     - At 32 sets each data RAM (32 x 256) tiles onto six
+       ``fakeram_32x46`` instead of one ``fakeram7_256x256``, and at 16
+       sets it would go to flops. The tag RAMs are flops in both.
+       ``syn/layout/ksv_coef.mk`` adds the macro to the flow.
 
-``ksv_struct`` and ``ksv_coef`` cannot be reduced through ``ksv_cfg_t``.
-Their sizes are package constants (``NumSlots`` = 16 in ``ksv_struct_pkg``,
-``CoefWays`` = 4 and ``CoefSets`` = 256 in ``ksv_coef_pkg``), and the
-configuration field is only compared against them (``StructBursts``,
-``CoefLines``). A smaller field value would fail that check and leave the
-logic at full size. Both are laid out at full size (71,078 and 161,640
-cells after synthesis).
+These two reductions stay far above 30,000 cells. The synthesis step of
+``make pnr UNIT=ksv_struct`` gives 67,279 cells (71,078 at full size) and
+that of ``make pnr UNIT=ksv_coef`` 88,708 (161,640). Most of what remains
+has no configuration field. Of the 12,884 flops of ``ksv_struct``, 6,192
+are the six 2-beat FIFOs of the stream readers, and of the 13,247 flops of
+``ksv_coef``, 6,657 are in the fill registers.
 
 Checks
 ------
@@ -213,7 +218,7 @@ sign-off figures.
      -
      -
      -
-     - not run, full size
+     - not run
 
 The ``ksv_regs`` hold slack is small because its worst hold path ends at a
 job RAM macro (50 ps of library hold at the BC corner), which the flow's
