@@ -185,9 +185,10 @@ module ksv_struct_fetch
   // A stream that holds no slot but has data to fetch is hungry, and one free
   // slot is kept for each hungry stream. The caps add up to more than the
   // slots, and without the reserve the buffer could fill while the emitter
-  // waits on a stream without a slot. A stream with nothing to fetch needs no reserve,
-  // because the opener admits a row that gives it data only while a slot is
-  // spare. The candidate lags a limit move, so a recent move counts as data.
+  // waits on a stream without a slot. A stream with nothing to fetch needs no
+  // reserve, because the opener admits a row that gives it data only while a
+  // slot is spare. The candidate lags a limit move, so a recent move counts as
+  // data.
   logic    [NeedSettleCycles-1:0] grow_q       [NumMatrices];
   logic    [      NumStreams-1:0] hungry;
   logic    [          SlotBits:0] hungry_count;
