@@ -190,20 +190,21 @@ module ksv_regs
     end
   end
 
+  // The base bits below each alignment are dropped here, so no unit sees them
   always_comb begin
     staged = '0;
     for (int m = 0; m < NumMatrices; m++) begin
       staged.matrix[m].ptr_base = {
         stage_q[StageWordsPerMatrix*m+StageAPtrHi], stage_q[StageWordsPerMatrix*m+StageAPtrLo]
-      };
+      } & ~addr_t'(7);
       staged.matrix[m].entry_base = {
         stage_q[StageWordsPerMatrix*m+StageAEntHi], stage_q[StageWordsPerMatrix*m+StageAEntLo]
-      };
+      } & ~addr_t'(7);
     end
-    staged.witness_base = {stage_q[StageWitBaseHi], stage_q[StageWitBaseLo]};
+    staged.witness_base = {stage_q[StageWitBaseHi], stage_q[StageWitBaseLo]} & ~addr_t'(63);
     staged.witness_len  = {stage_q[StageWitLenHi][0], stage_q[StageWitLenLo]};
     staged.num_rows     = stage_q[StageNumRows];
-    staged.table_base   = {stage_q[StageTabBaseHi], stage_q[StageTabBaseLo]};
+    staged.table_base   = {stage_q[StageTabBaseHi], stage_q[StageTabBaseLo]} & ~addr_t'(31);
     staged.table_len    = stage_q[StageTabLen][TableLenBits-1:0];
     staged.context_idx  = stage_q[StageJobCfg][JobCfgContextLsb+:CtxIdxBits];
     staged.mont_domain  = stage_q[StageJobCfg][JobCfgMontBit];
