@@ -6,8 +6,10 @@ only the requirements and the plan. They worked concrete cases through the
 plan and reported the faults below, each with a failing case. The plan was
 fixed before the RTL was written. A second reading of the plan against the
 requirements, after the RTL was written, found DR10 to DR12. The last column
-names the tests and runs that cover each finding, with their result in the
-last full run of ``make test`` and ``make model``.
+names the tests and runs that cover each finding, with the result of each
+when it was last run on the current RTL, through ``dv/run_tests.py`` on the
+test's own seed and through ``make model``. A rate is given with the target
+that its test checks.
 
 .. list-table::
    :header-rows: 1
@@ -29,10 +31,10 @@ last full run of ``make test`` and ``make model``.
        bypass. A link is counted when the state is read. A primary or fill
        register is freed only when no waiter and no lookup in flight holds
        it.
-     - ``make model`` (``gather_pipe``, no error or deadlock), the unit tests
-       ``gather_cache_starve`` and ``coef_fill_race``, and the top-level tests
-       ``top_full_dr1_return_race_50`` and ``top_full_dr1_return_race_143``
-       (pass)
+     - ``make model`` (``gather_pipe``, no error or deadlock in 513,601
+       states), the unit tests ``gather_cache_starve`` and ``coef_fill_race``
+       (pass), and the top-level tests ``top_full_dr1_return_race_50``,
+       ``top_full_dr1_return_race_143`` and their lite copies (pass)
    * - DR2
      - Row 45 parks on a cold table miss, row 55 becomes primary for column
        c, and row 45 links to it after its fill returns. Row 52 has an
@@ -43,18 +45,20 @@ last full run of ``make test`` and ``make model``.
        dispatched or discarded by its own row, and a primary is freed only
        after its own entry and every waiter are done. An error reports the
        lowest row among the primary and its waiters.
-     - ``make model`` (``gather_msg``, no error or deadlock), the unit test
-       ``gather_cache_dr2`` and the top-level tests ``top_full_dr2_kill_waiter``
-       and ``top_lite_dr2_kill_waiter`` (pass)
+     - ``make model`` (``gather_msg``, no error or deadlock in 983,816
+       states), the unit tests ``gather_cache_dr2`` and ``gather_lite_dr2``
+       (pass) and the top-level tests ``top_full_dr2_kill_waiter`` and
+       ``top_lite_dr2_kill_waiter`` (pass)
    * - DR3
      - Job 1 (255-bit modulus) ends on an error in row 500 and leaves rows
        500 to 627 open. Job 2 (64-bit modulus) opens row 116 in slot 116 and
        adds to job 1's partial sum.
      - high
      - Opening a slot clears all of its state.
-     - the unit test ``acc_kill_then_new_modulus`` and the top-level tests
-       ``top_full_dr3_error_new_modulus`` and ``top_lite_dr3_error_new_modulus``
-       (pass)
+     - the unit test ``acc_kill_then_new_modulus``, the top-level tests
+       ``top_full_dr3_error_new_modulus`` and ``top_lite_dr3_error_new_modulus``,
+       and ``tb_selftest_dr3`` for the memory and reference models on the
+       same case (pass)
    * - DR4
      - With the check enabled, an error at row 0 means no row is released,
        and a checker that waits for row N - 1 never finishes. N = 0 hangs
@@ -63,14 +67,16 @@ last full run of ``make test`` and ``make model``.
      - The checker is done when it has checked every row below
        min(kill_row, N), and it joins the idle condition.
      - the top-level tests ``top_full_dr4_check_kill`` (error at row 0 with
-       the check enabled) and ``top_full_rows_zero`` (N = 0) (pass)
+       the check enabled) and ``top_full_rows_zero`` (N = 0), and their lite
+       copies (pass)
    * - DR5
      - On banded rows a cache of 2,048 one-element lines hits about 89.5%,
        below the 90% target, because merges count as misses.
      - high
      - 1,024 lines of 64 bytes filled by one beat, with a 32-byte read when
        the second element lies past the witness end.
-     - the top-level test ``top_full_perf_banded_cache`` (94.0% hits, pass)
+     - the top-level test ``top_full_perf_banded_cache`` (94.0% hits against
+       90%, and 0.973 nonzeros per cycle against 0.95, pass)
    * - DR6
      - 512 table values at random indices of a 2^20-entry table miss 21% in a
        direct-mapped cache, and eight fill registers cap the mixed workload
@@ -79,9 +85,12 @@ last full run of ``make test`` and ``make model``.
      - high
      - 4 ways of 256 sets with an XOR-folded set index and pseudo-LRU, 16
        fill registers and a 64-entry miss buffer.
-     - the unit test ``coef_stride_1024`` (no misses after warm-up), the
-       top-level test ``top_full_dr6_table_stride`` and the performance tests
-       ``top_full_perf_mixed`` and ``top_full_perf_table_only`` (pass)
+     - the unit test ``coef_stride_1024`` (no misses after warm-up, pass),
+       the top-level tests ``top_full_dr6_table_stride`` and
+       ``top_lite_dr6_table_stride`` (pass), and the performance tests
+       ``top_full_perf_mixed`` and ``top_lite_perf_mixed`` (0.977 nonzeros per
+       cycle against 0.85, pass) and ``top_full_perf_table_only`` and
+       ``top_lite_perf_table_only`` (0.494 against 0.45, pass)
    * - DR7
      - A return write and a hit copy land in one witness RAM bank in the same
        cycle with RREADY tied high, so one write is lost. The two dispatch
@@ -90,8 +99,10 @@ last full run of ``make test`` and ``make model``.
      - A hit takes no tag and goes through a hit FIFO of its path. The
        witness and context RAMs have two 1R1W copies, one per dispatcher,
        which every write updates.
-     - the top-level test ``top_full_dr7_banded_returns`` and the port
-       assertions on the witness and context RAMs of ``ksv_gather`` (pass)
+     - the top-level tests ``top_full_dr7_banded_returns`` and
+       ``top_lite_dr7_banded_returns`` (pass). The port assertions on the
+       witness and context RAMs of ``ksv_gather`` are active in every
+       top-level test, and none fired in these runs.
    * - DR8
      - A standard-domain job of one-entry rows with the check enabled needs
        MontMul(Az, Bz) and MontMul(Cz, 1) per row, 4 cycles of the checker's
@@ -100,8 +111,9 @@ last full run of ``make test`` and ``make model``.
      - The checker's accumulator is preloaded with p - Cz, so one product
        per row gives zero exactly when the row is satisfied.
      - the top-level test ``top_full_dr8_standard_checker`` (0.918 nonzeros
-       per cycle with the check on, pass), ``top_full_check_fail`` and the unit
-       tests ``out_check_mont`` and ``out_check_std`` (pass)
+       per cycle with the check on and 0.921 with it off, against the test's
+       0.75, pass), ``top_full_check_fail`` and ``top_lite_check_fail``, and
+       the unit tests ``out_check_mont`` and ``out_check_std`` (pass)
    * - DR9
      - The first row needs a pointer, entry, table and witness read in series
        (about 880 cycles), and 512 cold table misses cost about 8,000 cycles
@@ -110,7 +122,15 @@ last full run of ``make test`` and ``make model``.
      - 16 fill registers and a 64-entry miss buffer, and the budget counts
        both.
      - the performance tests, which count each job from its push to its
-       completion (pass)
+       completion interrupt. ``perf_mixed`` (0.977), ``perf_table_only``
+       (0.494), ``rate_long_row`` (0.953) and ``rate_wide_rows`` (0.964) pass
+       in both builds, and ``top_full_perf_mixed_varied`` (0.905),
+       ``top_full_rate_long_row_window`` (0.963) and
+       ``top_full_rate_wide_rows_window`` (0.958) pass. ``rate_one_entry``
+       fails in both builds (0.579 full, 0.578 lite, against 0.85) and is in
+       the README's known issues. Its extra release delay is not located, and
+       table misses, the cost this finding is about, are suspected but not
+       measured.
    * - DR10
      - Column 0 misses and its primary reads the 64-byte beat of elements 0
        and 1. Before the return, column 1 links to that primary. If the
@@ -125,8 +145,9 @@ last full run of ``make test`` and ``make model``.
      - the unit test ``gather_cache_merge_half`` (both orders, both paths,
        a 32-byte read at the witness end, a line replaced before the
        waiter's dispatch) and the top-level test ``top_full_line_race``
-       (pass). With the return writing only its own element, on a copy,
-       ``gather_cache_merge_half`` fails.
+       (pass). A copy with the return writing only its own element failed
+       ``gather_cache_merge_half`` when the finding was checked. That copy
+       is not among the mutants of ``make mutants`` and was not run again.
    * - DR11
      - On uniform columns almost every lookup allocates, and an allocating
        miss writes line state twice, pending at lookup and valid at return.
@@ -139,9 +160,10 @@ last full run of ``make test`` and ``make model``.
        this when the case was checked.
      - the unit test ``gather_cache_miss_stream`` (one lookup per cycle with
        a return in almost every cycle) and the top-level test
-       ``top_full_perf_mixed`` (pass). With the allocation waiting for a
-       free write port, on a copy, the unit test drops to 0.52 lookups per
-       cycle and fails.
+       ``top_full_perf_mixed`` (0.977 nonzeros per cycle, pass). A copy with
+       the allocation waiting for a free write port dropped the unit test to
+       0.52 lookups per cycle when the finding was checked. That copy is not
+       among the mutants of ``make mutants`` and was not run again.
    * - DR12
      - Job 5 has 20 rows and all of them are already in the stalled output
        buffers, with ``tlast`` on row 19, when software aborts. The abort
@@ -156,5 +178,34 @@ last full run of ``make test`` and ``make model``.
        with ``tlast``.
      - the top-level tests ``top_full_abort_released``,
        ``top_full_abort_other_id``, ``top_full_abort_at_job_end``,
-       ``top_full_abort_drain`` and their lite copies, and the unit tests of
-       ``ksv_regs`` and ``ksv_acc`` for the abort
+       ``top_full_abort_drain`` and their lite copies, and the unit tests
+       ``regs_abort``, ``acc_abort`` and ``out_abort`` (pass)
+
+Findings of the release tests
+-----------------------------
+
+The top-level tests added at the edges of the specification found one
+fault in the RTL. It is open, and its tests are in the README's known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RT1
+     - Software writes bases with bits below their alignment set, which the
+       specification says the engine ignores. With ``table_base`` 17 bytes
+       above a 32-byte boundary, table reads go out at ``table_base + 32 * t``
+       unaligned to ``ARSIZE`` 5, and one crosses a 1 KiB boundary. With the
+       low bits of a row-pointer or entry base set, an assertion in
+       ``ksv_struct_stream`` stops the simulation. Low bits of
+       ``witness_base`` are ignored as specified.
+     - low
+     - open. Software that meets the alignment precondition is not
+       affected.
+     - ``top_full_unaligned_bases`` and ``top_lite_unaligned_bases`` (fail)

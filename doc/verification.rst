@@ -73,6 +73,21 @@ build, and every simulation starts from random initial register values
      - the formal harnesses under random stimulus, with their assumptions
        checked as assertions
 
+Reference model
+---------------
+
+The top-level model computes each job from the memory image and the
+descriptor as written to the registers. Where the specification leaves the
+engine a choice, the model allows every outcome it permits:
+
+- EXOKAY counts as success, SLVERR and DECERR as errors.
+- The address bits below each base's alignment are cleared before use.
+- Every cause in an entry is a cause of its row, so an entry with a table
+  index and a column both out of range accepts either status.
+- The model can stop at a row limit. After an abort the limit is the highest
+  row the abort can report, so a job of 2^32 - 1 rows is checked on the rows
+  below that bound only.
+
 Top-level test groups
 ---------------------
 
@@ -111,6 +126,77 @@ seed is fixed in the manifest for each test.
    * - ``perf_mixed``, ``perf_table_only``, ``perf_banded_cache``
      - the rate targets of the requirements on 2^14-row matrices, and the
        witness-cache hit rate (full build only for the banded case)
+   * - ``table_limit``, ``witness_limit``
+     - table indices 2^20 - 1 and 2^20 in a table of 2^20 elements, indices
+       with bits above bit 19 set, a table coefficient with ``table_len`` 0,
+       columns 2^32 - 1 and 2^31 of a witness of 2^32 elements, the last
+       element of odd witness lengths (2^32 - 1 and 33) and the first column
+       past it, and jobs with ``witness_len`` 0
+   * - ``coef_extremes``
+     - small coefficients -2^30, 2^30 - 1, -1, 0 and 1 and table values
+       p - 1, 0 and (p + 1) / 2 against elements 0, 1, p - 1 and p - 2, sums
+       that cancel to 0, on the odd moduli 2^63 + 1, 2^64 - 1, 2^254 + 1 and
+       2^255 - 1, with the checker on
+   * - ``rows_max``
+     - jobs of 2^32 - 1 rows, one aborted with the streams held and one ended
+       by a column error at row 50
+   * - ``unaligned_bases``
+     - jobs whose witness, table, row-pointer or entry bases have every bit
+       below their alignment set, one kind per job (fails, see the README's
+       known issues)
+   * - ``same_row_causes``
+     - two causes on one row: in one entry (table index and column out of
+       range, table DECERR and witness SLVERR), in two matrices, a pointer
+       error beside an entry error, and both on row 0
+   * - ``context_switch``
+     - ten queued jobs that run back to back on the four contexts in turn,
+       on the same columns and table indices at other addresses, with an
+       error job and a job of no rows among them. Every read of the odd jobs
+       answers EXOKAY, and one of them meets a DECERR among those beats.
+   * - ``regs_counters``
+     - every performance counter of each job against the model and the
+       transfers seen at the ports, counters after a job of no rows and
+       after the record, writes with ``PSTRB`` 0 to a hole, to an RO
+       register, to a named context, to ``JOB_PUSH`` with the queue full and
+       to ``CMP_POP`` with the queue empty, and accesses with ``PADDR[1:0]``
+       and ``PPROT`` set
+
+Performance counters
+--------------------
+
+``regs_counters`` reads every counter after each job and checks it against
+the model and against transfers counted at the ports during the job. Jobs
+that end on an error are checked only on ``WIT_READS``, ``OUT_STALLS`` and
+``CYCLES``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - counter
+     - check
+   * - ``NONZEROS``, ``COEF_LOOKUPS``
+     - equal to the model's entries and table-coefficient entries
+   * - ``WIT_READS``
+     - equal to the read requests accepted on port 1. It also lies between
+       the distinct witness lines (full build) or columns (lite build) and
+       ``CACHE_LOOKUPS - CACHE_HITS`` (full) or the entries (lite).
+   * - ``COEF_MISSES``
+     - between the table reads accepted on port 0 and ``COEF_LOOKUPS``. The
+       table reads are at least the distinct table indices.
+   * - ``CACHE_LOOKUPS``, ``CACHE_HITS``, ``CACHE_MERGES``
+     - full build: lookups equal the entries, hits and merges together at
+       most the lookups. Lite build: 0.
+   * - ``OUT_STALLS``
+     - at least the cycles with a stalled stream and at most the sum of
+       stalled cycles over the three streams
+   * - ``CYCLES``
+     - at least the cycles from the first read on port 0 to the last stream
+       transfer, at most the cycles from the push to the rise of ``irq_o``
+       plus 2
+
+After a job of no rows every counter but ``CYCLES`` must read 0, and every
+counter must read the same 100 cycles after its record is popped.
 
 Seeds
 -----

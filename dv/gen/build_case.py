@@ -17,7 +17,7 @@ PRIMES = {BLS12_381_R: 7, P64: None}  # primitive elements handed to galois
 OK, COLUMN_RANGE, POINTER_ORDER, TABLE_RANGE = 0, 1, 2, 3
 STRUCT_SLVERR, STRUCT_DECERR, TABLE_SLVERR, TABLE_DECERR = 4, 5, 6, 7
 WITNESS_SLVERR, WITNESS_DECERR = 8, 9
-SLVERR, DECERR = 2, 3
+OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
 
 GALOIS_LIMIT = 40000  # nonzeros per case up to which galois computes the results
 
@@ -124,6 +124,7 @@ class Job:
         self.table = {}     # index -> canonical value t (stored as t*R mod p)
         self.witness_base = 0
         self.table_base = 0
+        self.low_bits = {}  # field -> value added to the base in the descriptor only
 
 
 class Case:
@@ -241,7 +242,8 @@ def evaluate(case, job, use_galois):
         causes.setdefault(row, set()).add(code)
 
     def err(port, addr):
-        return case.err_lines.get((port, addr & ~63))
+        resp = case.err_lines.get((port, addr & ~63), OKAY)
+        return resp if resp & 2 else None
 
     def struct_code(resp):
         return STRUCT_SLVERR if resp == SLVERR else STRUCT_DECERR
@@ -264,16 +266,20 @@ def evaluate(case, job, use_galois):
                 if resp:
                     report(r, struct_code(resp))
                 col, word = mat.indices[i], mat.words[i]
+                # one entry can hold several errors, and each is a cause of its row
+                failed = False
                 if word >> 31:
                     idx = word & 0x7FFFFFFF
                     if idx >= job.table_len:
                         report(r, TABLE_RANGE)
-                        continue
-                    resp = err(0, job.table_base + 32 * idx)
-                    if resp:
-                        report(r, TABLE_SLVERR if resp == SLVERR else TABLE_DECERR)
-                        continue
-                    coef = field.elem(job.table[idx])
+                        failed = True
+                    else:
+                        resp = err(0, job.table_base + 32 * idx)
+                        if resp:
+                            report(r, TABLE_SLVERR if resp == SLVERR else TABLE_DECERR)
+                            failed = True
+                        else:
+                            coef = field.elem(job.table[idx])
                 else:
                     s = word - (1 << 31) if word & 0x40000000 else word
                     coef = field.elem(s)
@@ -284,7 +290,8 @@ def evaluate(case, job, use_galois):
                 if resp:
                     report(r, WITNESS_SLVERR if resp == SLVERR else WITNESS_DECERR)
                     continue
-                acc = field.add(acc, field.mul(coef, field.elem(job.witness[col])))
+                if not failed:
+                    acc = field.add(acc, field.mul(coef, field.elem(job.witness[col])))
             row_sums.append(acc)
         sums.append(row_sums)
 
@@ -325,9 +332,12 @@ def write_case(case, out):
             f.write(f"errline {port} {line:x} {resp}\n")
         for job in case.jobs:
             m = job.matrices
-            f.write(f"job {job.job_id:x} {m[0].ptr_base:x} {m[0].entry_base:x} {m[1].ptr_base:x} "
-                    f"{m[1].entry_base:x} {m[2].ptr_base:x} {m[2].entry_base:x} {job.witness_base:x} "
-                    f"{job.wit_len:x} {job.rows:x} {job.table_base:x} {job.table_len:x} "
+            low = lambda name: job.low_bits.get(name, 0)
+            f.write(f"job {job.job_id:x} {m[0].ptr_base + low('ptr0'):x} {m[0].entry_base + low('ent0'):x} "
+                    f"{m[1].ptr_base + low('ptr1'):x} {m[1].entry_base + low('ent1'):x} "
+                    f"{m[2].ptr_base + low('ptr2'):x} {m[2].entry_base + low('ent2'):x} "
+                    f"{job.witness_base + low('witness'):x} {job.wit_len:x} {job.rows:x} "
+                    f"{job.table_base + low('table'):x} {job.table_len:x} "
                     f"{job.ctx_index:x} {job.mont:x} {job.check:x}\n")
         f.write("end\n")
     if use_galois:
@@ -896,6 +906,263 @@ def sc_line_race(case, args):
         build_job(case, p, rows, wit_len, per_row, table_len=16, mont=1, check=0)
 
 
+def sc_table_limit(case, args):
+    """Table indices at the top of a 2^20-element table and just past it, indices with bits
+    above bit 19 set, and a table coefficient in a job without a table."""
+    default_latency(case)
+    rng = case.rng
+    p = BLS12_381_R
+    case.contexts[0] = p
+    top = 1 << 20
+    rows = 24
+    edges = [top - 1, top - 2, top - 3, 0, 1, top // 2]
+
+    def edge_rows():
+        per_row = random_rows(case, rows, 256, [1, 2, 3], 0.3, edges)
+        for m in range(3):
+            per_row[m][rows - 1].append((rng.randrange(256), table_word(top - 1)))
+        return per_row
+
+    build_job(case, p, rows, 256, edge_rows(), table_len=top)
+    for bad, row in [(top, 9), (top + 5, 0), ((1 << 30) | 3, 14), ((1 << 31) - 1, rows - 1), (1 << 21, 6)]:
+        per_row = edge_rows()
+        per_row[rng.randrange(3)][row].append((rng.randrange(256), table_word(bad)))
+        build_job(case, p, rows, 256, per_row, table_len=top)
+    # a short table, its last index and the first one past it
+    per_row = random_rows(case, rows, 256, [1, 2], 0.5, [0, 1, 2, 3, 4])
+    per_row[1][17].append((5, table_word(5)))
+    build_job(case, p, rows, 256, per_row, table_len=5)
+    per_row = random_rows(case, rows, 256, [1, 2], 0.0, [])
+    per_row[2][3].append((7, table_word(0)))
+    build_job(case, p, rows, 256, per_row, table_len=0)
+
+
+def sc_witness_limit(case, args):
+    """Columns at the end of a 2^32-element witness, the last element of odd witness lengths
+    and the first column past them, and a job without a witness."""
+    default_latency(case)
+    rng = case.rng
+    p = BLS12_381_R
+    case.contexts[0] = p
+    values = list(range(8))
+    rows = 16
+
+    def rows_on(wit_len, cols):
+        per_row = random_rows(case, rows, min(wit_len, 1 << 16), [0, 1, 2], 0.25, values)
+        for m in range(3):
+            for r in range(rows):
+                per_row[m][r].append((rng.choice(cols), perf_word(rng, values)))
+        return per_row
+
+    top = 1 << 32
+    build_job(case, p, rows, top, rows_on(top, [top - 1, top - 2, top - 3, 1 << 31, (1 << 31) - 1, 0]),
+              table_len=8)
+    per_row = rows_on(top - 1, [top - 2, top - 3, top - 4])
+    per_row[1][9].append((top - 1, small_word(3)))
+    build_job(case, p, rows, top - 1, per_row, table_len=8)
+    per_row = rows_on(33, [32, 31, 30])
+    per_row[2][5].append((33, table_word(2)))
+    build_job(case, p, rows, 33, per_row, table_len=8)
+    per_row = rows_on(33, [32, 0])
+    build_job(case, p, rows, 33, per_row, table_len=8, check=1)
+    empty = [[[] for _ in range(6)] for _ in range(3)]
+    build_job(case, p, 6, 0, empty, table_len=8)
+    empty[0][2] = [(0, small_word(1))]
+    build_job(case, p, 6, 0, empty, table_len=8)
+
+
+def sc_coef_extremes(case, args):
+    """Small coefficients at both ends of their range and tables of p - 1 against elements
+    next to 0 and p, on the smallest and largest odd moduli of 64 and 255 bits."""
+    default_latency(case)
+    rng = case.rng
+    moduli = [(1 << 63) + 1, (1 << 64) - 1, (1 << 254) + 1, (1 << 255) - 1]
+    small = [-(1 << 30), (1 << 30) - 1, -1, 1, 0, -2, 1 << 29]
+    rows, wit_len = 32, 16
+    for index, p in enumerate(moduli):
+        case.contexts[index] = p
+        elems = [0, 1, 2, p - 1, p - 2, (p - 1) // 2, (p + 1) // 2, p - (1 << 30)]
+        witness = {c: elems[c % len(elems)] if c < 12 else rand_elem(rng, p) for c in range(wit_len)}
+        table = {0: p - 1, 1: 1, 2: 0, 3: (p + 1) // 2, 4: p - 2, 5: rand_elem(rng, p)}
+        per_row = [[], [], []]
+        for m in range(3):
+            for r in range(rows):
+                kind = r % 4
+                if kind == 0:
+                    # many large products in one sum
+                    row = [(c, small_word(small[(r + k) % 2])) for k, c in enumerate([3, 4, 7, 3, 4, 3] * 6)]
+                elif kind == 1:
+                    row = [(rng.randrange(wit_len), small_word(rng.choice(small))) for _ in range(8)]
+                elif kind == 2:
+                    row = [(rng.randrange(wit_len), table_word(rng.randrange(6))) for _ in range(8)]
+                else:
+                    # products that cancel to 0
+                    col = rng.randrange(wit_len)
+                    row = [(col, small_word(-(1 << 30))), (col, small_word((1 << 30) - 1)), (col, small_word(1)),
+                           (3, table_word(0)), (3, small_word(1))]
+                rng.shuffle(row)
+                per_row[m].append(row)
+        build_job(case, p, rows, wit_len, per_row, table_len=6, ctx_index=index, mont=index % 2,
+                  check=1, witness=witness, table=table)
+
+
+def sc_rows_max(case, args):
+    """Jobs of 2^32 - 1 rows, ended by an abort or by an error. Pointers are stored for the first
+    rows only, far more than the engine can fetch ahead of a held output."""
+    default_latency(case)
+    rng = case.rng
+    p = BLS12_381_R
+    case.contexts[0] = p
+    case.flow = "rows_max"
+    case.galois = False
+    stored = 1 << 16
+    values = list(range(16))
+    for error_row in (None, 50):
+        per_row = random_rows(case, 300, 512, [0, 1, 2], 0.25, values)
+        if error_row is not None:
+            per_row[1][error_row].append((600, small_word(1)))
+        for m in range(3):
+            per_row[m] += [[] for _ in range(stored - 300)]
+        job = build_job(case, p, stored, 512, per_row, table_len=16)
+        job.rows = (1 << 32) - 1
+    per_row = random_rows(case, 40, 512, [1, 2], 0.25, values)
+    build_job(case, p, 40, 512, per_row, table_len=16)
+
+
+def line_range(start, size):
+    return range(start & ~63, start + max(size, 1), 64)
+
+
+def sc_unaligned(case, args):
+    """Bases with every bit below their alignment set, one kind of base per job."""
+    default_latency(case)
+    p = BLS12_381_R
+    case.contexts[0] = p
+    values = list(range(24))
+    for low_bits in ({"witness": 63}, {"table": 17}, {"ptr0": 7, "ptr1": 4, "ptr2": 3},
+                     {"ent0": 1, "ent1": 6, "ent2": 5}):
+        per_row = random_rows(case, 40, 300, [0, 1, 3, 5], 0.3, values)
+        job = build_job(case, p, 40, 300, per_row, table_len=24)
+        job.low_bits = low_bits
+
+
+def exokay_lines(case, job):
+    """Answer every read of the job with EXOKAY."""
+    for mat in job.matrices:
+        for line in line_range(mat.ptr_base, 8 * len(mat.indptr)):
+            case.err_lines[(0, line)] = EXOKAY
+        for line in line_range(mat.entry_base, 8 * len(mat.indices)):
+            case.err_lines[(0, line)] = EXOKAY
+    for col in job.witness:
+        case.err_lines[(1, (job.witness_base + 32 * col) & ~63)] = EXOKAY
+    for idx in job.table:
+        case.err_lines[(0, (job.table_base + 32 * idx) & ~63)] = EXOKAY
+
+
+def sc_same_row(case, args):
+    """Two causes on one row: in one entry, in two entries of different matrices, and a pointer
+    error beside an entry error."""
+    case.knob(lat_min0=50, lat_max0=300, lat_min1=50, lat_max1=300, reorder=1, interleave=1)
+    p = BLS12_381_R
+    case.contexts[0] = p
+    rows, wit_len, table_len = 32, 128, 40
+    injects = []
+
+    # the random entries stay below column 96, so that columns 96 and up belong to the errors
+    def job_with(edit, inject=None):
+        per_row = random_rows(case, rows, 96, [1, 2], 0.25, list(range(0, 30)))
+        edit(per_row)
+        job = build_job(case, p, rows, wit_len, per_row, table_len=table_len)
+        if inject:
+            injects.append(lambda: inject(job))
+        return job
+
+    # table index and column both out of range in one entry
+    job_with(lambda pr: pr[0][7].append((wit_len + 2, table_word(table_len + 3))))
+    # table SLVERR in A, column range in C, same row
+    def two_matrices(pr):
+        pr[0][10].append((3, table_word(33)))
+        pr[2][10].append((wit_len + 1, small_word(2)))
+    job_with(two_matrices, lambda job: case.err_lines.__setitem__((0, (job.table_base + 32 * 33) & ~63), SLVERR))
+    # table DECERR and witness SLVERR in one entry
+    job_with(lambda pr: pr[1][18].append((100, table_word(35))),
+             lambda job: (case.err_lines.__setitem__((0, (job.table_base + 32 * 35) & ~63), DECERR),
+                          case.err_lines.__setitem__((1, (job.witness_base + 32 * 100) & ~63), SLVERR)))
+    # pointer order in B and a column error in A on row 12, table range in C on row 0 of the next job
+    pointer_job = job_with(lambda pr: pr[0][12].append((wit_len + 7, small_word(1))))
+    mat = pointer_job.matrices[1]
+    if mat.indptr[12] == 0:
+        mat.shift(2)
+    mat.indptr[13] = mat.indptr[12] - 1
+    row0_job = job_with(lambda pr: pr[2][0].append((4, table_word(table_len))))
+    mat = row0_job.matrices[0]
+    mat.shift(3)
+    mat.indptr[1] = mat.indptr[0] - 2
+    case.after_place = lambda: [f() for f in injects]
+
+
+def sc_context_switch(case, args):
+    """Queued jobs on all four contexts in turn, on the same witness columns and table indices at
+    other addresses, with an error job and an empty job between them. Every read of the odd jobs
+    answers EXOKAY, and job 7 also meets a DECERR among them."""
+    default_latency(case)
+    rng = case.rng
+    moduli = [BLS12_381_R, P64, odd_modulus(rng, 200), (1 << 63) + 1]
+    for index, p in enumerate(moduli):
+        case.contexts[index] = p
+    rows, wit_len, table_len = 60, 96, 12
+    values = list(range(table_len))
+    exokay_jobs = []
+    for k in range(10):
+        index = k % 4
+        p = moduli[index]
+        if k == 5:
+            build_job(case, p, 0, wit_len, [[], [], []], table_len=table_len, ctx_index=index, check=1)
+            continue
+        # random columns stay below 90, so that column 93 belongs to the DECERR of job 7
+        per_row = random_rows(case, rows, 90, [1, 2, 4], 0.4, values)
+        if k == 3:
+            per_row[1][40].append((wit_len + 1, small_word(1)))
+        if k == 7:
+            per_row[0][30].append((93, small_word(3)))
+        job = build_job(case, p, rows, wit_len, per_row, table_len=table_len, ctx_index=index,
+                        mont=k % 2, check=(k // 2) % 2)
+        if k % 2:
+            exokay_jobs.append(job)
+        if k == 7:
+            decerr_job = job
+
+    def responses():
+        for job in exokay_jobs:
+            exokay_lines(case, job)
+        case.err_lines[(1, (decerr_job.witness_base + 32 * 93) & ~63)] = DECERR
+    case.after_place = responses
+    case.flow = "queued"
+
+
+def sc_counters(case, args):
+    """Jobs whose counters the testbench can work out: repeated columns and table indices, output
+    backpressure, an error job and an empty job."""
+    default_latency(case)
+    case.knob(arready_pct=80, sink_pct=60)
+    rng = case.rng
+    p = BLS12_381_R
+    case.contexts[0] = p
+    case.contexts[1] = P64
+    case.flow = "regs_counters"
+    values = list(range(10))
+    per_row = random_rows(case, 120, 64, [1, 3, 5], 0.3, values)
+    build_job(case, p, 120, 64, per_row, table_len=10)
+    per_row = random_rows(case, 80, 4096, [2, 4], 0.5, values)
+    build_job(case, P64, 80, 4096, per_row, table_len=10, ctx_index=1, mont=0)
+    per_row = random_rows(case, 60, 64, [1, 2], 0.3, values)
+    per_row[2][45].append((70, small_word(1)))
+    build_job(case, p, 60, 64, per_row, table_len=10)
+    build_job(case, p, 0, 64, [[], [], []], table_len=10)
+    per_row = random_rows(case, 30, 16, [2], 0.0, [])
+    build_job(case, p, 30, 16, per_row)
+
+
 def sc_file(case, args):
     """A hand-written case: see the files in dv/tests/cases."""
     default_latency(case)
@@ -949,7 +1216,10 @@ SCENARIOS = {
     "modulus": sc_modulus, "domains": sc_domains, "rows_zero": sc_rows_zero,
     "check_fail": sc_check_fail, "dr1": sc_dr1, "dr2": sc_dr2, "dr4": sc_dr4, "stride": sc_stride,
     "dr8": sc_dr8, "random": sc_random, "flow": sc_flow, "perf": sc_perf, "file": sc_file,
-    "rate": sc_rate, "line_race": sc_line_race,
+    "rate": sc_rate, "line_race": sc_line_race, "table_limit": sc_table_limit,
+    "witness_limit": sc_witness_limit, "coef_extremes": sc_coef_extremes, "rows_max": sc_rows_max,
+    "unaligned": sc_unaligned, "same_row": sc_same_row, "context_switch": sc_context_switch,
+    "counters": sc_counters,
 }
 
 

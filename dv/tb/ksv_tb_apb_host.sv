@@ -4,6 +4,7 @@ package ksv_tb_apb_pkg;
   class ksv_tb_apb_host extends ksv_apb_access;
     virtual ksv_tb_apb_if vif;
     longint unsigned      last_access_cycle;  // cycle of the last access phase
+    logic [2:0]           pprot = 3'b000;     // driven on every transfer, which the subordinate ignores
 
     function new(virtual ksv_tb_apb_if vif);
       this.vif = vif;
@@ -22,7 +23,7 @@ package ksv_tb_apb_pkg;
       vif.req.pwrite  <= write_en;
       vif.req.pwdata  <= write_en ? wdata : 32'h0;
       vif.req.pstrb   <= write_en ? strb : 4'h0;
-      vif.req.pprot   <= 3'b000;
+      vif.req.pprot   <= pprot;
 
       // access phase
       @(posedge vif.clk);

@@ -83,6 +83,11 @@ package ksv_tb_pkg;
     return err_port1.exists(line) ? err_port1[line] : AxiRespOkay;
   endfunction
 
+  // EXOKAY is a success like OKAY
+  function automatic bit resp_failed(logic [1:0] resp);
+    return resp[1];
+  endfunction
+
   function automatic line_t read_line(longint unsigned addr);
     longint unsigned line = addr & ~64'd63;
     if (mem_data.exists(line)) return mem_data[line];
@@ -146,6 +151,10 @@ package ksv_tb_pkg;
     longint unsigned emit;          // rows emitted
     longint unsigned num_rows;
     longint unsigned nonzeros;      // entries of rows 0 to N - 1
+    longint unsigned table_entries; // entries with a table coefficient
+    longint unsigned table_indices; // distinct table indices among them
+    longint unsigned witness_lines; // distinct 64-byte witness lines of in-range columns
+    longint unsigned witness_elems; // distinct in-range columns
     bit              check_fail;
     longint unsigned check_row;
     elem_t           sums[3][$];
@@ -166,19 +175,32 @@ package ksv_tb_pkg;
   endclass
 
   class ksv_tb_model;
-    static function ksv_tb_result run(ksv_desc_t desc, ksv_context_t ctx);
+    // Rows at and above limit are not computed. A result whose row is N then only says that no
+    // row below the limit holds an error, and its sums cover the rows below the limit.
+    static function ksv_tb_result run(ksv_desc_t desc, ksv_context_t ctx,
+                                      longint unsigned limit = 64'hFFFF_FFFF_FFFF_FFFF);
       ksv_tb_result    res = new();
       elem_t           p = ctx.modulus;
       elem_t           r_inv = r_inverse(ctx.modulus);
       longint unsigned kill = desc.num_rows;
+      longint unsigned stop = desc.num_rows < limit ? desc.num_rows : limit;
+      longint unsigned computed;
       int unsigned     causes[longint unsigned];
+      bit              indices_seen[longint unsigned];
+      bit              lines_seen[longint unsigned];
+      bit              elems_seen[longint unsigned];
+
+      // the engine ignores the address bits below each base's alignment
+      longint unsigned witness_base = desc.witness_base & ~64'd63;
+      longint unsigned table_base = desc.table_base & ~64'd31;
 
       res.num_rows = desc.num_rows;
       res.nonzeros = 0;
-      for (longint unsigned r = 0; r < desc.num_rows && r < kill; r++) begin
+      res.table_entries = 0;
+      for (longint unsigned r = 0; r < stop && r < kill; r++) begin
         for (int m = 0; m < NumMatrices; m++) begin
-          longint unsigned ptr_base = desc.matrix[m].ptr_base;
-          longint unsigned entry_base = desc.matrix[m].entry_base;
+          longint unsigned ptr_base = desc.matrix[m].ptr_base & ~64'd7;
+          longint unsigned entry_base = desc.matrix[m].entry_base & ~64'd7;
           longint unsigned lo;
           longint unsigned hi;
           elem_t           acc = '0;
@@ -187,7 +209,7 @@ package ksv_tb_pkg;
           // row pointers
           for (longint unsigned k = r; k <= r + 1; k++) begin
             resp = err_at(0, ptr_base + 8 * k);
-            if (resp != AxiRespOkay) note(causes, kill, r, resp == AxiRespSlverr ? StatusStructSlverr : StatusStructDecerr);
+            if (resp_failed(resp)) note(causes, kill, r, resp == AxiRespSlverr ? StatusStructSlverr : StatusStructDecerr);
           end
           lo = read64(ptr_base + 8 * r);
           hi = read64(ptr_base + 8 * (r + 1));
@@ -204,33 +226,41 @@ package ksv_tb_pkg;
             logic [31:0] coef = word64[63:32];
             elem_t       product;
             elem_t       w;
+            bit          failed = 1'b0;
 
+            // An entry can hold several errors, and each is a cause of its row
             resp = err_at(0, entry_base + 8 * i);
-            if (resp != AxiRespOkay) note(causes, kill, r, resp == AxiRespSlverr ? StatusStructSlverr : StatusStructDecerr);
+            if (resp_failed(resp)) note(causes, kill, r, resp == AxiRespSlverr ? StatusStructSlverr : StatusStructDecerr);
             if (coef[31]) begin
               longint unsigned index = coef[30:0];
+              res.table_entries++;
+              indices_seen[index] = 1'b1;
               if (index >= desc.table_len) begin
                 note(causes, kill, r, StatusTableRange);
-                continue;
-              end
-              resp = err_at(0, desc.table_base + 32 * index);
-              if (resp != AxiRespOkay) begin
-                note(causes, kill, r, resp == AxiRespSlverr ? StatusTableSlverr : StatusTableDecerr);
-                continue;
+                failed = 1'b1;
+              end else begin
+                resp = err_at(0, table_base + 32 * index);
+                if (resp_failed(resp)) begin
+                  note(causes, kill, r, resp == AxiRespSlverr ? StatusTableSlverr : StatusTableDecerr);
+                  failed = 1'b1;
+                end
               end
             end
             if (longint'(column) >= longint'(desc.witness_len)) begin
               note(causes, kill, r, StatusColumnRange);
               continue;
             end
-            resp = err_at(1, desc.witness_base + 32 * column);
-            if (resp != AxiRespOkay) begin
+            elems_seen[column] = 1'b1;
+            lines_seen[column >> 1] = 1'b1;
+            resp = err_at(1, witness_base + 32 * column);
+            if (resp_failed(resp)) begin
               note(causes, kill, r, resp == AxiRespSlverr ? StatusWitnessSlverr : StatusWitnessDecerr);
               continue;
             end
-            w = read_elem(desc.witness_base + 32 * column);
+            if (failed) continue;
+            w = read_elem(witness_base + 32 * column);
             if (coef[31]) begin
-              elem_t stored = read_elem(desc.table_base + 32 * longint'(coef[30:0]));
+              elem_t stored = read_elem(table_base + 32 * longint'(coef[30:0]));
               product = mul_mod(mul_mod(stored, w, p), r_inv, p);
             end else begin
               product = small_product(coef[30:0], w, p);
@@ -243,15 +273,19 @@ package ksv_tb_pkg;
 
       res.row = kill;
       res.status_mask = causes.exists(kill) ? causes[kill] : (1 << StatusOk);
-      for (longint unsigned r = 0; r < kill; r++) begin
+      res.table_indices = indices_seen.size();
+      res.witness_lines = lines_seen.size();
+      res.witness_elems = elems_seen.size();
+      computed = kill < stop ? kill : stop;
+      for (longint unsigned r = 0; r < computed; r++) begin
         elem_t lhs = mul_mod(res.sums[0][r], res.sums[1][r], p);
         if (desc.mont_domain) lhs = mul_mod(lhs, r_inv, p);
         res.row_fails.push_back(lhs != res.sums[2][r]);
       end
-      while (res.sums[0].size() > kill) begin
+      while (res.sums[0].size() > computed) begin
         for (int m = 0; m < NumMatrices; m++) void'(res.sums[m].pop_back());
       end
-      res.truncate(kill);
+      res.truncate(computed);
       return res;
     endfunction
 

@@ -105,6 +105,36 @@ module ksv_tb_top;
     end
   end
 
+  // TRANSFER COUNTS
+  // Port 1 reads, table reads on port 0, and stream stall cycles counted both once per cycle
+  // and once per stream, which bound PERF_OUT_STALLS whichever way it counts.
+  longint unsigned witness_reads;
+  longint unsigned table_reads;
+  longint unsigned stall_cycles;
+  longint unsigned stream_stalls;
+  longint unsigned last_ar0_cycle;
+  longint unsigned last_beat_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit stalled;
+      stalled = 1'b0;
+      if (axi_req[1].ar_valid && axi_rsp[1].ar_ready) witness_reads++;
+      if (axi_req[0].ar_valid && axi_rsp[0].ar_ready) begin
+        last_ar0_cycle = cycle;
+        if (axi_req[0].ar.id >= CoefIdBase) table_reads++;
+      end
+      for (int s = 0; s < 3; s++) begin
+        if (axis_req[s].tvalid && !axis_rsp[s].tready) begin
+          stalled = 1'b1;
+          stream_stalls++;
+        end
+        if (axis_req[s].tvalid && axis_rsp[s].tready) last_beat_cycle = cycle;
+      end
+      if (stalled) stall_cycles++;
+    end
+  end
+
   a_irq_known : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
     else tb_error("irq_o unknown");
   a_apb_ready : assert property (@(posedge clk) disable iff (!rst_n)
@@ -342,11 +372,17 @@ module ksv_tb_top;
   // Compare a record and the rows on the streams with the model. After an abort of job k the
   // model is cut at the reported row, which must lie within the note's bounds.
   task automatic check_job(int k, record_t rec);
-    ksv_desc_t    d = jobs[k];
-    ksv_tb_result exp = ksv_tb_model::run(d, contexts[d.context_idx]);
-    int unsigned  status = field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH);
-    bit           check_on = HasChecker && d.check_en;
-    bit           finished;
+    ksv_desc_t       d = jobs[k];
+    ksv_tb_result    exp;
+    int unsigned     status = field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH);
+    bit              check_on = HasChecker && d.check_en;
+    bit              finished;
+    longint unsigned limit = '1;
+
+    // An aborted job reports at or below the note's high row, so the model need not run past it.
+    // This keeps jobs of 2^32 - 1 rows short.
+    if (abort_note.exists(k) && abort_note[k].high != '1) limit = abort_note[k].high + 1;
+    exp = ksv_tb_model::run(d, contexts[d.context_idx], limit);
 
     if (abort_note.exists(k)) begin
       abort_note_t note = abort_note[k];
@@ -1116,6 +1152,171 @@ module ksv_tb_top;
     flow_jobs();
   endtask
 
+  // Jobs of 2^32 - 1 rows, one ended by an abort with the output held and one by an error
+  task automatic flow_rows_max();
+    record_t rec;
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    if (jobs.size() != 3 || jobs[0].num_rows != 32'hFFFF_FFFF) tb_error("rows_max needs two long jobs and a short one");
+
+    hold_sinks(1'b1);
+    push_job(0);
+    repeat (6000) @(posedge clk);
+    abort_running_job(0);
+    repeat (200) @(posedge clk);
+    hold_sinks(1'b0);
+    wait_records(1, job_limit(0), "abort of a job of 2^32 - 1 rows");
+    expect_drained("abort of a job of 2^32 - 1 rows");
+    pop_record(rec);
+    if (record_status(rec) != StatusAbort || rec.row > OutDepth) begin
+      tb_error($sformatf("job of 2^32 - 1 rows: status %0d row %0d, expected ABORT at or below row %0d",
+                         record_status(rec), rec.row, OutDepth));
+    end
+    check_job(0, rec);
+    for (int k = 1; k < jobs.size(); k++) run_one(k);
+  endtask
+
+  task automatic read_counters(logic [11:0] low_bits, output longint unsigned value[string]);
+    value.delete();
+    read_counter(PERF_CYCLES_LO_OFFSET | low_bits, value["CYCLES"]);
+    read_counter(PERF_NONZEROS_LO_OFFSET | low_bits, value["NONZEROS"]);
+    read_counter(PERF_WIT_READS_LO_OFFSET | low_bits, value["WIT_READS"]);
+    read_counter(PERF_CACHE_LOOKUPS_LO_OFFSET | low_bits, value["CACHE_LOOKUPS"]);
+    read_counter(PERF_CACHE_HITS_LO_OFFSET | low_bits, value["CACHE_HITS"]);
+    read_counter(PERF_CACHE_MERGES_LO_OFFSET | low_bits, value["CACHE_MERGES"]);
+    read_counter(PERF_COEF_LOOKUPS_LO_OFFSET | low_bits, value["COEF_LOOKUPS"]);
+    read_counter(PERF_COEF_MISSES_LO_OFFSET | low_bits, value["COEF_MISSES"]);
+    read_counter(PERF_OUT_STALLS_LO_OFFSET | low_bits, value["OUT_STALLS"]);
+  endtask
+
+  function automatic void counter_bounds(string job, longint unsigned value[string], string name,
+                                         longint unsigned low, longint unsigned high);
+    if (value[name] < low || value[name] > high) begin
+      tb_error($sformatf("%s: PERF_%s %0d, expected %0d to %0d", job, name, value[name], low, high));
+    end
+  endfunction
+
+  // Run job k alone and check its counters against the model and the transfers seen
+  task automatic counted_job(int k);
+    record_t         rec;
+    ksv_tb_result    exp = ksv_tb_model::run(jobs[k], contexts[jobs[k].context_idx]);
+    longint unsigned value[string];
+    longint unsigned again[string];
+    longint unsigned reads_before = witness_reads;
+    longint unsigned table_before = table_reads;
+    longint unsigned stalls_before = stall_cycles;
+    longint unsigned stream_stalls_before = stream_stalls;
+    longint unsigned push_cycle;
+    longint unsigned first_ar;
+    longint unsigned reads;
+    longint unsigned fills;
+    bit              ok = exp.status_mask == (1 << StatusOk);
+    string           name = $sformatf("job %0d", jobs[k].job_id);
+
+    push_job(k);
+    push_cycle = host.last_access_cycle;
+    while (last_ar0_cycle < push_cycle && cycle <= push_cycle + 100) @(posedge clk);
+    first_ar = last_ar0_cycle >= push_cycle ? last_ar0_cycle : push_cycle;
+    wait_records(1, job_limit(k), name);
+    expect_drained(name);
+    read_counters(12'(k % 4), value);
+    reads = witness_reads - reads_before;
+    fills = table_reads - table_before;
+
+    counter_bounds(name, value, "WIT_READS", reads, reads);
+    counter_bounds(name, value, "OUT_STALLS", stall_cycles - stalls_before, stream_stalls - stream_stalls_before);
+    if (irq_rise_cycle <= push_cycle) tb_error($sformatf("%s: irq_o did not rise", name));
+    if (jobs[k].num_rows == 0) begin
+      counter_bounds(name, value, "CYCLES", 1, irq_rise_cycle - push_cycle + 2);
+      foreach (value[counter]) if (counter != "CYCLES") counter_bounds(name, value, counter, 0, 0);
+    end else begin
+      counter_bounds(name, value, "CYCLES", last_beat_cycle >= first_ar ? last_beat_cycle - first_ar + 1 : 1,
+                     irq_rise_cycle - push_cycle + 2);
+    end
+    if (!Cfg.WitnessCache) begin
+      counter_bounds(name, value, "CACHE_LOOKUPS", 0, 0);
+      counter_bounds(name, value, "CACHE_HITS", 0, 0);
+      counter_bounds(name, value, "CACHE_MERGES", 0, 0);
+    end
+    if (ok) begin
+      counter_bounds(name, value, "NONZEROS", exp.nonzeros, exp.nonzeros);
+      counter_bounds(name, value, "COEF_LOOKUPS", exp.table_entries, exp.table_entries);
+      counter_bounds(name, value, "COEF_MISSES", fills, exp.table_entries);
+      if (fills < exp.table_indices) begin
+        tb_error($sformatf("%s: %0d table reads for %0d distinct indices", name, fills, exp.table_indices));
+      end
+      if (Cfg.WitnessCache) begin
+        counter_bounds(name, value, "CACHE_LOOKUPS", exp.nonzeros, exp.nonzeros);
+        counter_bounds(name, value, "CACHE_HITS", 0, value["CACHE_LOOKUPS"]);
+        counter_bounds(name, value, "CACHE_MERGES", 0, value["CACHE_LOOKUPS"] - value["CACHE_HITS"]);
+        counter_bounds(name, value, "WIT_READS", exp.witness_lines, value["CACHE_LOOKUPS"] - value["CACHE_HITS"]);
+      end else begin
+        counter_bounds(name, value, "WIT_READS", exp.witness_elems, exp.nonzeros);
+      end
+    end
+    $display("%s: CYCLES %0d NONZEROS %0d WIT_READS %0d CACHE_LOOKUPS %0d CACHE_HITS %0d CACHE_MERGES %0d COEF_LOOKUPS %0d COEF_MISSES %0d OUT_STALLS %0d",
+             name, value["CYCLES"], value["NONZEROS"], value["WIT_READS"], value["CACHE_LOOKUPS"], value["CACHE_HITS"],
+             value["CACHE_MERGES"], value["COEF_LOOKUPS"], value["COEF_MISSES"], value["OUT_STALLS"]);
+
+    // the counters hold after the record until the next job starts
+    pop_record(rec);
+    check_job(k, rec);
+    clear_irq(32'h7);
+    repeat (100) @(posedge clk);
+    read_counters(12'h0, again);
+    foreach (value[counter]) begin
+      if (again[counter] != value[counter]) begin
+        tb_error($sformatf("%s: PERF_%s changed from %0d to %0d after the record", name, counter,
+                           value[counter], again[counter]));
+      end
+    end
+  endtask
+
+  // Writes without strobes, low address bits and PPROT, then the counters of every job
+  task automatic flow_regs_counters();
+    logic [31:0] data;
+    record_t     rec;
+    int          empty_job = -1;
+    write_contexts();
+    host.pprot = 3'b111;
+    for (int k = 0; k < jobs.size(); k++) if (jobs[k].num_rows == 0) empty_job = k;
+    if (empty_job < 0) tb_error("regs_counters needs a job of no rows");
+
+    // address errors answer whatever PSTRB holds, refusals only with a strobe
+    reg_write(12'h020, 32'hFFFF_FFFF, 1'b1, 4'b0000);
+    reg_write(STATUS_OFFSET, 32'hFFFF_FFFF, 1'b1, 4'b0000);
+    reg_write(CMP_POP_OFFSET, 32'h1, 1'b0, 4'b0000);
+    for (int i = 0; i < JobDepth; i++) push_job(empty_job);
+    reg_write(JOB_PUSH_OFFSET, 32'h1, 1'b0, 4'b0000);
+    reg_write(JOB_PUSH_OFFSET, 32'h1, 1'b1);
+    reg_expect(STATUS_OFFSET, JobDepth << STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_MASK, "job count after pushes on a full queue");
+    reg_write(ctx_offset(0), ~contexts[0].modulus[31:0], 1'b0, 4'b0000);
+    reg_write(ctx_offset(0), ~contexts[0].modulus[31:0], 1'b1);
+    reg_expect(ctx_offset(0), contexts[0].modulus[31:0], 32'hFFFF_FFFF, "named context after writes");
+
+    // PADDR[1:0] is ignored
+    reg_read(STATUS_OFFSET | 12'h3, data);
+    if (field(data, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH) != JobDepth) begin
+      tb_error($sformatf("STATUS read with PADDR[1:0] = 3: %08h", data));
+    end
+    reg_write(NUM_ROWS_OFFSET | 12'h2, 32'h0BAD_F00D);
+    reg_expect(NUM_ROWS_OFFSET | 12'h1, 32'h0BAD_F00D, 32'hFFFF_FFFF, "NUM_ROWS written with PADDR[1:0] = 2");
+    reg_write(IRQ_ENABLE_OFFSET | 12'h3, IRQ_ENABLE_DONE_MASK);
+    reg_expect(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK, 32'hFFFF_FFFF, "IRQ_ENABLE written with PADDR[1:0] = 3");
+
+    // the queued jobs of no rows fill the completion queue
+    reg_write(CTRL_OFFSET | 12'h1, CTRL_ENABLE_MASK);
+    wait_records(CmpDepth, job_limit(empty_job) * CmpDepth, "jobs of no rows");
+    for (int i = 0; i < JobDepth; i++) begin
+      pop_record(rec);
+      check_job(empty_job, rec);
+    end
+    reg_write(CMP_POP_OFFSET, 32'h1, 1'b1);
+    clear_irq(32'h7);
+
+    for (int k = 0; k < jobs.size(); k++) counted_job(k);
+  endtask
+
   // MAIN
   bit loaded;
 
@@ -1151,6 +1352,8 @@ module ksv_tb_top;
       "regs_irq":       flow_regs_irq();
       "regs_access":    flow_regs_access();
       "regs_sweep":     flow_regs_sweep();
+      "regs_counters":  flow_regs_counters();
+      "rows_max":       flow_rows_max();
       default:          tb_error({"unknown flow ", flow});
     endcase
     finish_test();
