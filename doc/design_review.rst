@@ -202,9 +202,11 @@ issues.
        specification says the engine ignores. With ``table_base`` 17 bytes
        above a 32-byte boundary, table reads go out at ``table_base + 32 * t``
        unaligned to ``ARSIZE`` 5, and one crosses a 1 KiB boundary. With the
-       low bits of a row-pointer or entry base set, an assertion in
-       ``ksv_struct_stream`` stops the simulation. Low bits of
-       ``witness_base`` are ignored as specified.
+       low bits of the row-pointer bases set, an assertion in
+       ``ksv_struct_stream`` stops the simulation, so the test never reaches
+       its entry-base job. That job alone, run once in the lite build, stops
+       on the same assertion. Low bits of ``witness_base`` are ignored as
+       specified.
      - low
      - open. Software that meets the alignment precondition is not
        affected.

@@ -77,8 +77,7 @@ Reference model
 ---------------
 
 The top-level model computes each job from the memory image and the
-descriptor as written to the registers. Where the specification leaves the
-engine a choice, the model allows every outcome it permits:
+descriptor as written to the registers, by these rules:
 
 - EXOKAY counts as success, SLVERR and DECERR as errors.
 - The address bits below each base's alignment are cleared before use.
@@ -450,3 +449,8 @@ on 2 cores. In that run ``test`` took 1,558 s with ``formal`` (385 s) and
 ``coverage`` 8 s. The two
 top-level builds, each one C++ function of the testbench's inlined main
 initial block, set the wall time of ``test``.
+
+The tests at the edges of the specification (``table_limit`` to
+``regs_counters``) were added after that run. Their 16 runs over both builds
+take 2 to 4 s each and 46 s of CPU time together, measured with
+``dv/run_tests.py -j 2`` on those tests.
