@@ -138,7 +138,8 @@ seed is fixed in the manifest for each test.
        2^255 - 1, with the checker on
    * - ``rows_max``
      - jobs of 2^32 - 1 rows, one aborted with the streams held and one ended
-       by a column error at row 50
+       by a column error at row 50, then a job whose row pointers start at
+       entry indices 2^33 + 3, 2^36 and 2^40 + 12,345
    * - ``unaligned_bases``
      - jobs whose witness, table, row-pointer or entry bases have every bit
        below their alignment set, one kind per job (fails, see the README's

@@ -102,6 +102,12 @@ class Matrix:
         self.words = [int(x) for x in csr.data]
         self.ptr_base = 0
         self.entry_base = 0
+        self.first = 0  # entry index stored at entry_base
+
+    def rebase(self, first):
+        """Number the entries from first. The descriptor's entry base moves down to match."""
+        self.indptr = [x + first - self.first for x in self.indptr]
+        self.first = first
 
     def shift(self, count):
         """Start the entries at index count, with padding entries below it."""
@@ -184,7 +190,7 @@ def allocate(case):
     for job in case.jobs:
         for mat in job.matrices:
             mat.ptr_base = alloc.take(8 * len(mat.indptr))
-            mat.entry_base = alloc.take(8 * max(max(mat.indptr), len(mat.indices), 1))
+            mat.entry_base = alloc.take(8 * max(max(mat.indptr) - mat.first, len(mat.indices), 1))
         job.witness_base = alloc.take(32 * job.wit_len)
         job.table_base = alloc.take(32 * max(job.table_len, 1))
 
@@ -262,10 +268,10 @@ def evaluate(case, job, use_galois):
                 report(r, POINTER_ORDER)
                 hi = lo
             for i in range(lo, hi):
-                resp = err(0, mat.entry_base + 8 * i)
+                resp = err(0, mat.entry_base + 8 * (i - mat.first))
                 if resp:
                     report(r, struct_code(resp))
-                col, word = mat.indices[i], mat.words[i]
+                col, word = mat.indices[i - mat.first], mat.words[i - mat.first]
                 # one entry can hold several errors, and each is a cause of its row
                 failed = False
                 if word >> 31:
@@ -333,9 +339,10 @@ def write_case(case, out):
         for job in case.jobs:
             m = job.matrices
             low = lambda name: job.low_bits.get(name, 0)
-            f.write(f"job {job.job_id:x} {m[0].ptr_base + low('ptr0'):x} {m[0].entry_base + low('ent0'):x} "
-                    f"{m[1].ptr_base + low('ptr1'):x} {m[1].entry_base + low('ent1'):x} "
-                    f"{m[2].ptr_base + low('ptr2'):x} {m[2].entry_base + low('ent2'):x} "
+            ent = [mat.entry_base - 8 * mat.first for mat in m]
+            f.write(f"job {job.job_id:x} {m[0].ptr_base + low('ptr0'):x} {ent[0] + low('ent0'):x} "
+                    f"{m[1].ptr_base + low('ptr1'):x} {ent[1] + low('ent1'):x} "
+                    f"{m[2].ptr_base + low('ptr2'):x} {ent[2] + low('ent2'):x} "
                     f"{job.witness_base + low('witness'):x} {job.wit_len:x} {job.rows:x} "
                     f"{job.table_base + low('table'):x} {job.table_len:x} "
                     f"{job.ctx_index:x} {job.mont:x} {job.check:x}\n")
@@ -1007,8 +1014,9 @@ def sc_coef_extremes(case, args):
 
 
 def sc_rows_max(case, args):
-    """Jobs of 2^32 - 1 rows, ended by an abort or by an error. Pointers are stored for the first
-    rows only, far more than the engine can fetch ahead of a held output."""
+    """Jobs of 2^32 - 1 rows, ended by an abort or by an error, and a short job whose row pointers
+    hold entry indices above 2^32. Pointers of the long jobs are stored for the first rows only,
+    far more than the engine can fetch ahead of a held output."""
     default_latency(case)
     rng = case.rng
     p = BLS12_381_R
@@ -1026,7 +1034,15 @@ def sc_rows_max(case, args):
         job = build_job(case, p, stored, 512, per_row, table_len=16)
         job.rows = (1 << 32) - 1
     per_row = random_rows(case, 40, 512, [1, 2], 0.25, values)
-    build_job(case, p, 40, 512, per_row, table_len=16)
+    job = build_job(case, p, 40, 512, per_row, table_len=16)
+    for mat, first in zip(job.matrices, [(1 << 33) + 3, 1 << 36, (1 << 40) + 12345]):
+        mat.rebase(first)
+
+    # the entries stay where they are, so their base moves up to keep the descriptor's base positive
+    def lift():
+        for mat in job.matrices:
+            mat.entry_base += 1 << 44
+    case.after_place = lift
 
 
 def line_range(start, size):
