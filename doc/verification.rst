@@ -29,7 +29,7 @@ build, and every simulation starts from random initial register values
    * - ``dv/top``
      - ``top_full``, ``top_lite``
      - ``ksv_top`` against the reference model, with the AXI4 memory (50 to
-       300 cycles, any return order, injected SLVERR and DECERR), the APB host
+       300 cycles, any return order, injected SLVERR, DECERR and EXOKAY), the APB host
        and stream sinks with random backpressure. Every row of every stream,
        each completion record, the checker result, the interrupt line and the
        performance counters are compared with the model
