@@ -185,8 +185,7 @@ Findings of the release tests
 -----------------------------
 
 The top-level tests added at the edges of the specification found one
-fault in the RTL. It is open, and its tests are in the README's known
-issues.
+fault in the RTL, which is fixed.
 
 .. list-table::
    :header-rows: 1
@@ -208,6 +207,7 @@ issues.
        on the same assertion. Low bits of ``witness_base`` are ignored as
        specified.
      - low
-     - open. Software that meets the alignment precondition is not
-       affected.
-     - ``top_full_unaligned_bases`` and ``top_lite_unaligned_bases`` (fail)
+     - fixed. ``ksv_regs`` clears the base bits below each alignment when
+       it stages a job, so no unit sees them.
+     - ``top_full_unaligned_bases`` and ``top_lite_unaligned_bases`` (pass,
+       ``make test``)

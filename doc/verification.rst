@@ -142,8 +142,7 @@ seed is fixed in the manifest for each test.
        entry indices 2^33 + 3, 2^36 and 2^40 + 12,345
    * - ``unaligned_bases``
      - jobs whose witness, table, row-pointer or entry bases have every bit
-       below their alignment set, one kind per job (fails, see the README's
-       known issues)
+       below their alignment set, one kind per job
    * - ``same_row_causes``
      - two causes on one row: in one entry (table index and column out of
        range, table DECERR and witness SLVERR), in two matrices, a pointer

@@ -153,13 +153,6 @@ is reported and does not fail `make test`.
   One entry per cycle on such rows needs about 290 open rows at 200 cycles and
   390 at 300. Without the ring limit the unit streams them at one entry per
   cycle at 200 and 300 cycles (`struct_rate_one_a_300` and others).
-- `top_full_unaligned_bases`, `top_lite_unaligned_bases`: bases with bits
-  below their alignment set are not ignored as the specification states.
-  Table reads go out at the unaligned address (one crosses a 1 KiB
-  boundary), and low bits in a row-pointer or entry base stop the
-  simulation on an assertion in `ksv_struct_stream`. Low bits of the
-  witness base are ignored. Aligned bases, which the specification requires,
-  are not affected.
 - The memory self-test `tb_selftest_odd` does not check interleaved read
   data, because its tiny image seldom has two bursts of several beats in
   flight together. The other self-tests check it.
