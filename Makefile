@@ -6,7 +6,7 @@ BUILDS      := full lite
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang test coverage elab regs regs-check model synth clean
+.PHONY: all ci lint lint-verilator lint-slang test coverage elab regs regs-check model synth gl clean
 
 all: lint test elab
 
@@ -94,6 +94,7 @@ regs-check:
 -include syn/pnr.mk
 -include formal/formal.mk
 -include dv/mutants/mutants.mk
+-include dv/gl/gl.mk
 
 clean:
 	rm -rf build

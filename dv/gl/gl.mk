@@ -1,0 +1,12 @@
+# GATE-LEVEL TEST
+# make gl BUILD=full|lite runs the reset test from X in Icarus and one top-level test in
+# Verilator on the ksv_top_syn netlist of make synth, or on NETLIST=<file>.
+BUILD       ?= full
+NETLIST     ?= build/syn/ksv_top_syn_$(BUILD)/results/asap7/ksv_top_syn/base/1_2_yosys.v
+GL_JOBS     ?= 2
+GL_ARGS     ?=
+
+.PHONY: gl
+
+gl:
+	python3 dv/gl/run_gl.py --build $(BUILD) --netlist $(NETLIST) -j $(GL_JOBS) $(GL_ARGS)

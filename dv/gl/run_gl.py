@@ -1,0 +1,199 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import pathlib
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+CELLS = "platforms/asap7/verilog/stdcell"
+CLOCK_NS = 2.5  # clock period of the top-level testbench
+UNITS = {"s": 1e9, "ms": 1e6, "us": 1e3, "ns": 1.0, "ps": 1e-3}
+
+# Verilator warns about every specify block of the cell models, which it ignores. The
+# netlist turns into long straight-line functions, which are split to keep gcc's memory down.
+VERILATOR_FLAGS = run_tests.VERILATOR_FLAGS + [
+    "-Wno-SPECIFYIGN", "--timescale", "1ns/1ps", "--output-split-cfuncs", "20000", "-CFLAGS", "-O1"]
+
+# Icarus reports the specify paths of the sequential cells that it cannot model. They
+# carry zero delay, so losing them changes nothing.
+ICARUS_HARMLESS = re.compile(r"sorry: ifnone with an edge-sensitive path is not supported")
+ICARUS_PORT_WIDTH = re.compile(r"warning: Port .* expects \d+ bits?, got \d+")
+
+
+def run(cmd, log, timeout=None, env=None):
+    """Run a command with its output in log. Returns exit code (None on time-out), wall seconds,
+    CPU seconds and peak resident MB of the largest process in the tree."""
+    start = time.time()
+    with open(log, "w") as out:
+        out.write(" ".join(map(str, cmd)) + "\n")
+        out.flush()
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, env=env,
+                                stdin=subprocess.DEVNULL, start_new_session=True)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            os.killpg(proc.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, expire) if timeout else None
+        if timer:
+            timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        if timer:
+            timer.cancel()
+    code = None if expired.is_set() else os.waitstatus_to_exitcode(status)
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime, usage.ru_maxrss / 1024
+
+
+def figures(wall, cpu, mb):
+    return f"wall {wall:.0f} s, cpu {cpu:.0f} s, peak {mb:.0f} MB"
+
+
+def tail(log, lines=15):
+    for line in log.read_text(errors="replace").splitlines()[-lines:]:
+        print(f"    {line}")
+
+
+def xreset(args, env, out):
+    vvp = out / "xreset.vvp"
+    log = out / "xreset_compile.log"
+    cmd = ["iverilog", "-g2012", "-o", vvp, "-s", "ksv_gl_xreset", "-c", "dv/gl/netlist.f",
+           "dv/gl/ksv_gl_xreset.sv"]
+    code, wall, cpu, mb = run(cmd, log, env=env)
+    text = log.read_text(errors="replace").splitlines()[1:]
+    widths = [line for line in text if ICARUS_PORT_WIDTH.search(line)]
+    others = [line for line in text if line.strip() and not ICARUS_HARMLESS.search(line)]
+    print(f"gl xreset {args.build}: Icarus compile ({figures(wall, cpu, mb)})", flush=True)
+    if code != 0 or widths:
+        print(f"FAIL gl xreset {args.build}: Icarus compile "
+              f"{'exit ' + str(code) if code != 0 else 'found port width mismatches'}, see {log}")
+        for line in (widths or others)[:15]:
+            print(f"    {line}")
+        return False
+    for line in others[:10]:
+        print(f"    {line}")
+
+    log = out / "xreset.log"
+    code, wall, cpu, mb = run(["vvp", "-n", vvp, f"+cycles={args.cycles}"], log, timeout=args.timeout)
+    text = log.read_text(errors="replace")
+    summary = re.search(r"^(\d+ control outputs checked .*)$", text, re.M)
+    ok = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text and summary
+    why = "time-out" if code is None else f"exit {code}"
+    result = "PASS" if ok else "FAIL"
+    print(f"{result} gl xreset {args.build}: {summary.group(1) if summary else why} "
+          f"({figures(wall, cpu, mb)}, see {log})", flush=True)
+    if not ok:
+        tail(log)
+    return bool(ok)
+
+
+def top(args, env, out):
+    builds, tests = run_tests.parse_manifests()
+    opts = dict(tests).get(args.test)
+    if opts is None:
+        print(f"FAIL gl top {args.build}: no test {args.test} in the manifests")
+        return False
+    if builds[opts["build"]]["defines"] != (["KSV_LITE"] if args.build == "lite" else []):
+        print(f"FAIL gl top {args.build}: test {args.test} belongs to build {opts['build']}")
+        return False
+
+    obj = out / "obj"
+    log = out / "top_compile.log"
+    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", "ksv_tb_top", "-Mdir", obj, "-o", "sim",
+           "-f", "dv/gl/top.f", "-j", str(args.jobs)]
+    if args.build == "lite":
+        cmd.append("-DKSV_LITE")
+    shutil.rmtree(obj, ignore_errors=True)
+    code, wall, cpu, mb = run(cmd, log, env=env)
+    ok = code == 0 and (obj / "sim").exists()
+    print(f"{'' if ok else 'FAIL '}gl top {args.build}: Verilator build "
+          f"{'' if ok else 'exit ' + str(code) + ' '}({figures(wall, cpu, mb)}, see {log})", flush=True)
+    if not ok:
+        tail(log)
+        return False
+
+    test_dir = out / args.test
+    shutil.rmtree(test_dir, ignore_errors=True)
+    test_dir.mkdir(parents=True)
+    log = out / f"{args.test}.log"
+    if "gen" in opts:
+        gen = shlex.split(opts["gen"].replace("{dir}", str(test_dir)))
+        code, _, _, _ = run(gen, out / f"{args.test}_gen.log")
+        if code != 0:
+            print(f"FAIL gl top {args.build}: input generation of {args.test} failed, see {out / (args.test + '_gen.log')}")
+            return False
+    seed = run_tests.test_seed(args.test)
+    cmd = [obj / "sim", f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+test={args.test}",
+           f"+test_dir={test_dir}", *opts["plusargs"]]
+    code, wall, cpu, mb = run(cmd, log, timeout=args.timeout)
+    text = log.read_text(errors="replace")
+    ok = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+    end = re.search(r"\$finish at ([\d.]+)(s|ms|us|ns|ps)", text)
+    cycles = f", {float(end.group(1)) * UNITS[end.group(2)] / CLOCK_NS:.0f} cycles" if end else ""
+    why = "" if ok else ("time-out, " if code is None else f"exit {code}, ")
+    print(f"{'PASS' if ok else 'FAIL'} gl top {args.build}: {args.test} seed {seed}{cycles} "
+          f"({why}{figures(wall, cpu, mb)}, see {log})", flush=True)
+    if not ok:
+        tail(log)
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", choices=["full", "lite"], required=True)
+    parser.add_argument("--netlist", required=True, help="yosys netlist whose top is ksv_top_syn")
+    parser.add_argument("--test", help="top-level test to run, by default top_<build>_basic")
+    parser.add_argument("--cycles", type=int, default=500, help="cycles after reset that the X test checks")
+    parser.add_argument("--only", choices=["xreset", "top"], help="run one of the two checks")
+    parser.add_argument("--timeout", type=int, default=4 * 3600, help="seconds per simulation")
+    parser.add_argument("-j", "--jobs", type=int, default=2, help="Verilator build jobs")
+    args = parser.parse_args()
+    args.test = args.test or f"top_{args.build}_basic"
+
+    netlist = pathlib.Path(args.netlist).resolve()
+    if not netlist.is_file():
+        print(f"FAIL gl {args.build}: netlist {args.netlist} not found")
+        return 1
+    flow = os.environ.get("FLOW_HOME", "")
+    if not flow or not (pathlib.Path(flow) / CELLS / "empty.v").is_file():
+        print(f"FAIL gl {args.build}: FLOW_HOME does not hold the ASAP7 cell models")
+        return 1
+    for tool in ("iverilog", "vvp", "verilator"):
+        if not shutil.which(tool):
+            print(f"FAIL gl {args.build}: {tool} not on PATH")
+            return 1
+
+    # The shim takes the name ksv_top, so the netlist must not hold a module of that name.
+    text = netlist.read_text(errors="replace")
+    if not re.search(r"^module\s+ksv_top_syn\s*\(", text, re.M):
+        print(f"FAIL gl {args.build}: {netlist} holds no module ksv_top_syn")
+        return 1
+    if re.search(r"^module\s+\\?ksv_top\s*\(", text, re.M):
+        print(f"FAIL gl {args.build}: {netlist} holds a module ksv_top, which the shim replaces")
+        return 1
+    cells = len(re.findall(r"^\s*[A-Za-z0-9_]+_ASAP7_75t_R\s", text, re.M))
+    macros = len(re.findall(r"^\s*fake(?:ram|regfile)[A-Za-z0-9_]*\s", text, re.M))
+    modules = len(re.findall(r"^module\s", text, re.M))
+    del text
+    print(f"gl {args.build}: {netlist}, {cells} cell instances, {macros} macros, {modules} modules", flush=True)
+
+    out = ROOT / "build" / "gl" / args.build
+    out.mkdir(parents=True, exist_ok=True)
+    env = dict(os.environ, KSV_GL_NETLIST=str(netlist))
+    checks = {"xreset": xreset, "top": top}
+    results = [checks[name](args, env, out) for name in checks if args.only in (None, name)]
+    return 0 if all(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
