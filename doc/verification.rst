@@ -364,3 +364,61 @@ on 2 cores. In that run ``test`` took 1,558 s with ``formal`` (385 s) and
 ``coverage`` 8 s. The two
 top-level builds, each one C++ function of the testbench's inlined main
 initial block, set the wall time of ``test``.
+
+Gate-level test
+---------------
+
+``make gl BUILD=lite`` and ``make gl BUILD=full`` run two checks on the yosys
+netlist of the whole block, whose top is ``ksv_top_syn``. By default the
+netlist is the one that ``make synth UNIT=ksv_top_syn`` writes, and
+``NETLIST=<file>`` names another. Like ``make synth`` the target runs outside
+CI. ``dv/gl/run_gl.py`` runs both checks and fails on a missing netlist, cell
+model or tool, on a build error or on a failed check.
+
+- The reset test (``dv/gl/ksv_gl_xreset.sv``) runs in Icarus with the
+  platform's ASAP7 cell models (the ``*RVT*.v`` files and ``empty.v``) and our
+  own macro models from ``rtl/macros``. Every flop, every macro word and the
+  reset input start at X. The clock runs, every input is idle (valids, readies
+  and data at 0), and reset is held low for 16 cycles and released. For the
+  next 500 cycles every control output is sampled on the falling clock edge:
+  ``pready_o``, ``pslverr_o``, ``irq_o``, ``m0_arvalid_o``, ``m0_rready_o``,
+  ``m1_arvalid_o``, ``m1_rready_o`` and ``tvalid`` and ``tlast`` of the three
+  streams. An X or Z on any of them fails the test, which prints each such
+  output with its first unknown cycle and its number of unknown cycles.
+  Icarus cannot read ``ksv_pkg``, so the testbench repeats the port widths,
+  and the runner fails on any port width warning.
+- The top-level test runs ``top_lite_basic`` or ``top_full_basic`` of
+  ``dv/top/tests.txt`` in Verilator on the netlist, with the case that its
+  manifest line builds, its seed and the flags of ``make test``.
+  ``dv/gl/ksv_gl_top.sv`` is a module named ``ksv_top`` with the RTL's
+  ``Cfg`` parameter and struct ports, which places the netlist's
+  ``ksv_top_syn`` and connects the fields as ``rtl/ksv_top_syn.sv`` does. Its
+  file list ``dv/gl/top.f`` leaves out the formal checkers, which
+  ``dv/top/full.f`` and ``lite.f`` bind into RTL hierarchy that the netlist
+  does not have, and the build defines ``KSV_GATE_LEVEL``.
+  ``GL_ARGS="--test NAME"`` runs another top-level test of the same build.
+
+The Verilator build does not read the platform's Verilog cell models. On
+the ``ksv_out`` netlist their UDP tables and specify blocks made Verilator
+need more memory and several times the C++ of plain models, and Verilator
+has only two states, so the X behaviour of those models adds nothing there.
+``dv/gl/lib_models.py`` therefore writes a two-state model of every cell from
+the function, ``ff`` and ``latch`` groups of the typical-corner Liberty
+files that synthesis mapped to, into ``build/gl/<build>/asap7_cells.v``. The
+integrated clock gates have no such model, so a netlist that uses one fails
+to build.
+
+Verilator elaborates every instance of a module separately. In the
+hierarchical netlist a module that is placed more than once (the 16 digit
+stages of ``ksv_mont``, for example) is therefore built once as a
+hierarchical block (``--hierarchical``), which the runner lists in
+``build/gl/<build>/hier_blocks.vlt``.
+
+We checked that the reset test can fail. ``dv/gl/plant_fault.py`` writes a
+copy of a netlist in which one named flop loses its reset (the ASAP7 flop
+with reset and set is replaced by the plain flop with the same D, CLK and
+QN). On a copy of the ``ksv_out`` lite netlist with the reset of the stream A
+slice's valid flop removed, the test reported ``sa_tvalid_o`` unknown in all
+500 cycles and failed. The first run on that netlist also found the three
+``tlast`` outputs unknown, because they came from a slice register without a
+reset. They are now gated with ``tvalid``.

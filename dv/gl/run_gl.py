@@ -16,13 +16,15 @@ sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
 CELLS = "platforms/asap7/verilog/stdcell"
+LIBS = pathlib.Path(os.environ.get("FLOW_HOME", "/")) / "platforms/asap7/lib/NLDM"
+FAMILIES = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
 CLOCK_NS = 2.5  # clock period of the top-level testbench
 UNITS = {"s": 1e9, "ms": 1e6, "us": 1e3, "ns": 1.0, "ps": 1e-3}
 
-# Verilator warns about every specify block of the cell models, which it ignores. The
-# netlist turns into long straight-line functions, which are split to keep gcc's memory down.
+# The netlist turns into long straight-line functions, which are split to keep gcc's
+# memory down.
 VERILATOR_FLAGS = run_tests.VERILATOR_FLAGS + [
-    "-Wno-SPECIFYIGN", "--timescale", "1ns/1ps", "--output-split-cfuncs", "20000", "-CFLAGS", "-O1"]
+    "--timescale", "1ns/1ps", "--output-split-cfuncs", "20000", "-CFLAGS", "-O1"]
 
 # Icarus reports the specify paths of the sequential cells that it cannot model. They
 # carry zero delay, so losing them changes nothing.
@@ -107,10 +109,25 @@ def top(args, env, out):
         print(f"FAIL gl top {args.build}: test {args.test} belongs to build {opts['build']}")
         return False
 
+    cells = out / "asap7_cells.v"
+    libs = [next(LIBS.glob(f"asap7sc7p5t_{family}_RVT_TT_nldm_*.lib*"), None) for family in FAMILIES]
+    if None in libs:
+        print(f"FAIL gl top {args.build}: a TT Liberty file of {', '.join(FAMILIES)} is missing in {LIBS}")
+        return False
+    code, _, _, _ = run([sys.executable, "dv/gl/lib_models.py", cells, *libs], out / "cells.log")
+    if code != 0:
+        print(f"FAIL gl top {args.build}: cell models not written, see {out / 'cells.log'}")
+        return False
+    env = dict(env, KSV_GL_CELLS=str(cells))
+
     obj = out / "obj"
     log = out / "top_compile.log"
     cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", "ksv_tb_top", "-Mdir", obj, "-o", "sim",
-           "-f", "dv/gl/top.f", "-j", str(args.jobs)]
+           "-f", "dv/gl/top.f", "-DKSV_GATE_LEVEL", "-j", str(args.jobs)]
+    if args.repeated:
+        config = out / "hier_blocks.vlt"
+        config.write_text("`verilator_config\n" + "".join(f'hier_block -module "{m}"\n' for m in args.repeated))
+        cmd += ["--hierarchical", config]
     if args.build == "lite":
         cmd.append("-DKSV_LITE")
     shutil.rmtree(obj, ignore_errors=True)
@@ -156,6 +173,7 @@ def main():
     parser.add_argument("--cycles", type=int, default=500, help="cycles after reset that the X test checks")
     parser.add_argument("--only", choices=["xreset", "top"], help="run one of the two checks")
     parser.add_argument("--timeout", type=int, default=4 * 3600, help="seconds per simulation")
+    parser.add_argument("--flat", action="store_true", help="build the netlist in Verilator without hierarchical blocks")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="Verilator build jobs")
     args = parser.parse_args()
     args.test = args.test or f"top_{args.build}_basic"
@@ -181,11 +199,36 @@ def main():
     if re.search(r"^module\s+\\?ksv_top\s*\(", text, re.M):
         print(f"FAIL gl {args.build}: {netlist} holds a module ksv_top, which the shim replaces")
         return 1
-    cells = len(re.findall(r"^\s*[A-Za-z0-9_]+_ASAP7_75t_R\s", text, re.M))
-    macros = len(re.findall(r"^\s*fake(?:ram|regfile)[A-Za-z0-9_]*\s", text, re.M))
-    modules = len(re.findall(r"^module\s", text, re.M))
+    # Verilator elaborates every instance of a netlist module on its own, at about 20 kB
+    # per cell. A module placed more than once is therefore built once as a hierarchical
+    # block, so that the whole block fits in memory.
+    modules = {}
+    for match in re.finditer(r"^module\s+(\\\S+|\w+)(.*?)^endmodule", text, re.M | re.S):
+        body = match.group(2)
+        modules[match.group(1).lstrip("\\")] = (
+            len(re.findall(r"^\s+[A-Za-z0-9_]+_ASAP7_75t_R\s", body, re.M)),
+            len(re.findall(r"^\s+fake(?:ram|regfile)\w*\s", body, re.M)),
+            re.findall(r"^\s+\\?(\S+)\s+\S+\s*\(", body, re.M))
+    placed = {name: 0 for name in modules}
+    for _, _, children in modules.values():
+        for child in children:
+            if child in placed:
+                placed[child] += 1
+
+    def elaborated(name):
+        cells, macros, children = modules[name]
+        for child in children:
+            if child in modules:
+                more = elaborated(child)
+                cells, macros = cells + more[0], macros + more[1]
+        return cells, macros
+
+    cells, macros = elaborated("ksv_top_syn")
+    args.repeated = [] if args.flat else [name for name, count in placed.items() if count > 1]
+    print(f"gl {args.build}: {netlist}, {sum(m[0] for m in modules.values())} cells and "
+          f"{sum(m[1] for m in modules.values())} macros in {len(modules)} modules, {cells} cells and "
+          f"{macros} macros elaborated, {len(args.repeated)} modules placed more than once", flush=True)
     del text
-    print(f"gl {args.build}: {netlist}, {cells} cell instances, {macros} macros, {modules} modules", flush=True)
 
     out = ROOT / "build" / "gl" / args.build
     out.mkdir(parents=True, exist_ok=True)

@@ -1,5 +1,9 @@
 rtl/ksv_pkg.sv
--f dv/gl/netlist.f
+${KSV_GL_NETLIST}
+${KSV_GL_CELLS}
+${FLOW_HOME}/platforms/asap7/verilog/stdcell/empty.v
++libext+.sv
+-y rtl/macros
 dv/gl/ksv_gl_top.sv
 dv/tb/ksv_reg_defs_pkg.sv
 dv/tb/ksv_reg_sweep.sv

@@ -73,6 +73,7 @@ any of its targets fails.
 | `make model` | the Murphi models (`doc/models.rst`), outside CI |
 | `make synth` | synthesis and timing of every unit and the glue, `BUILD=full` or `lite`, or one unit with `UNIT=` (`doc/synthesis.rst`), outside CI |
 | `make pnr` | layout of every unit at its reduced configuration, or one unit with `UNIT=` (`doc/layout.rst`), outside CI |
+| `make gl` | the reset test from X in Icarus and one top-level test in Verilator on the `ksv_top_syn` netlist of `make synth`, `BUILD=full` or `lite`, or on `NETLIST=` (`doc/verification.rst`), outside CI |
 
 `.ci/run` installs ccache and the Python packages, checks that every tool
 of every target is present, runs `make ci` and fails if no test passed.
