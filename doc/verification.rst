@@ -373,7 +373,12 @@ netlist of the whole block, whose top is ``ksv_top_syn``. By default the
 netlist is the one that ``make synth UNIT=ksv_top_syn`` writes, and
 ``NETLIST=<file>`` names another. Like ``make synth`` the target runs outside
 CI. ``dv/gl/run_gl.py`` runs both checks and fails on a missing netlist, cell
-model or tool, on a build error or on a failed check.
+model or tool, on a build error or on a failed check. It prints the wall
+time, CPU time and peak memory of every step. ``GL_ARGS`` passes options to
+it: ``--only xreset`` or ``--only top`` runs one check, ``--test NAME``
+another top-level test of the same build, and ``--memory-limit GB`` limits
+the address space of each process, so that a step too large for a shared
+machine fails alone.
 
 - The reset test (``dv/gl/ksv_gl_xreset.sv``) runs in Icarus with the
   platform's ASAP7 cell models (the ``*RVT*.v`` files and ``empty.v``) and our
@@ -395,8 +400,8 @@ model or tool, on a build error or on a failed check.
   ``ksv_top_syn`` and connects the fields as ``rtl/ksv_top_syn.sv`` does. Its
   file list ``dv/gl/top.f`` leaves out the formal checkers, which
   ``dv/top/full.f`` and ``lite.f`` bind into RTL hierarchy that the netlist
-  does not have, and the build defines ``KSV_GATE_LEVEL``.
-  ``GL_ARGS="--test NAME"`` runs another top-level test of the same build.
+  does not have, and the build defines ``KSV_GATE_LEVEL``. The netlist has
+  lost the ``Lite`` parameter, so ``BUILD`` must be the netlist's own build.
 
 The Verilator build does not read the platform's Verilog cell models. On
 the ``ksv_out`` netlist their UDP tables and specify blocks made Verilator
@@ -406,19 +411,68 @@ has only two states, so the X behaviour of those models adds nothing there.
 the function, ``ff`` and ``latch`` groups of the typical-corner Liberty
 files that synthesis mapped to, into ``build/gl/<build>/asap7_cells.v``. The
 integrated clock gates have no such model, so a netlist that uses one fails
-to build.
+to build. We tried these models by hand on the ``ksv_out`` lite netlist in
+place of ``ksv_out`` in the RTL, where ``top_lite_basic`` passed.
 
-Verilator elaborates every instance of a module separately. In the
-hierarchical netlist a module that is placed more than once (the 16 digit
-stages of ``ksv_mont``, for example) is therefore built once as a
-hierarchical block (``--hierarchical``), which the runner lists in
-``build/gl/<build>/hier_blocks.vlt``.
+Verilator elaborates every instance of a module separately, and the whole
+block is far larger elaborated than in the netlist (the 16 digit stages of
+``ksv_mont`` share one module, for example). Every module under
+``ksv_top_syn`` is therefore built alone as a hierarchical block
+(``--hierarchical``, listed in ``build/gl/<build>/hier_blocks.vlt``), and
+``--flat`` turns that off.
 
 We checked that the reset test can fail. ``dv/gl/plant_fault.py`` writes a
 copy of a netlist in which one named flop loses its reset (the ASAP7 flop
 with reset and set is replaced by the plain flop with the same D, CLK and
-QN). On a copy of the ``ksv_out`` lite netlist with the reset of the stream A
-slice's valid flop removed, the test reported ``sa_tvalid_o`` unknown in all
-500 cycles and failed. The first run on that netlist also found the three
-``tlast`` outputs unknown, because they came from a slice register without a
-reset. They are now gated with ``tvalid``.
+QN). We placed the ``ksv_out`` lite netlist in a stand-in ``ksv_top_syn``
+that ties the other outputs, and removed the reset of the stream A slice's
+valid flop. The test then reported ``sa_tvalid_o`` unknown in all 500
+cycles and failed.
+
+Results
+~~~~~~~
+
+The lite netlist was written by ``make synth UNIT=ksv_top_syn BUILD=lite``
+from a tree in which ``tlast`` was not yet gated with ``tvalid``. It holds
+537,876 cells and 82 macros in 51 modules, which elaborate to 1,174,856
+cells and 165 macros. We ran ``make gl BUILD=lite NETLIST=<copy>`` on the
+shared machine, one check at a time (``GL_ARGS="--only xreset
+--memory-limit 12"`` and ``GL_ARGS="--only top --memory-limit 10"``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - check
+     - result
+     - time and peak memory
+   * - reset test, lite
+     - fails: 10 of the 13 control outputs are known in all 500 cycles
+       after reset, and ``sa_tlast_o``, ``sb_tlast_o`` and ``sc_tlast_o``
+       are unknown in all 500
+     - Icarus compile 160 s and 11.4 GB, simulation 329 s and 4.6 GB
+   * - top-level test, lite
+     - not run, because its Verilator build did not finish
+     - the first Verilator pass peaks at 6.2 GB and keeps that memory
+       while the hierarchical blocks are built, two at a time at 3 GB or
+       more each. After 549 s the machine ran out of memory and the kernel
+       ended the build
+   * - both checks, full
+     - not run
+     - the full netlist was not ready, and it is larger than the lite one
+
+The three ``tlast`` outputs came from a register slice without a reset,
+which loads RAM data while it is empty. The RTL now gates ``tlast`` with
+``tvalid``, and a netlist of that RTL has not been through ``make gl``.
+
+Not checked by ``make gl``:
+
+- timing, because the netlist runs with zero delay and both simulators
+  ignore the cells' specify blocks and timing checks (``make synth`` and
+  ``make pnr`` check timing)
+- the data outputs (``prdata_o``, the AR fields, ``tdata`` and ``tuser``),
+  which may stay unknown while their valid is low
+- the routed netlist of ``make pnr``
+- X behaviour in the top-level test, because Verilator has two states and
+  starts from random values
+- every top-level test but one

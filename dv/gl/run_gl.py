@@ -3,6 +3,7 @@ import argparse
 import os
 import pathlib
 import re
+import resource
 import shlex
 import shutil
 import signal
@@ -29,7 +30,15 @@ VERILATOR_FLAGS = run_tests.VERILATOR_FLAGS + [
 # Icarus reports the specify paths of the sequential cells that it cannot model. They
 # carry zero delay, so losing them changes nothing.
 ICARUS_HARMLESS = re.compile(r"sorry: ifnone with an edge-sensitive path is not supported")
-ICARUS_PORT_WIDTH = re.compile(r"warning: Port .* expects \d+ bits?, got \d+")
+ICARUS_PORT_WIDTH = re.compile(r"warning: Port .* expects \d+ bit")
+
+
+MEMORY_LIMIT = None  # bytes of address space for each step, or None
+
+
+def limit_memory():
+    if MEMORY_LIMIT:
+        resource.setrlimit(resource.RLIMIT_AS, (MEMORY_LIMIT, MEMORY_LIMIT))
 
 
 def run(cmd, log, timeout=None, env=None):
@@ -40,7 +49,7 @@ def run(cmd, log, timeout=None, env=None):
         out.write(" ".join(map(str, cmd)) + "\n")
         out.flush()
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, env=env,
-                                stdin=subprocess.DEVNULL, start_new_session=True)
+                                stdin=subprocess.DEVNULL, start_new_session=True, preexec_fn=limit_memory)
         expired = threading.Event()
 
         def expire():
@@ -124,9 +133,9 @@ def top(args, env, out):
     log = out / "top_compile.log"
     cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", "ksv_tb_top", "-Mdir", obj, "-o", "sim",
            "-f", "dv/gl/top.f", "-DKSV_GATE_LEVEL", "-j", str(args.jobs)]
-    if args.repeated:
+    if args.blocks:
         config = out / "hier_blocks.vlt"
-        config.write_text("`verilator_config\n" + "".join(f'hier_block -module "{m}"\n' for m in args.repeated))
+        config.write_text("`verilator_config\n" + "".join(f'hier_block -module "{m}"\n' for m in args.blocks))
         cmd += ["--hierarchical", config]
     if args.build == "lite":
         cmd.append("-DKSV_LITE")
@@ -174,9 +183,13 @@ def main():
     parser.add_argument("--only", choices=["xreset", "top"], help="run one of the two checks")
     parser.add_argument("--timeout", type=int, default=4 * 3600, help="seconds per simulation")
     parser.add_argument("--flat", action="store_true", help="build the netlist in Verilator without hierarchical blocks")
+    parser.add_argument("--memory-limit", type=float, metavar="GB",
+                        help="address space limit of each process, so that a step too large fails alone")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="Verilator build jobs")
     args = parser.parse_args()
     args.test = args.test or f"top_{args.build}_basic"
+    global MEMORY_LIMIT
+    MEMORY_LIMIT = int(args.memory_limit * 2**30) if args.memory_limit else None
 
     netlist = pathlib.Path(args.netlist).resolve()
     if not netlist.is_file():
@@ -193,15 +206,15 @@ def main():
 
     # The shim takes the name ksv_top, so the netlist must not hold a module of that name.
     text = netlist.read_text(errors="replace")
-    if not re.search(r"^module\s+ksv_top_syn\s*\(", text, re.M):
+    if not re.search(r"^module\s+ksv_top_syn(?![\w$])", text, re.M):
         print(f"FAIL gl {args.build}: {netlist} holds no module ksv_top_syn")
         return 1
-    if re.search(r"^module\s+\\?ksv_top\s*\(", text, re.M):
+    if re.search(r"^module\s+ksv_top(?![\w$])", text, re.M):
         print(f"FAIL gl {args.build}: {netlist} holds a module ksv_top, which the shim replaces")
         return 1
-    # Verilator elaborates every instance of a netlist module on its own, at about 20 kB
-    # per cell. A module placed more than once is therefore built once as a hierarchical
-    # block, so that the whole block fits in memory.
+    # Verilator elaborates every instance of a netlist module on its own, at 20 kB or more
+    # per cell, and needs far more for the whole block at once than the machine has.
+    # Every module under ksv_top_syn is therefore built once, alone, as a hierarchical block.
     modules = {}
     for match in re.finditer(r"^module\s+(\\\S+|\w+)(.*?)^endmodule", text, re.M | re.S):
         body = match.group(2)
@@ -224,10 +237,11 @@ def main():
         return cells, macros
 
     cells, macros = elaborated("ksv_top_syn")
-    args.repeated = [] if args.flat else [name for name, count in placed.items() if count > 1]
+    args.blocks = [] if args.flat else [name for name in modules if name != "ksv_top_syn"]
+    repeated = [name for name, count in placed.items() if count > 1]
     print(f"gl {args.build}: {netlist}, {sum(m[0] for m in modules.values())} cells and "
           f"{sum(m[1] for m in modules.values())} macros in {len(modules)} modules, {cells} cells and "
-          f"{macros} macros elaborated, {len(args.repeated)} modules placed more than once", flush=True)
+          f"{macros} macros elaborated, {len(repeated)} modules placed more than once", flush=True)
     del text
 
     out = ROOT / "build" / "gl" / args.build

@@ -202,3 +202,10 @@ is reported and does not fail `make test`.
   function, because Verilator inlines every task of the testbench's main
   initial block into it. Those two builds set the wall time of `make test`
   on any number of cores.
+- The gate-level test (`make gl`) has not passed. On the lite netlist of the
+  whole block the reset test finds `sa_tlast_o`, `sb_tlast_o` and
+  `sc_tlast_o` unknown for 500 cycles after reset. That netlist was
+  synthesized before `tlast` was gated with `tvalid`, and a netlist of the
+  current RTL has not been tested. The top-level test on the netlist has not
+  run, because its Verilator build needs more memory than the shared machine
+  had, and the full netlist has not been run (`doc/verification.rst`).
