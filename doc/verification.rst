@@ -427,7 +427,16 @@ with reset and set is replaced by the plain flop with the same D, CLK and
 QN). We placed the ``ksv_out`` lite netlist in a stand-in ``ksv_top_syn``
 that ties the other outputs, and removed the reset of the stream A slice's
 valid flop. The test then reported ``sa_tvalid_o`` unknown in all 500
-cycles and failed.
+cycles and failed. In the hierarchical netlist of the whole block the flop
+is named within its module, which the three streams share:
+
+.. code-block:: sh
+
+   python3 dv/gl/plant_fault.py NETLIST build/gl/planted.v 'u_slice\.out_valid_o' --module ksv_out_stream
+   make gl BUILD=lite NETLIST=build/gl/planted.v GL_ARGS="--only xreset"
+
+That run on the whole block has not been made, because each Icarus compile
+of it takes 11.4 GB.
 
 Results
 ~~~~~~~

@@ -15,12 +15,21 @@ def main():
     parser.add_argument("netlist")
     parser.add_argument("out")
     parser.add_argument("flop", help="regular expression for the instance name of exactly one flop")
+    parser.add_argument("--module", help="regular expression for the module that holds the flop")
     args = parser.parse_args()
 
     text = pathlib.Path(args.netlist).read_text()
     instance = re.compile(rf"^(\s*){RESET_FLOP}(\s+)(\S+)(\s*\()(.*?)\);", re.M | re.S)
     pattern = re.compile(args.flop)
     hits = [m for m in instance.finditer(text) if pattern.search(m.group(3))]
+
+    # A module of a hierarchical netlist is placed wherever its instances are, so every
+    # instance of the chosen module loses the reset.
+    if args.module:
+        inside = re.compile(args.module)
+        spans = [(m.start(), m.end()) for m in re.finditer(r"^module\s+(\S+).*?^endmodule", text, re.M | re.S)
+                 if inside.search(m.group(1))]
+        hits = [m for m in hits if any(start <= m.start() < end for start, end in spans)]
     if len(hits) != 1:
         names = ", ".join(m.group(3) for m in hits[:5])
         sys.exit(f"{args.flop} names {len(hits)} {RESET_FLOP} instances, not one: {names}")
