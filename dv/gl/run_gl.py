@@ -1,0 +1,256 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import pathlib
+import re
+import resource
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+CELLS = "platforms/asap7/verilog/stdcell"
+LIBS = pathlib.Path(os.environ.get("FLOW_HOME", "/")) / "platforms/asap7/lib/NLDM"
+FAMILIES = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
+CLOCK_NS = 2.5  # clock period of the top-level testbench
+UNITS = {"s": 1e9, "ms": 1e6, "us": 1e3, "ns": 1.0, "ps": 1e-3}
+
+# The netlist turns into long straight-line functions, which are split to keep gcc's
+# memory down.
+VERILATOR_FLAGS = run_tests.VERILATOR_FLAGS + [
+    "--timescale", "1ns/1ps", "--output-split-cfuncs", "20000", "-CFLAGS", "-O1"]
+
+# Icarus reports the specify paths of the sequential cells that it cannot model. They
+# carry zero delay, so losing them changes nothing.
+ICARUS_HARMLESS = re.compile(r"sorry: ifnone with an edge-sensitive path is not supported")
+ICARUS_PORT_WIDTH = re.compile(r"warning: Port .* expects \d+ bit")
+
+
+MEMORY_LIMIT = None  # bytes of address space for each step, or None
+
+
+def limit_memory():
+    if MEMORY_LIMIT:
+        resource.setrlimit(resource.RLIMIT_AS, (MEMORY_LIMIT, MEMORY_LIMIT))
+
+
+def run(cmd, log, timeout=None, env=None):
+    """Run a command with its output in log. Returns exit code (None on time-out), wall seconds,
+    CPU seconds and peak resident MB of the largest process in the tree."""
+    start = time.time()
+    with open(log, "w") as out:
+        out.write(" ".join(map(str, cmd)) + "\n")
+        out.flush()
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, env=env,
+                                stdin=subprocess.DEVNULL, start_new_session=True, preexec_fn=limit_memory)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            os.killpg(proc.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, expire) if timeout else None
+        if timer:
+            timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        if timer:
+            timer.cancel()
+    code = None if expired.is_set() else os.waitstatus_to_exitcode(status)
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime, usage.ru_maxrss / 1024
+
+
+def figures(wall, cpu, mb):
+    return f"wall {wall:.0f} s, cpu {cpu:.0f} s, peak {mb:.0f} MB"
+
+
+def tail(log, lines=15):
+    for line in log.read_text(errors="replace").splitlines()[-lines:]:
+        print(f"    {line}")
+
+
+def xreset(args, env, out):
+    vvp = out / "xreset.vvp"
+    log = out / "xreset_compile.log"
+    cmd = ["iverilog", "-g2012", "-o", vvp, "-s", "ksv_gl_xreset", "-c", "dv/gl/netlist.f",
+           "dv/gl/ksv_gl_xreset.sv"]
+    code, wall, cpu, mb = run(cmd, log, env=env)
+    text = log.read_text(errors="replace").splitlines()[1:]
+    widths = [line for line in text if ICARUS_PORT_WIDTH.search(line)]
+    others = [line for line in text if line.strip() and not ICARUS_HARMLESS.search(line)]
+    print(f"gl xreset {args.build}: Icarus compile ({figures(wall, cpu, mb)})", flush=True)
+    if code != 0 or widths:
+        print(f"FAIL gl xreset {args.build}: Icarus compile "
+              f"{'exit ' + str(code) if code != 0 else 'found port width mismatches'}, see {log}")
+        for line in (widths or others)[:15]:
+            print(f"    {line}")
+        return False
+    for line in others[:10]:
+        print(f"    {line}")
+
+    log = out / "xreset.log"
+    code, wall, cpu, mb = run(["vvp", "-n", vvp, f"+cycles={args.cycles}"], log, timeout=args.timeout)
+    text = log.read_text(errors="replace")
+    summary = re.search(r"^(\d+ control outputs checked .*)$", text, re.M)
+    ok = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text and summary
+    why = "time-out" if code is None else f"exit {code}"
+    result = "PASS" if ok else "FAIL"
+    print(f"{result} gl xreset {args.build}: {summary.group(1) if summary else why} "
+          f"({figures(wall, cpu, mb)}, see {log})", flush=True)
+    if not ok:
+        tail(log)
+    return bool(ok)
+
+
+def top(args, env, out):
+    builds, tests = run_tests.parse_manifests()
+    opts = dict(tests).get(args.test)
+    if opts is None:
+        print(f"FAIL gl top {args.build}: no test {args.test} in the manifests")
+        return False
+    if builds[opts["build"]]["defines"] != (["KSV_LITE"] if args.build == "lite" else []):
+        print(f"FAIL gl top {args.build}: test {args.test} belongs to build {opts['build']}")
+        return False
+
+    cells = out / "asap7_cells.v"
+    libs = [next(LIBS.glob(f"asap7sc7p5t_{family}_RVT_TT_nldm_*.lib*"), None) for family in FAMILIES]
+    if None in libs:
+        print(f"FAIL gl top {args.build}: a TT Liberty file of {', '.join(FAMILIES)} is missing in {LIBS}")
+        return False
+    code, _, _, _ = run([sys.executable, "dv/gl/lib_models.py", cells, *libs], out / "cells.log")
+    if code != 0:
+        print(f"FAIL gl top {args.build}: cell models not written, see {out / 'cells.log'}")
+        return False
+    env = dict(env, KSV_GL_CELLS=str(cells))
+
+    obj = out / "obj"
+    log = out / "top_compile.log"
+    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", "ksv_tb_top", "-Mdir", obj, "-o", "sim",
+           "-f", "dv/gl/top.f", "-DKSV_GATE_LEVEL", "-j", str(args.jobs)]
+    if args.blocks:
+        config = out / "hier_blocks.vlt"
+        config.write_text("`verilator_config\n" + "".join(f'hier_block -module "{m}"\n' for m in args.blocks))
+        cmd += ["--hierarchical", config]
+    if args.build == "lite":
+        cmd.append("-DKSV_LITE")
+    shutil.rmtree(obj, ignore_errors=True)
+    code, wall, cpu, mb = run(cmd, log, env=env)
+    ok = code == 0 and (obj / "sim").exists()
+    print(f"{'' if ok else 'FAIL '}gl top {args.build}: Verilator build "
+          f"{'' if ok else 'exit ' + str(code) + ' '}({figures(wall, cpu, mb)}, see {log})", flush=True)
+    if not ok:
+        tail(log)
+        return False
+
+    test_dir = out / args.test
+    shutil.rmtree(test_dir, ignore_errors=True)
+    test_dir.mkdir(parents=True)
+    log = out / f"{args.test}.log"
+    if "gen" in opts:
+        gen = shlex.split(opts["gen"].replace("{dir}", str(test_dir)))
+        code, _, _, _ = run(gen, out / f"{args.test}_gen.log")
+        if code != 0:
+            print(f"FAIL gl top {args.build}: input generation of {args.test} failed, see {out / (args.test + '_gen.log')}")
+            return False
+    seed = run_tests.test_seed(args.test)
+    cmd = [obj / "sim", f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+test={args.test}",
+           f"+test_dir={test_dir}", *opts["plusargs"]]
+    code, wall, cpu, mb = run(cmd, log, timeout=args.timeout)
+    text = log.read_text(errors="replace")
+    ok = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+    end = re.search(r"\$finish at ([\d.]+)(s|ms|us|ns|ps)", text)
+    cycles = f", {float(end.group(1)) * UNITS[end.group(2)] / CLOCK_NS:.0f} cycles" if end else ""
+    why = "" if ok else ("time-out, " if code is None else f"exit {code}, ")
+    print(f"{'PASS' if ok else 'FAIL'} gl top {args.build}: {args.test} seed {seed}{cycles} "
+          f"({why}{figures(wall, cpu, mb)}, see {log})", flush=True)
+    if not ok:
+        tail(log)
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", choices=["full", "lite"], required=True)
+    parser.add_argument("--netlist", required=True, help="yosys netlist whose top is ksv_top_syn")
+    parser.add_argument("--test", help="top-level test to run, by default top_<build>_basic")
+    parser.add_argument("--cycles", type=int, default=500, help="cycles after reset that the X test checks")
+    parser.add_argument("--only", choices=["xreset", "top"], help="run one of the two checks")
+    parser.add_argument("--timeout", type=int, default=4 * 3600, help="seconds per simulation")
+    parser.add_argument("--flat", action="store_true", help="build the netlist in Verilator without hierarchical blocks")
+    parser.add_argument("--memory-limit", type=float, metavar="GB",
+                        help="address space limit of each process, so that a step too large fails alone")
+    parser.add_argument("-j", "--jobs", type=int, default=2, help="Verilator build jobs")
+    args = parser.parse_args()
+    args.test = args.test or f"top_{args.build}_basic"
+    global MEMORY_LIMIT
+    MEMORY_LIMIT = int(args.memory_limit * 2**30) if args.memory_limit else None
+
+    netlist = pathlib.Path(args.netlist).resolve()
+    if not netlist.is_file():
+        print(f"FAIL gl {args.build}: netlist {args.netlist} not found")
+        return 1
+    flow = os.environ.get("FLOW_HOME", "")
+    if not flow or not (pathlib.Path(flow) / CELLS / "empty.v").is_file():
+        print(f"FAIL gl {args.build}: FLOW_HOME does not hold the ASAP7 cell models")
+        return 1
+    for tool in ("iverilog", "vvp", "verilator"):
+        if not shutil.which(tool):
+            print(f"FAIL gl {args.build}: {tool} not on PATH")
+            return 1
+
+    # The shim takes the name ksv_top, so the netlist must not hold a module of that name.
+    text = netlist.read_text(errors="replace")
+    if not re.search(r"^module\s+ksv_top_syn(?![\w$])", text, re.M):
+        print(f"FAIL gl {args.build}: {netlist} holds no module ksv_top_syn")
+        return 1
+    if re.search(r"^module\s+ksv_top(?![\w$])", text, re.M):
+        print(f"FAIL gl {args.build}: {netlist} holds a module ksv_top, which the shim replaces")
+        return 1
+    # Verilator elaborates every instance of a netlist module on its own, at 20 kB or more
+    # per cell, and needs far more for the whole block at once than the machine has.
+    # Every module under ksv_top_syn is therefore built once, alone, as a hierarchical block.
+    modules = {}
+    for match in re.finditer(r"^module\s+(\\\S+|\w+)(.*?)^endmodule", text, re.M | re.S):
+        body = match.group(2)
+        modules[match.group(1).lstrip("\\")] = (
+            len(re.findall(r"^\s+[A-Za-z0-9_]+_ASAP7_75t_R\s", body, re.M)),
+            len(re.findall(r"^\s+fake(?:ram|regfile)\w*\s", body, re.M)),
+            re.findall(r"^\s+\\?(\S+)\s+\S+\s*\(", body, re.M))
+    placed = {name: 0 for name in modules}
+    for _, _, children in modules.values():
+        for child in children:
+            if child in placed:
+                placed[child] += 1
+
+    def elaborated(name):
+        cells, macros, children = modules[name]
+        for child in children:
+            if child in modules:
+                more = elaborated(child)
+                cells, macros = cells + more[0], macros + more[1]
+        return cells, macros
+
+    cells, macros = elaborated("ksv_top_syn")
+    args.blocks = [] if args.flat else [name for name in modules if name != "ksv_top_syn"]
+    repeated = [name for name, count in placed.items() if count > 1]
+    print(f"gl {args.build}: {netlist}, {sum(m[0] for m in modules.values())} cells and "
+          f"{sum(m[1] for m in modules.values())} macros in {len(modules)} modules, {cells} cells and "
+          f"{macros} macros elaborated, {len(repeated)} modules placed more than once", flush=True)
+    del text
+
+    out = ROOT / "build" / "gl" / args.build
+    out.mkdir(parents=True, exist_ok=True)
+    env = dict(os.environ, KSV_GL_NETLIST=str(netlist))
+    checks = {"xreset": xreset, "top": top}
+    results = [checks[name](args, env, out) for name in checks if args.only in (None, name)]
+    return 0 if all(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
