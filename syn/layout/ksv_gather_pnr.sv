@@ -34,7 +34,7 @@ module ksv_gather_pnr
 
   function automatic ksv_cfg_t layout_cfg(ksv_cfg_t build_cfg);
     ksv_cfg_t cfg = build_cfg;
-    cfg.NumTags = 64;
+    cfg.NumTags = 16;
     cfg.WitnessCacheLines = 512;
     return cfg;
   endfunction
