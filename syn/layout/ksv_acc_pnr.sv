@@ -33,8 +33,8 @@ module ksv_acc_pnr
 
   function automatic ksv_cfg_t layout_cfg(ksv_cfg_t build_cfg);
     ksv_cfg_t cfg = build_cfg;
-    cfg.NumOpenRows = 64;
-    cfg.ElemWidth = 128;
+    cfg.NumOpenRows = 32;
+    cfg.ElemWidth = 144;
     return cfg;
   endfunction
 

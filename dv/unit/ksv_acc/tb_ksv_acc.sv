@@ -7,6 +7,11 @@ module tb_ksv_acc;
 `else
   localparam int unsigned OpenRows = 128;
 `endif
+`ifdef TB_ELEM_WIDTH
+  localparam int unsigned ElemWidth = `TB_ELEM_WIDTH;
+`else
+  localparam int unsigned ElemWidth = 256;
+`endif
 
   localparam ksv_cfg_t Cfg = '{
       NumTags: 256,
@@ -18,7 +23,7 @@ module tb_ksv_acc;
       OutDepth: 32,
       JobDepth: 8,
       NumContexts: 4,
-      ElemWidth: 256,
+      ElemWidth: ElemWidth,
       WitnessCache: 1'b1,
       SatChecker: 1'b1
   };
