@@ -2,8 +2,18 @@
 module ksv_gather_tb;
   import ksv_pkg::*;
 
+  // The layout configuration has 16 tags and 512 cache lines
+  function automatic ksv_cfg_t layout_cfg();
+    ksv_cfg_t cfg = KsvFullCfg;
+    cfg.NumTags = 16;
+    cfg.WitnessCacheLines = 512;
+    return cfg;
+  endfunction
+
 `ifdef GATHER_LITE
   localparam ksv_cfg_t Cfg = KsvLiteCfg;
+`elsif GATHER_LAYOUT
+  localparam ksv_cfg_t Cfg = layout_cfg();
 `else
   localparam ksv_cfg_t Cfg = KsvFullCfg;
 `endif
