@@ -60,6 +60,17 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
+# HIERARCHY
+# Runs that hold ksv_mont keep their hierarchy, because ABC did not finish the flat
+# 518,000-cell multiplier in over an hour. The frontend then reuses one module for
+# every instance with the same parameters, so the sixteen ksv_mont_iter stages are
+# mapped once. Other runs stay flat, and so do the layout runs (KSV_LAYOUT set), whose
+# reduced multiplier is small. KSV_HIERARCHICAL=0 or 1 overrides the choice.
+KSV_HIER_UNITS   := ksv_mont ksv_out ksv_top_syn
+KSV_HIERARCHICAL ?= $(if $(KSV_LAYOUT),0,$(if $(filter $(UNIT),$(KSV_HIER_UNITS)),1,0))
+export SYNTH_HIERARCHICAL = $(KSV_HIERARCHICAL)
+export SYNTH_SLANG_ARGS   = $(if $(filter 1,$(KSV_HIERARCHICAL)),--disable-instance-caching=false)
+
 # CORNERS
 export CORNER             = WC
 export CORNERS            = WC BC

@@ -34,13 +34,66 @@ def field(body, pattern, what):
     return match.group(1)
 
 
-def cell_counts(stat):
-    """Cell count and macro count of the top module's section of synth_stat.txt."""
-    cells = int(field(stat, r"^\s*(\d+)\s+\S+\s+cells$", "cell count"))
-    macros = 0
-    for match in re.finditer(r"^\s*(\d+)\s+\S+\s+(fake\w+)\s*$", stat, re.M):
-        macros += int(match.group(1))
-    return cells, macros
+def stat_block(stat):
+    """The lines of synth_stat.txt that hold the whole design's figures.
+
+    A hierarchical netlist is summed in the design hierarchy section. A flat one has a
+    single module section."""
+    parts = re.split(r"^=== (.+) ===$", stat, flags=re.M)
+    sections = dict(zip(parts[1::2], parts[2::2]))
+    if not sections:
+        fail("no module section in synth_stat.txt")
+    if "design hierarchy" in sections:
+        return sections["design hierarchy"].splitlines()
+    if len(sections) > 1:
+        fail(f"synth_stat.txt has {len(sections)} module sections and no design hierarchy section")
+    return next(iter(sections.values())).splitlines()
+
+
+def stat_totals(stat):
+    """Cell count, area and macro count of the whole design, from synth_stat.txt."""
+    cells, area, top = None, None, None
+    cell_types = {}
+    state = "head"
+    for line in stat_block(stat):
+        text = line.strip()
+        if not text or re.fullmatch(r"[+|].*", text):
+            continue
+        if re.fullmatch(r"(\d+|-)\s+-\s+[a-z ]+", text):
+            continue
+        if re.match(r"of which used for sequential elements: ", text):
+            continue
+        match = re.fullmatch(r"Chip area for (?:top )?module '\\?(\S+)': (\S+)", text)
+        if match:
+            top, area = match.group(1), float(match.group(2))
+            state = "done"
+            continue
+        match = re.fullmatch(r"(\d+)\s+(\S+)\s+(\S+)", text)
+        if not match or state == "done":
+            fail(f"unparsed line in synth_stat.txt: {line!r}")
+        count, name = int(match.group(1)), match.group(3)
+        if name == "cells":
+            if state != "head":
+                fail(f"second cell count in synth_stat.txt: {line!r}")
+            cells, state = count, "cells"
+        elif name == "submodules":
+            state = "submodules"
+        elif state == "cells":
+            cell_types[name] = cell_types.get(name, 0) + count
+        # module rows before the cell count and submodule rows after it hold no cell type
+    if cells is None or area is None:
+        fail("synth_stat.txt lacks the cell count or the chip area")
+    if sum(cell_types.values()) != cells:
+        fail(f"cell types in synth_stat.txt add up to {sum(cell_types.values())}, not {cells}")
+    macros = sum(count for name, count in cell_types.items() if name.startswith("fake"))
+    return top, cells, area, macros
+
+
+def design_size(timing):
+    """Instance and macro count of the netlist database, which is flat."""
+    body = section(timing, "design size")
+    return (int(field(body, r"^instances (\d+)$", "instance count")),
+            int(field(body, r"^macros (\d+)$", "macro count")))
 
 
 def endpoints(path):
@@ -72,12 +125,16 @@ def unit(work, name, build):
 
     setup = section(timing, "report_checks -path_delay max")
     hold = section(timing, "report_checks -path_delay min")
-    cells, macros = cell_counts(stat)
+    top, cells, area, macros = stat_totals(stat)
+    instances, odb_macros = design_size(timing)
+    if (instances, odb_macros) != (cells, macros):
+        fail(f"yosys counts {cells} cells and {macros} macros in {top}, the database "
+             f"{instances} instances and {odb_macros} macros")
     values = {
         "unit": name,
         "build": build,
         "cells": str(cells),
-        "area_um2": field(stat, r"Chip area for (?:top )?module '\\?\S+': (\S+)", "chip area"),
+        "area_um2": f"{area:.6f}",
         "macros": str(macros),
         "setup_wns_ps": field(section(timing, "report_worst_slack"), r"^worst slack max (\S+)",
                               "worst setup slack"),

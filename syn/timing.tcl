@@ -11,6 +11,19 @@ proc section { report title } {
   close $out
 }
 
+# The database is flat, so its count checks the one that yosys sums over the hierarchy
+section $report "design size"
+set macros 0
+set insts [[ord::get_db_block] getInsts]
+foreach inst $insts {
+  if {[[$inst getMaster] isBlock]} {
+    incr macros
+  }
+}
+set out [open $report a]
+puts $out "instances [llength $insts]\nmacros $macros"
+close $out
+
 section $report "report_tns"
 report_tns >> $report
 section $report "report_worst_slack"
