@@ -14,6 +14,7 @@ import sys
 
 KEYS = ["unit", "build", "cells", "area_um2", "macros", "setup_wns_ps", "setup_tns_ps",
         "setup_corner", "setup_start", "setup_end", "hold_slack_ps", "hold_corner"]
+COST_KEYS = ["synth_wall_s", "synth_peak_mb", "timing_wall_s", "timing_peak_mb"]
 
 
 def fail(why):
@@ -96,6 +97,19 @@ def design_size(timing):
             int(field(body, r"^macros (\d+)$", "macro count")))
 
 
+def run_cost(path):
+    """Wall time in seconds summed over the flow steps logged in path, and their peak memory in MB."""
+    if not path.is_file():
+        fail(f"missing log: {path}")
+    steps = re.findall(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
+                       r"Peak memory: (\d+)KB\.$", path.read_text(), re.M)
+    if not steps:
+        fail(f"no step time in {path}")
+    wall = sum(int(h or 0) * 3600 + int(m) * 60 + float(sec) for h, m, sec, _ in steps)
+    peak = max(int(kb) for *_, kb in steps) / 1024
+    return f"{wall:.0f}", f"{peak:.0f}"
+
+
 def endpoints(path):
     """The five worst setup endpoints as (start pin, end pin, slack)."""
     if not path.is_file():
@@ -145,7 +159,9 @@ def unit(work, name, build):
         "hold_slack_ps": field(hold, r"^\s*(-?[\d.]+)\s+slack", "hold slack"),
         "hold_corner": field(hold, r"^Corner: (\S+)", "hold corner"),
     }
-    lines = [f"{key:14s} {values[key]}" for key in KEYS]
+    values["synth_wall_s"], values["synth_peak_mb"] = run_cost(work / "flow.log")
+    values["timing_wall_s"], values["timing_peak_mb"] = run_cost(work / "timing.log")
+    lines = [f"{key:14s} {values[key]}" for key in KEYS + COST_KEYS]
     for start, end, slack in endpoints(reports / "synth_endpoints.rpt"):
         lines.append(f"{'endpoint':14s} {slack} {start} -> {end}")
     text = "\n".join(lines) + "\n"
@@ -162,7 +178,7 @@ def read_summary(path):
         rest = rest.strip()
         if key == "endpoint":
             ends.append(rest)
-        elif key in KEYS and rest:
+        elif key in KEYS + COST_KEYS and rest:
             values[key] = rest
         else:
             fail(f"unparsed line in {path}: {line!r}")
