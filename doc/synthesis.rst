@@ -9,18 +9,24 @@ configuration (``full`` or ``lite``, default ``full``), and the flow works in
 
 .. code-block:: text
 
+    make synth BUILD=full                 # the whole block (ksv_top_syn)
     make synth UNIT=ksv_coef BUILD=lite   # one unit
-    make synth BUILD=full                 # every unit and the glue, then the table
+    make synth-units BUILD=full           # every unit and the glue, then the table
 
 A run takes the flow's ``synth`` step (yosys and the netlist database) and
 stops there. ``syn/timing.tcl`` then reports the worst setup and hold paths
 and the five worst setup endpoints with OpenSTA, in place of the flow's
 longer ``synth-report``, and ``syn/synth_summary.py`` writes the figures to
-``build/syn/<unit>_<build>/summary.txt``. ``make synth`` without ``UNIT``
-runs the nine runs below one after the other and prints one table (unit,
-build, worst setup slack, cells, area, macros). It fails on negative setup
-slack, on a missing report, section or summary, and on a line it cannot
-parse. ``SYN_CORES`` sets the flow's thread count (default 2).
+``build/syn/<unit>_<build>/summary.txt``, with the wall time and peak memory
+of the synthesis and of the timing step. ``make synth-timing UNIT=<unit>``
+repeats the timing step and the summary on a finished synthesis.
+
+``make synth`` without ``UNIT`` synthesizes ``ksv_top_syn`` and prints its
+row (build, worst setup slack, cells, area, macros). ``make synth-units``
+runs the nine unit runs below one after the other and prints one table.
+Both fail on negative setup slack, on a missing report, section or summary,
+and on a line they cannot parse. ``SYN_CORES`` sets the flow's thread count
+(default 2).
 
 Runs
 ----
@@ -41,7 +47,7 @@ Runs
        synchronizer and the port 0 read multiplexer, wired as in ``ksv_top``
    * - ``ksv_top_syn``
      - ``ksv_top_syn``
-     - the whole block flat, not part of ``make synth``
+     - the whole block, with its hierarchy kept (see below)
    * - any other module
      - the module
      - the module at its default parameters (for example ``ksv_modadd``)
