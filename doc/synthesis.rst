@@ -70,21 +70,80 @@ top holds no logic of its own besides ``ksv_rst_sync`` and
 Whole block
 -----------
 
-We synthesize the block unit by unit and do not run ``ksv_top_syn`` flat.
-The ``ksv_coef`` run (``make synth UNIT=ksv_coef``, 161,640 cells) peaked at
-582 MB in yosys and 690 MB in the flow's timing report, about 3.6 kB and 4.3 kB per
-cell. The full build holds two ``ksv_mont`` multipliers of about 518,000
-cells each (one in ``ksv_out`` for the checker), ``ksv_small`` (114,000),
-``ksv_coef`` and ``ksv_regs`` (29,000) and the other units, so we expect 1.4
-to 1.8 million cells. A flat run would then take 5 to 6.5 GB in yosys and 6
-to 8 GB in the timing report. That fits the 24 GB of the machine only with
-little else running, and the run time decides it: yosys took 55 minutes of
-wall time (22 minutes of CPU time) for ``ksv_coef``, so a flat run would take
-eight to ten hours.
+``make synth`` synthesizes the whole block as ``ksv_top_syn`` with the same
+configuration and SDC as the unit runs. Every path between units is then
+timed as one path, and only the block's own ports carry the 500 ps of input
+and output delay. The unit runs remain for quicker turns on one unit, and
+there every unit port has that delay, so a path that leaves one unit and
+enters another without a register on either side is timed only against the
+two budgets.
 
-Each unit run has the same SDC, so every unit port has 500 ps of input or output delay. Note that a
-path that leaves one unit and enters another without a register on either
-side is then timed only against those two budgets, not as one path.
+Hierarchy
+~~~~~~~~~
+
+The runs that hold ``ksv_mont`` (``ksv_mont``, ``ksv_out`` and
+``ksv_top_syn``) keep their hierarchy (``SYNTH_HIERARCHICAL``), and the other
+runs are flat. A flat ``ksv_mont`` of about 518,000 cells did not leave
+yosys's ABC mapping in over an hour, and neither did the full-build
+``ksv_out``, which holds a second ``ksv_mont`` for the checker. With the
+hierarchy kept, the flow keeps every module that it estimates above 1,000
+NAND2 equivalents (the platform's ``SYNTH_MINIMUM_KEEP_SIZE``), flattens the
+rest into its parent, and ABC maps each kept module on its own.
+
+The slang frontend writes one module per instance by default, so the 16
+``ksv_mont_iter`` stages of a multiplier would still be mapped 16 times. We
+therefore pass it ``--disable-instance-caching=false``, which lets every
+instance with the same parameters share one module, and each run maps
+``ksv_mont_iter`` once. Instance caching is marked experimental in the
+frontend. In the netlists we read, every instance of the shared module is
+connected to its own stage and the module keeps all its inputs in use (the
+first stage's constant carry input was not folded into it). A gate-level
+simulation is the check of its function.
+
+The netlist database that the timing step reads is flat, because the flow's
+``OPENROAD_HIERARCHICAL`` is off, so timing crosses module boundaries as in
+a flat run. Logic is not optimized across a kept boundary, which costs cells
+(``ksv_mont`` has 563,903 hierarchical against 517,812 flat). The summary
+takes the cell count, area and macro count from the design hierarchy section
+of the yosys statistics, which counts every instance of a shared module, and
+fails unless the cell and macro counts equal those of the flat database.
+
+The layout runs (``syn/layout/config.mk``) stay flat, and
+``KSV_HIERARCHICAL=0`` or ``1`` overrides the choice for any run.
+
+Run time and memory
+~~~~~~~~~~~~~~~~~~~
+
+The figures below are wall times on the shared machine, where the runs got
+about half a core each, and peak resident memory. Synthesis covers the
+frontend, yosys and the netlist database, and its peak is that of the
+database step. They are read from the run's ``summary.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - cells
+     - synthesis
+     - synthesis peak
+     - timing step
+     - timing peak
+   * - ``make synth UNIT=ksv_mont BUILD=lite``
+     - 563,903
+     - 8 min 8 s
+     - 1.4 GB
+     - 3 min 11 s
+     - 2.6 GB
+   * - ``make synth BUILD=lite``
+     - 1,175,021
+     - 100 min 19 s
+     - 2.9 GB
+     - 3 min 4 s
+     - 5.3 GB
+
+Yosys itself peaked at 1.6 GB for the whole lite block, and ABC took 2,332 s
+of its time. The whole block fits the machine, so we do not synthesize it
+unit by unit for the figures.
 
 RAM macros
 ----------
@@ -313,6 +372,10 @@ Flow settings
      - ``-noabc`` (the flow's own abc mapping still runs at the end)
    * - ``ADDER_MAP_FILE``
      - empty, so adders are mapped through the flow's Kogge-Stone map
+   * - ``SYNTH_HIERARCHICAL``
+     - 1 for ``ksv_mont``, ``ksv_out`` and ``ksv_top_syn``, else 0
+   * - ``SYNTH_SLANG_ARGS``
+     - ``--disable-instance-caching=false`` where the hierarchy is kept
    * - ``CORNER``
      - ``WC``
    * - ``CORNERS``
@@ -362,6 +425,15 @@ Area includes the macros.
      - worst setup slack (ps)
      - worst setup path
      - worst hold slack (ps)
+   * - whole block (lite)
+     - ``make synth BUILD=lite``
+     - 1,175,021
+     - 197,198
+     - 165
+     - +367.8
+     - ``u_top.u_coef.u_fill.state_q[3]`` to a tag flop of way 0 of the
+       coefficient cache
+     - -2.3
    * - ``ksv_coef``
      - ``make synth UNIT=ksv_coef BUILD=full``
      - 161,640
@@ -448,19 +520,37 @@ Area includes the macros.
        stage)
      - +30.8
    * - ``ksv_mont``
-     - see below
-     - 517,812
-     - 64,216
+     - ``make synth UNIT=ksv_mont BUILD=lite``
+     - 563,903
+     - 69,404
      - 0
-     - +297.2
-     - ``piece_sum_q[65]`` to ``result_o[255]`` (final carry select)
+     - +853.5
+     - ``u_unit.modulus_q[34]`` to ``acc_sum_q[46]`` of stages 10 to 15
+       (modulus register to the accumulator)
      - +48.7
+   * - ``ksv_out`` (lite)
+     - ``make synth UNIT=ksv_out BUILD=lite``
+     - 8,222
+     - 2,963
+     - 21
+     - +1,290.7
+     - ``axis_b_rsp_i`` to ``perf_out_stall_o`` (port to port)
+     - +38.4
 
-The ``ksv_mont`` figure was measured before the synthesis wrappers, with
-``make synth UNIT=ksv_mont`` at the module's defaults (a one-bit ``meta_t``
-and ``addend_i`` as a port). Today that target synthesizes the wrapper, with
-``ksv_mul_meta_t`` and ``addend_i`` tied low, and its rerun had not finished
-when these figures were recorded. ``ksv_modadd`` has no wrapper and its target is unchanged.
+The whole-block and ``ksv_out`` rows are for the RTL before three later
+changes: the stream ``tlast`` gated with ``tvalid`` in ``ksv_out_stream``,
+the landing slots of ``ksv_struct`` and the sets of ``ksv_coef`` sized from
+the configuration, and the dropped base bits below their alignments in
+``ksv_regs``. Their rerun on the present RTL had not finished when these
+figures were recorded. The worst hold slack of the whole block is a
+``ksv_small`` result flop that drives the write data of an intake macro of
+``ksv_acc`` directly, as in ``ksv_coef`` below.
+
+The ``ksv_mont`` row is for the wrapper with the hierarchy kept and holds
+for both builds. An earlier flat run at the module's defaults (a one-bit
+``meta_t`` and ``addend_i`` as a port) gave 517,812 cells and +297.2 ps,
+from ``piece_sum_q[65]`` to ``result_o[255]``. ``ksv_modadd`` has no wrapper
+and its target is unchanged.
 
 The ``ksv_coef`` figure replaces an earlier rough run outside the make
 targets that showed about -190 ps with the RAMs in flops. With the
@@ -479,12 +569,9 @@ cells and 57,860 um2 with 54 macros, worst slack +670.4 ps. The glue and
 ``make synth UNIT=ksv_struct BUILD=lite``) give the same figures as in the
 full build.
 
-Runs that did not finish: ``ksv_out`` and ``ksv_mont`` in the full build
-stayed in yosys's ABC mapping for over an hour on the shared machine, so
-their timing through the wrappers is open. ``ksv_acc`` took 75 minutes. The lite build of ``ksv_small``, ``ksv_coef`` and
-``ksv_acc`` is the same logic as the full build. Yosys took 55 minutes for ``ksv_coef``, 16 for
-``ksv_regs`` and 17 for ``ksv_struct`` on the shared machine, and runs go one
-at a time, so ``make synth BUILD=full`` and ``make synth BUILD=lite`` have
-not completed. Only ``ksv_regs``, ``ksv_gather`` and ``ksv_out`` read the
-build options, so ``ksv_struct``, ``ksv_coef``, ``ksv_small``, ``ksv_mont``
-and ``ksv_acc`` elaborate to the same logic in both builds.
+Yosys took 55 minutes for ``ksv_coef``, 75 for ``ksv_acc``, 16 for
+``ksv_regs`` and 17 for ``ksv_struct`` on the shared machine, so
+``make synth-units`` has not been run as one command. Only ``ksv_regs``,
+``ksv_gather`` and ``ksv_out`` read the build options, so ``ksv_struct``,
+``ksv_coef``, ``ksv_small``, ``ksv_mont`` and ``ksv_acc`` elaborate to the
+same logic in both builds.
