@@ -71,7 +71,7 @@ any of its targets fails.
 | `make formal` | the SymbiYosys proofs at 4 tags and 4 open rows (`doc/formal.rst`) |
 | `make mutants` | 30 deliberate one-line RTL faults, each applied to a copy of the tree and run against its test (`doc/mutants.rst`) |
 | `make model` | the Murphi models (`doc/models.rst`), outside CI |
-| `make synth` | synthesis and timing of every unit and the glue, `BUILD=full` or `lite`, or one unit with `UNIT=` (`doc/synthesis.rst`), outside CI |
+| `make synth` | synthesis and timing of the whole block, `BUILD=full` or `lite`, or of one unit with `UNIT=` (`doc/synthesis.rst`), outside CI |
 | `make pnr` | layout of every unit at its reduced configuration, or one unit with `UNIT=` (`doc/layout.rst`), outside CI |
 
 `.ci/run` installs ccache and the Python packages, checks that every tool
@@ -105,11 +105,12 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | cover points of the test plan hit | all | 102 of 103, one excluded as unreachable with its reason | `make coverage` |
 | formal proofs | all pass | 12 of 12 runs pass: 6 proofs unbounded, 2 bounded (depth 12 and 14), 4 cover runs | `make formal` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | see the table below | `make synth UNIT=<unit> BUILD=<build>` |
+| worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | see the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
 | `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 27 min 35 s (110 CPU minutes, so about an hour on 2 cores) | `.ci/run` |
 
 | unit | build | cells | macros | worst setup slack | make target |
 |---|---|---|---|---|---|
+| whole block | lite | 1,175,021 | 165 | +368 ps (RTL before three later changes, see known issues) | `make synth BUILD=lite` |
 | `ksv_regs` | full | 28,821 | 14 | +1,091 ps | `make synth UNIT=ksv_regs BUILD=full` |
 | `ksv_regs` | lite | 26,003 | 14 | +883 ps | `make synth UNIT=ksv_regs BUILD=lite` |
 | `ksv_struct` | both | 71,078 | 34 | +670 ps | `make synth UNIT=ksv_struct BUILD=full` |
@@ -118,14 +119,16 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | `ksv_gather` | full | 179,944 | 118 | +316 ps | `make synth UNIT=ksv_gather BUILD=full` |
 | `ksv_gather` | lite | 50,662 | 30 | +712 ps | `make synth UNIT=ksv_gather BUILD=lite` |
 | `ksv_small` | both | 115,132 | 0 | +353 ps | `make synth UNIT=ksv_small BUILD=full` |
-| `ksv_mont` | both | 517,812 | 0 | +297 ps (before the synthesis wrapper) | `make synth UNIT=ksv_mont` |
+| `ksv_mont` | both | 563,903 | 0 | +853 ps | `make synth UNIT=ksv_mont BUILD=lite` |
+| `ksv_out` | lite | 8,222 | 21 | +1,291 ps | `make synth UNIT=ksv_out BUILD=lite` |
 | glue (`ksv_rst_sync`, `ksv_axi_rd_mux`) | both | 1,567 | 0 | +1,363 ps | `make synth UNIT=ksv_glue BUILD=full` |
 
-The block is synthesized unit by unit with one config and one SDC, because a
-flat run of well over a million cells would take eight to ten hours on this
-machine (`doc/synthesis.rst`). The synthesis figures come from the timing
-step after synthesis, with ideal clocks. `ksv_glue` also passes layout
-(`make pnr UNIT=ksv_glue`, `doc/layout.rst`).
+The whole block is synthesized as one run with the config and SDC of the
+unit runs, keeping its hierarchy so that the 16 identical stages of each
+Montgomery multiplier are mapped once (`doc/synthesis.rst`). The lite run
+took 100 minutes and peaked at 5.3 GB in its timing step. The synthesis
+figures come from the timing step after synthesis, with ideal clocks.
+`ksv_glue` also passes layout (`make pnr UNIT=ksv_glue`, `doc/layout.rst`).
 
 `make model` runs the two Murphi models of the gather protocol (no error or
 deadlock, `doc/models.rst`).
@@ -163,18 +166,22 @@ is reported and does not fail `make test`.
 - The memory self-test `tb_selftest_odd` does not check interleaved read
   data, because its tiny image seldom has two bursts of several beats in
   flight together. The other self-tests check it.
-- `ksv_out` (with the checker's `ksv_mont`) and the rerun of `ksv_mont`
-  through its synthesis wrapper stayed in yosys's ABC mapping for over an
-  hour on the shared machine and did not finish, so their timing after
-  synthesis is open and `make synth BUILD=full` and `BUILD=lite` have not
-  completed. The `ksv_mont` figure above is from before the wrapper, and
-  `ksv_out` in the lite build has not been run.
-- Each unit is synthesized with 500 ps of input and output delay on its own
-  ports, so a combinational path that crosses two units is not timed as one
-  path.
-- After synthesis, flops that drive macro pins directly show -1.9 ps of hold
-  slack at the fast corner (`ksv_coef`), left to the hold repair after clock
-  tree synthesis.
+- The whole-block synthesis of the full build had not finished when these
+  figures were recorded, so the full build has no whole-block figure yet. The
+  whole-block lite figure and `ksv_out` (lite) are for the RTL before three
+  later changes (stream `tlast` gated with `tvalid`, the configured sizes of
+  `ksv_struct` and `ksv_coef`, the base masking in `ksv_regs`), and their
+  rerun had not finished either.
+- The hierarchical runs rely on the slang frontend's instance caching, which
+  the frontend marks experimental, to share one module among the stages of a
+  multiplier. No gate-level simulation of such a netlist had finished when
+  these figures were recorded.
+- The unit runs put 500 ps of input and output delay on every unit port, so
+  there a combinational path that crosses two units is not timed as one path.
+  The whole-block run times such paths.
+- After synthesis, flops that drive macro pins directly show negative hold
+  slack at the fast corner, -1.9 ps in `ksv_coef` and -2.3 ps in the whole
+  lite block, left to the hold repair after clock tree synthesis.
 - The low write and read address bits of the witness-cache data RAM each
   drive 64 macros, so the +316 ps margin of `ksv_gather` depends on how that
   net is buffered.
