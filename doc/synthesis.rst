@@ -134,6 +134,13 @@ database step. They are read from the run's ``summary.txt``.
      - 1.4 GB
      - 3 min 11 s
      - 2.6 GB
+   * - ``make synth UNIT=ksv_out BUILD=full SYNTH_HIERARCHICAL=1``,
+       before instance caching
+     - 576,748
+     - 105 min 1 s
+     - 1.7 GB
+     - 2 min 18 s
+     - 2.7 GB
    * - ``make synth BUILD=lite``
      - 1,175,021
      - 100 min 19 s
@@ -141,8 +148,9 @@ database step. They are read from the run's ``summary.txt``.
      - 3 min 4 s
      - 5.3 GB
 
-Yosys itself peaked at 1.6 GB for the whole lite block, and ABC took 2,332 s
-of its time. The whole block fits the machine, so we do not synthesize it
+The ``ksv_out`` run mapped each of the 16 stages of its multiplier on its
+own, four to six minutes each. Yosys itself peaked at 1.6 GB for the whole
+lite block, and ABC took 2,332 s of its time. The whole block fits the machine, so we do not synthesize it
 unit by unit for the figures.
 
 RAM macros
@@ -528,6 +536,16 @@ Area includes the macros.
      - ``u_unit.modulus_q[34]`` to ``acc_sum_q[46]`` of stages 10 to 15
        (modulus register to the accumulator)
      - +48.7
+   * - ``ksv_out``
+     - ``make synth UNIT=ksv_out BUILD=full SYNTH_HIERARCHICAL=1``, before
+       instance caching
+     - 576,748
+     - 75,276
+     - 44
+     - +755.4
+     - ``out_valid_o`` of the checker multiplier's stage 0 to ``acc_sum_q[79]``
+       of stage 1
+     - +37.8
    * - ``ksv_out`` (lite)
      - ``make synth UNIT=ksv_out BUILD=lite``
      - 8,222

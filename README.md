@@ -120,6 +120,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | `ksv_gather` | lite | 50,662 | 30 | +712 ps | `make synth UNIT=ksv_gather BUILD=lite` |
 | `ksv_small` | both | 115,132 | 0 | +353 ps | `make synth UNIT=ksv_small BUILD=full` |
 | `ksv_mont` | both | 563,903 | 0 | +853 ps | `make synth UNIT=ksv_mont BUILD=lite` |
+| `ksv_out` | full | 576,748 | 44 | +755 ps | `make synth UNIT=ksv_out BUILD=full SYNTH_HIERARCHICAL=1` (before instance caching) |
 | `ksv_out` | lite | 8,222 | 21 | +1,291 ps | `make synth UNIT=ksv_out BUILD=lite` |
 | glue (`ksv_rst_sync`, `ksv_axi_rd_mux`) | both | 1,567 | 0 | +1,363 ps | `make synth UNIT=ksv_glue BUILD=full` |
 
@@ -168,7 +169,7 @@ is reported and does not fail `make test`.
   flight together. The other self-tests check it.
 - The whole-block synthesis of the full build had not finished when these
   figures were recorded, so the full build has no whole-block figure yet. The
-  whole-block lite figure and `ksv_out` (lite) are for the RTL before three
+  whole-block lite figure and both `ksv_out` rows are for the RTL before three
   later changes (stream `tlast` gated with `tvalid`, the configured sizes of
   `ksv_struct` and `ksv_coef`, the base masking in `ksv_regs`), and their
   rerun had not finished either.
