@@ -97,8 +97,13 @@ instance with the same parameters share one module, and each run maps
 ``ksv_mont_iter`` once. Instance caching is marked experimental in the
 frontend. In the netlists we read, every instance of the shared module is
 connected to its own stage and the module keeps all its inputs in use (the
-first stage's constant carry input was not folded into it). A gate-level
-simulation is the check of its function.
+first stage's constant carry input was not folded into it). In a one-off
+check outside the make targets, we simulated the shared module of the
+``ksv_mont`` run with Icarus against the RTL of ``ksv_mont_iter`` on random
+operands for 398 cycles, comparing every output in every cycle, and found no
+mismatch. The same bench with the netlist's carry input tied low mismatched
+in every cycle. A gate-level simulation of the block remains the check of
+the whole netlist.
 
 The netlist database that the timing step reads is flat, because the flow's
 ``OPENROAD_HIERARCHICAL`` is off, so timing crosses module boundaries as in
