@@ -146,17 +146,26 @@ database step. They are read from the run's ``summary.txt``.
      - 1.7 GB
      - 2 min 18 s
      - 2.7 GB
-   * - ``make synth BUILD=lite``
+   * - ``make synth UNIT=ksv_top_syn BUILD=lite``
      - 1,175,021
      - 100 min 19 s
      - 2.9 GB
      - 3 min 4 s
      - 5.3 GB
+   * - ``make synth UNIT=ksv_top_syn BUILD=full``
+     - 1,828,410
+     - 99 min 13 s
+     - 4.3 GB
+     - 3 min 32 s
+     - 8.1 GB
 
 The ``ksv_out`` run mapped each of the 16 stages of its multiplier on its
 own, four to six minutes each. Yosys itself peaked at 1.6 GB for the whole
-lite block, and ABC took 2,332 s of its time. The whole block fits the machine, so we do not synthesize it
-unit by unit for the figures.
+lite block and 1.8 GB for the full one, and ABC took 2,332 s and 2,505 s of
+their time. The whole block fits the machine in both builds, so we do not
+synthesize it unit by unit for the figures. ``make synth BUILD=<build>`` runs
+the same synthesis as ``make synth UNIT=ksv_top_syn BUILD=<build>`` and then
+prints its row.
 
 RAM macros
 ----------
@@ -438,8 +447,17 @@ Area includes the macros.
      - worst setup slack (ps)
      - worst setup path
      - worst hold slack (ps)
+   * - whole block (full)
+     - ``make synth UNIT=ksv_top_syn BUILD=full``
+     - 1,828,410
+     - 305,354
+     - 276
+     - +210.1
+     - ``u_top.u_small.sub_twice_part_q[71]`` to ``reduced_q[253]`` (the
+       last reduction stage of ``ksv_small``)
+     - -2.3
    * - whole block (lite)
-     - ``make synth BUILD=lite``
+     - ``make synth UNIT=ksv_top_syn BUILD=lite``
      - 1,175,021
      - 197,198
      - 165
@@ -567,7 +585,9 @@ the configuration, and the dropped base bits below their alignments in
 ``ksv_regs``. Their rerun on the present RTL had not finished when these
 figures were recorded. The worst hold slack of the whole block is a
 ``ksv_small`` result flop that drives the write data of an intake macro of
-``ksv_acc`` directly, as in ``ksv_coef`` below.
+``ksv_acc`` directly, as in ``ksv_coef`` below. The worst setup path of the
+full block is the last reduction stage of ``ksv_small``, the same stage as
+in the flat ``ksv_small`` run, which has +353.2 ps there.
 
 The ``ksv_mont`` row is for the wrapper with the hierarchy kept and holds
 for both builds. An earlier flat run at the module's defaults (a one-bit

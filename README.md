@@ -110,7 +110,8 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 
 | unit | build | cells | macros | worst setup slack | make target |
 |---|---|---|---|---|---|
-| whole block | lite | 1,175,021 | 165 | +368 ps (RTL before three later changes, see known issues) | `make synth BUILD=lite` |
+| whole block | full | 1,828,410 | 276 | +210 ps (RTL before three later changes, see known issues) | `make synth UNIT=ksv_top_syn BUILD=full` |
+| whole block | lite | 1,175,021 | 165 | +368 ps (RTL before three later changes, see known issues) | `make synth UNIT=ksv_top_syn BUILD=lite` |
 | `ksv_regs` | full | 28,821 | 14 | +1,091 ps | `make synth UNIT=ksv_regs BUILD=full` |
 | `ksv_regs` | lite | 26,003 | 14 | +883 ps | `make synth UNIT=ksv_regs BUILD=lite` |
 | `ksv_struct` | both | 71,078 | 34 | +670 ps | `make synth UNIT=ksv_struct BUILD=full` |
@@ -126,8 +127,9 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 
 The whole block is synthesized as one run with the config and SDC of the
 unit runs, keeping its hierarchy so that the 16 identical stages of each
-Montgomery multiplier are mapped once (`doc/synthesis.rst`). The lite run
-took 100 minutes and peaked at 5.3 GB in its timing step. The synthesis
+Montgomery multiplier are mapped once (`doc/synthesis.rst`). Each build took
+about 100 minutes, and the full build peaked at 8.1 GB in its timing step.
+`make synth BUILD=<build>` runs the same synthesis and prints its row. The synthesis
 figures come from the timing step after synthesis, with ideal clocks.
 `ksv_glue` also passes layout (`make pnr UNIT=ksv_glue`, `doc/layout.rst`).
 
@@ -167,12 +169,11 @@ is reported and does not fail `make test`.
 - The memory self-test `tb_selftest_odd` does not check interleaved read
   data, because its tiny image seldom has two bursts of several beats in
   flight together. The other self-tests check it.
-- The whole-block synthesis of the full build had not finished when these
-  figures were recorded, so the full build has no whole-block figure yet. The
-  whole-block lite figure and both `ksv_out` rows are for the RTL before three
-  later changes (stream `tlast` gated with `tvalid`, the configured sizes of
-  `ksv_struct` and `ksv_coef`, the base masking in `ksv_regs`), and their
-  rerun had not finished either.
+- The whole-block figures of both builds and both `ksv_out` rows are for the
+  RTL before three later changes (stream `tlast` gated with `tvalid`, the
+  configured sizes of `ksv_struct` and `ksv_coef`, the base masking in
+  `ksv_regs`). Their rerun on the present RTL had not finished when these
+  figures were recorded.
 - The hierarchical runs rely on the slang frontend's instance caching, which
   the frontend marks experimental, to share one module among the stages of a
   multiplier. No gate-level simulation of such a netlist had finished when
@@ -182,7 +183,7 @@ is reported and does not fail `make test`.
   The whole-block run times such paths.
 - After synthesis, flops that drive macro pins directly show negative hold
   slack at the fast corner, -1.9 ps in `ksv_coef` and -2.3 ps in the whole
-  lite block, left to the hold repair after clock tree synthesis.
+  block, left to the hold repair after clock tree synthesis.
 - The low write and read address bits of the witness-cache data RAM each
   drive 64 macros, so the +316 ps margin of `ksv_gather` depends on how that
   net is buffered.
