@@ -571,23 +571,28 @@ Area includes the macros.
      - +37.8
    * - ``ksv_out`` (lite)
      - ``make synth UNIT=ksv_out BUILD=lite``
-     - 8,222
-     - 2,963
+     - 9,127
+     - 3,071
      - 21
-     - +1,290.7
-     - ``axis_b_rsp_i`` to ``perf_out_stall_o`` (port to port)
+     - +1,232.6
+     - ``row_valid_i`` to ``u_stream_a.count_q[5]`` (input port to the stream
+       count)
      - +38.4
 
-The whole-block and ``ksv_out`` rows are for the RTL before three later
-changes: the stream ``tlast`` gated with ``tvalid`` in ``ksv_out_stream``,
-the landing slots of ``ksv_struct`` and the sets of ``ksv_coef`` sized from
-the configuration, and the dropped base bits below their alignments in
-``ksv_regs``. Their rerun on the present RTL had not finished when these
-figures were recorded. The worst hold slack of the whole block is a
-``ksv_small`` result flop that drives the write data of an intake macro of
-``ksv_acc`` directly, as in ``ksv_coef`` below. The worst setup path of the
-full block is the last reduction stage of ``ksv_small``, the same stage as
-in the flat ``ksv_small`` run, which has +353.2 ps there.
+The whole-block rows and the full-build ``ksv_out`` row are for the RTL
+before three later changes: the stream ``tlast`` gated with ``tvalid`` in
+``ksv_out_stream``, the landing slots of ``ksv_struct`` and the sets of
+``ksv_coef`` sized from the configuration, and the dropped base bits below
+their alignments in ``ksv_regs``. Their rerun on the present RTL had not
+finished when these figures were recorded. The lite ``ksv_out`` row is for
+the present RTL with the hierarchy kept (8,222 cells and +1,290.7 ps flat on
+the earlier RTL).
+
+The worst hold slack of the whole block is a ``ksv_small`` result flop that
+drives the write data of an intake macro of ``ksv_acc`` directly, as in
+``ksv_coef`` below. The worst setup path of the full block is the last
+reduction stage of ``ksv_small``, the same stage as in the flat
+``ksv_small`` run, which has +353.2 ps there.
 
 The ``ksv_mont`` row is for the wrapper with the hierarchy kept and holds
 for both builds. An earlier flat run at the module's defaults (a one-bit
