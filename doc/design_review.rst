@@ -128,9 +128,9 @@ that its test checks.
        ``top_full_rate_long_row_window`` (0.963) and
        ``top_full_rate_wide_rows_window`` (0.958) pass. ``rate_one_entry``
        fails in both builds (0.579 full, 0.578 lite, against 0.85) and is in
-       the README's known issues. Its extra release delay is not located, and
-       table misses, the cost this finding is about, are suspected but not
-       measured.
+       the README's known issues. A traced run shows the cost this finding is
+       about: after a table miss the row's witness read waits for the fill,
+       and the rows behind it wait about 212 cycles at the head of the ring.
    * - DR10
      - Column 0 misses and its primary reads the 64-byte beat of elements 0
        and 1. Before the return, column 1 links to that primary. If the

@@ -144,15 +144,16 @@ is reported and does not fail `make test`.
 
 - `top_full_rate_one_entry`, `top_lite_rate_one_entry`: one entry per row
   in each of A, B and C at 300 cycles of memory latency runs at 0.579 (full)
-  and 0.578 (lite) nonzeros per cycle against the 0.85 that must hold. The
-  128-row ring of `ksv_acc` is full and refuses row opens: a row is released
-  about 550 cycles after its last entry leaves `ksv_struct`, where a witness
-  read and the pipelines account for about 380. The extra delay is not in
-  `ksv_struct` and has not been located. Table-coefficient misses in
-  `ksv_coef`, which hold the in-order release for a whole fill, are suspected
-  and not measured. Two fixes in `ksv_struct` (the slot policy at 300
-  cycles, and in a trial not kept, opening rows only eight rows ahead of the
-  emitter, 0.585) did not reach the target.
+  and 0.578 (lite) nonzeros per cycle against 0.85. A traced run of the full
+  build shows that a row waits on average 212 cycles at the head of the
+  128-row ring of `ksv_acc` behind an earlier row whose table coefficient
+  missed, because the witness read of an entry starts only once its
+  coefficient is known and rows are released in order. The pipeline itself
+  takes 347 cycles from the last entry to release. A trial with a 256-row
+  ring, not kept, reached 0.756, and the 256 gather tags, each held about 308
+  cycles at this latency, then cap the rate at 0.83. Starting the witness
+  read while the table fill is in flight would remove the wait and changes
+  the contract between `ksv_coef` and `ksv_gather`.
 - `struct_ring_one_a`: one-entry rows in a single matrix open one row per
   cycle, and the 128-row ring of `ksv_acc` keeps a row about 280 cycles after
   its last entry at 200 cycles of latency, so under the unit testbench's ring
