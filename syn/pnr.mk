@@ -8,7 +8,7 @@ PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk UNIT=$(1) BUILD=full \
               WORK_HOME=$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-unit pnr-corners pnr-check
+.PHONY: pnr pnr-unit pnr-resume pnr-corners pnr-check
 
 ifdef UNIT
 pnr: pnr-unit
@@ -25,6 +25,13 @@ pnr-unit:
 	rm -rf $(PNR_DIR)/$(UNIT)
 	@mkdir -p $(PNR_DIR)/$(UNIT)
 	TMPDIR=/tmp $(call PNR_FLOW,$(UNIT)) 2>&1 | tee $(PNR_DIR)/$(UNIT)/flow.log
+	@$(MAKE) --no-print-directory pnr-corners pnr-check UNIT=$(UNIT)
+
+# A run that was stopped, for example by the kernel when memory ran out, continues from its
+# last finished step.
+pnr-resume:
+	@test -d $(PNR_DIR)/$(UNIT)/results || { echo "pnr-resume: no run in $(PNR_DIR)/$(UNIT)"; exit 1; }
+	TMPDIR=/tmp $(call PNR_FLOW,$(UNIT)) 2>&1 | tee -a $(PNR_DIR)/$(UNIT)/flow.log
 	@$(MAKE) --no-print-directory pnr-corners pnr-check UNIT=$(UNIT)
 
 # The reset tree exists on the final database, so the per-corner run times the reset pins.

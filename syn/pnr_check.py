@@ -14,6 +14,7 @@ UNROUTED_COUNT = re.compile(r"unrouted_nets (\d+)$")
 UNROUTED_NAME = re.compile(r"unrouted_net (\S+)$")
 DRC_START = re.compile(r"violation type: (.+)$")
 DRC_DETAIL = re.compile(r"\s+(srcs|bbox|layer|comment):? .*$|\s+\S.*$")
+STEP_TIME = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. .* Peak memory: (\d+)KB\.$")
 
 
 class CheckError(Exception):
@@ -78,6 +79,26 @@ def count_drc(path):
     return violations
 
 
+def read_steps(logs):
+    seconds = 0.0
+    peak_kb = 0
+    steps = 0
+    for path in sorted(logs.glob("*.log")):
+        for line in path.read_text(errors="replace").splitlines():
+            if not line.startswith("Elapsed time:"):
+                continue
+            match = STEP_TIME.match(line)
+            if not match:
+                raise CheckError(f"unparsed line in {path.name}: {line!r}")
+            hours, minutes, secs, memory = match.groups()
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+            peak_kb = max(peak_kb, int(memory))
+            steps += 1
+    if not steps:
+        raise CheckError(f"no step times in {logs}")
+    return seconds, peak_kb
+
+
 def read_finish(path):
     lines = read_text(path)
     sections = set()
@@ -117,6 +138,7 @@ def check_run(run):
     finish_setup = read_finish(reports / "6_finish.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
     slack, unrouted, names = read_corners(reports / "6_corners.rpt")
+    seconds, peak_kb = read_steps(logs)
 
     row = {
         "unit": design,
@@ -127,6 +149,8 @@ def check_run(run):
         "unrouted": unrouted,
         "slack": slack,
         "flow": (finish["finish__timing__setup__ws"], finish["finish__timing__hold__ws"]),
+        "minutes": seconds / 60,
+        "peak_gb": peak_kb / 1024 / 1024,
         "faults": [],
     }
     if drc or route["detailedroute__route__drc_errors"]:
@@ -143,7 +167,8 @@ def check_run(run):
 
 def main(runs):
     header = f"{'unit':12} {'cells':>7} {'macros':>6} {'area um2':>9} {'drc':>4} {'unrouted':>8}"
-    header += "".join(f" {c + ' ' + k:>10}" for c in CORNERS for k in CHECKS) + "  result"
+    header += "".join(f" {c + ' ' + k:>10}" for c in CORNERS for k in CHECKS)
+    header += f" {'minutes':>7} {'peak GB':>7}  result"
     print(header)
     failed = 0
     for run in map(Path, runs):
@@ -156,6 +181,7 @@ def main(runs):
         line = f"{row['unit']:12} {row['cells']:7d} {row['macros']:6d} {row['area']:9.0f} "
         line += f"{row['drc']:4d} {row['unrouted']:8d}"
         line += "".join(f" {row['slack'][(c, k)]:10.2f}" for c in CORNERS for k in CHECKS)
+        line += f" {row['minutes']:7.0f} {row['peak_gb']:7.1f}"
         if row["faults"]:
             failed += 1
             line += "  FAIL " + ", ".join(row["faults"])
@@ -163,6 +189,7 @@ def main(runs):
             line += "  PASS"
         print(line)
     print("slack in ps at 2500 ps, reset pins timed, from reports/.../6_corners.rpt")
+    print("minutes: sum of the flow's step times, peak GB: largest step, from logs/.../*.log")
     return 1 if failed else 0
 
 
