@@ -15,14 +15,17 @@ the smallest configuration that keeps its structure.
 
 .. code-block:: text
 
-    make pnr UNIT=ksv_regs   # one unit, in build/pnr/ksv_regs/
-    make pnr                 # every unit and the glue, then the table
+    make pnr UNIT=ksv_regs          # one unit, in build/pnr/ksv_regs/
+    make pnr-resume UNIT=ksv_regs   # continue a stopped run of that unit
+    make pnr                        # every unit and the glue, then the table
 
 ``make pnr UNIT=<unit>`` clears ``build/pnr/<unit>/``, runs the flow to the
 end (``6_final.odb``), then ``syn/layout/corners.tcl`` on the final
 database, then ``syn/pnr_check.py``. ``make pnr`` does this for the nine
 runs below one after the other and prints one table. ``PNR_CORES`` sets
-the flow's thread count (default 2).
+the flow's thread count (default 2). ``make pnr-resume UNIT=<unit>`` keeps
+the folder and continues the flow from its last finished step, for a run
+that the kernel or a user has stopped, and then runs the same checks.
 
 Flow configuration
 ------------------
@@ -76,16 +79,20 @@ every configuration below elaborates there with no latch.
        named-context check.
    * - ``ksv_small``
      - ``ksv_small``
-     - ``ElemWidth`` 64 (256)
+     - ``ElemWidth`` 48 (256), core utilization 30%
      - none
-     - Four 16-bit digits and two 64-bit pieces keep every stage from the
-       digit products to the negation.
+     - Three 16-bit digits keep every stage from the digit products to the
+       negation, and the 80-bit sums still span two 64-bit pieces with the
+       carry between them. At 32 bits the sums fit one piece.
    * - ``ksv_mont``
      - ``ksv_mont``
-     - ``ElemWidth`` 64 (256)
+     - ``ElemWidth`` 32 (256)
      - none
-     - Four 16-bit digits and one 64-bit piece keep every stage of the
-       digit loop and the final subtraction.
+     - The unit accepts no fewer than two 16-bit digits. Two keep the
+       iteration fed from the entry stage, an iteration fed from another
+       iteration, the carry-save total and the final subtraction. The final
+       add is one 64-bit piece, as it is at 64 bits, so the carry select
+       between pieces (four at 256 bits) is not in the layout.
    * - ``ksv_gather``
      - ``ksv_gather_pnr``
      - ``NumTags`` 64 (256), ``WitnessCacheLines`` 512 (2,048)
@@ -101,11 +108,13 @@ every configuration below elaborates there with no latch.
        banks (rows x width) to flops.
    * - ``ksv_out``
      - ``ksv_out_pnr``
-     - ``OutDepth`` 16 (32), ``ElemWidth`` 64 (256)
+     - ``OutDepth`` 16 (32), ``ElemWidth`` 32 (256)
      - 1 / 39 (0 / 44)
      - The stream buffers stay in macros at 16 entries and go to flops at 8.
-       The checker's multiplier is ``ksv_mont`` at 64 bits as above, and
-       its retire RAM, whose width follows ``ElemWidth``, goes to flops.
+       Their width and that of the checker's input RAM do not follow
+       ``ElemWidth``. The checker's multiplier is ``ksv_mont`` at 32 bits
+       as above, and its retire RAM, whose width follows ``ElemWidth``,
+       goes to flops (it does so at 64 bits as well).
    * - ``ksv_struct``
      - ``ksv_struct_syn``
      - full
@@ -146,11 +155,14 @@ keeps the SDC of synthesis to the end, so this run sets
   ``report_tns``, ``report_wns``, ``report_worst_slack`` and
   ``report_check_types``;
 - ``reports/asap7/<unit>/base/5_route_drc.rpt``, the router's violations;
-- ``reports/asap7/<unit>/base/6_corners.rpt``.
+- ``reports/asap7/<unit>/base/6_corners.rpt``;
+- the step logs in ``logs/asap7/<unit>/base/``, whose time lines give the
+  run time (the sum over the steps) and the peak memory (the largest
+  step) of the table.
 
 A run fails on a missing report, metric or section, on a line of
-``6_corners.rpt`` or ``5_route_drc.rpt`` that it cannot parse, on any
-router DRC violation or unrouted net, and on negative setup or hold slack at
+``6_corners.rpt``, ``5_route_drc.rpt`` or a step log's time line that it
+cannot parse, on any router DRC violation or unrouted net, and on negative setup or hold slack at
 either corner.
 
 Results
@@ -179,7 +191,8 @@ The other runs have not reached the end of the flow. The figures below are
 the flow's worst slack over both corners at the last finished step of
 ``make pnr UNIT=<unit>`` (from ``logs/asap7/<unit>/base/<step>.json``),
 before detailed routing and before the reset pins are timed. They are not
-sign-off figures.
+sign-off figures. The ``ksv_regs`` row is from an earlier run at the same
+configuration on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -193,17 +206,17 @@ sign-off figures.
      - 31,065 / 14
      - global routing (``5_1_grt``)
      - +898.11 / +0.83
-     - detailed routing
+     - stopped in detailed routing after hours
    * - ``ksv_small``
-     - 33,603 / 0
+     - 26,490 / 0
      - global routing (``5_1_grt``)
-     - +555.53 / +18.28
-     - detailed routing
+     - +577.71 / +9.68
+     - stopped twice in detailed routing when memory ran out
    * - ``ksv_mont``
-     -
-     -
-     -
-     - not run
+     - 15,302 / 0
+     - global routing (``5_1_grt``)
+     - +488.80 / +46.99
+     - detailed routing
    * - ``ksv_gather``, ``ksv_acc``, ``ksv_out``
      -
      -
@@ -218,3 +231,14 @@ sign-off figures.
 The ``ksv_regs`` hold slack is small because its worst hold path ends at a
 job RAM macro (50 ps of library hold at the BC corner), which the flow's
 hold repair pads to just above zero (+0.05 ps after the clock tree).
+
+The machine was shared with synthesis, simulation and the other layout runs,
+and had 24 GB and no swap. The kernel stopped the ``ksv_small`` detailed
+router twice, with the router holding 7.8 GB, the largest single process at
+the time. The first attempt (``make pnr UNIT=ksv_small``) took 64 minutes
+to that point: 23 minutes to the end of global routing, then 14 minutes of
+pin access and 23 minutes for the router's first pass, which left 2,990
+violations. The second
+(``make pnr-resume UNIT=ksv_small``) repeated the router from the global
+route and was stopped after 36 minutes, at the end of the same pass. At the
+earlier ``ElemWidth`` of 64 the unit had 33,603 cells.

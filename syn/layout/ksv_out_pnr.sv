@@ -25,7 +25,7 @@ module ksv_out_pnr
   function automatic ksv_cfg_t layout_cfg(ksv_cfg_t build_cfg);
     ksv_cfg_t cfg = build_cfg;
     cfg.OutDepth = 16;
-    cfg.ElemWidth = 64;
+    cfg.ElemWidth = 32;
     return cfg;
   endfunction
 
