@@ -175,11 +175,18 @@ is reported and does not fail `make test`.
   return the old contents on a read of the address written in the same
   cycle. The fake macros' Liberty files state neither.
 - `make pnr` has laid out only the glue to the end (`doc/layout.rst`).
-  `ksv_regs` and `ksv_small` were still in detailed routing and `ksv_mont`,
-  `ksv_struct`, `ksv_coef`, `ksv_gather`, `ksv_acc` and `ksv_out` have not
+  On the shared machine the kernel stopped the `ksv_small` detailed router
+  (`ElemWidth` 48, 26,490 cells) twice when memory ran out, with the router
+  at 7.8 GB. `ksv_regs` was still in detailed routing after hours in an
+  earlier run. `ksv_mont` (`ElemWidth` 32) is in detailed routing, and
+  `ksv_out`, `ksv_struct`, `ksv_coef`, `ksv_gather` and `ksv_acc` have not
   been laid out. `ksv_struct` and `ksv_coef` take their sizes from package
   constants rather than from `ksv_cfg_t`, so they cannot be reduced for
   layout.
+- The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
+  multiplier in the `ksv_out` layout) has one 64-bit piece in its final
+  add, so the carry select between pieces is not laid out. It first appears
+  at 80 bits.
 - No gate-level simulation of the synthesized netlist has been run.
 - In `make formal` the row release check (depth 14) and the witness-cache
   tag check (depth 12) are bounded. The release of a complete head row is
