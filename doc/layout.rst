@@ -169,7 +169,9 @@ Results
 -------
 
 Slack is in ps at the 2.5 ns clock, from ``6_corners.rpt``. Each row was
-measured by ``make pnr UNIT=<unit>`` with ``PNR_CORES=2``.
+measured by ``make pnr UNIT=<unit>`` with ``PNR_CORES=2``, and run time and
+peak memory are those that ``syn/pnr_check.py`` prints. The machine was
+shared with synthesis, simulation and other layout runs at the time.
 
 .. list-table::
    :header-rows: 1
@@ -179,13 +181,25 @@ measured by ``make pnr UNIT=<unit>`` with ``PNR_CORES=2``.
      - DRC / unrouted
      - WC setup / hold
      - BC setup / hold
+     - run time / peak memory
      - result
    * - ``ksv_glue``
      - 1,419 / 0
      - 0 / 0
      - +1311.96 / +68.63
      - +1414.71 / +30.32
+     - not recorded
      - pass
+   * - ``ksv_mont``
+     - 15,302 / 0
+     - 0 / 0
+     - +552.49 / +92.21
+     - +1595.46 / +45.55
+     - 50 min / 4.5 GB
+     - pass
+
+Detailed routing took 39 of the 50 ``ksv_mont`` minutes. Its first pass
+left 2,127 violations, and three more passes cleared them.
 
 The other runs have not reached the end of the flow. The figures below are
 the flow's worst slack over both corners at the last finished step of
@@ -212,11 +226,6 @@ configuration on a loaded machine.
      - global routing (``5_1_grt``)
      - +577.71 / +9.68
      - stopped twice in detailed routing when memory ran out
-   * - ``ksv_mont``
-     - 15,302 / 0
-     - global routing (``5_1_grt``)
-     - +488.80 / +46.99
-     - detailed routing
    * - ``ksv_gather``, ``ksv_acc``, ``ksv_out``
      -
      -

@@ -106,6 +106,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | formal proofs | all pass | 12 of 12 runs pass: 6 proofs unbounded, 2 bounded (depth 12 and 14), 4 cover runs | `make formal` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | see the table below | `make synth UNIT=<unit> BUILD=<build>` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue and `ksv_mont` pass, the others not finished (see the layout table and known issues) | `make pnr UNIT=<unit>` |
 | `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 27 min 35 s (110 CPU minutes, so about an hour on 2 cores) | `.ci/run` |
 
 | unit | build | cells | macros | worst setup slack | make target |
@@ -124,8 +125,15 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 The block is synthesized unit by unit with one config and one SDC, because a
 flat run of well over a million cells would take eight to ten hours on this
 machine (`doc/synthesis.rst`). The synthesis figures come from the timing
-step after synthesis, with ideal clocks. `ksv_glue` also passes layout
-(`make pnr UNIT=ksv_glue`, `doc/layout.rst`).
+step after synthesis, with ideal clocks.
+
+Layout runs each unit at the reduced configuration of `doc/layout.rst`.
+Slack is in ps at 2.5 ns after routing, with the reset pins timed.
+
+| unit | configuration | cells / macros | DRC / unrouted | WC setup / hold | BC setup / hold | make target |
+|---|---|---|---|---|---|---|
+| glue | as synthesized | 1,419 / 0 | 0 / 0 | +1,312 / +69 | +1,415 / +30 | `make pnr UNIT=ksv_glue` |
+| `ksv_mont` | `ElemWidth` 32 | 15,302 / 0 | 0 / 0 | +552 / +92 | +1,595 / +46 | `make pnr UNIT=ksv_mont` |
 
 `make model` runs the two Murphi models of the gather protocol (no error or
 deadlock, `doc/models.rst`).
@@ -174,13 +182,12 @@ is reported and does not fail `make test`.
 - The simulation models of the macros hold read data between reads and
   return the old contents on a read of the address written in the same
   cycle. The fake macros' Liberty files state neither.
-- `make pnr` has laid out only the glue to the end (`doc/layout.rst`).
-  On the shared machine the kernel stopped the `ksv_small` detailed router
-  (`ElemWidth` 48, 26,490 cells) twice when memory ran out, with the router
-  at 7.8 GB. `ksv_regs` was still in detailed routing after hours in an
-  earlier run. `ksv_mont` (`ElemWidth` 32) is in detailed routing, and
-  `ksv_out`, `ksv_struct`, `ksv_coef`, `ksv_gather` and `ksv_acc` have not
-  been laid out. `ksv_struct` and `ksv_coef` take their sizes from package
+- `make pnr` has laid out only the glue and `ksv_mont` to the end
+  (`doc/layout.rst`). On the shared machine the kernel stopped the
+  `ksv_small` detailed router (`ElemWidth` 48, 26,490 cells) twice when
+  memory ran out, with the router at 7.8 GB. `ksv_regs` was still in
+  detailed routing after hours in an earlier run. `ksv_out`, `ksv_struct`,
+  `ksv_coef`, `ksv_gather` and `ksv_acc` have not been laid out. `ksv_struct` and `ksv_coef` take their sizes from package
   constants rather than from `ksv_cfg_t`, so they cannot be reduced for
   layout.
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
