@@ -29,7 +29,7 @@ build, and every simulation starts from random initial register values
    * - ``dv/top``
      - ``top_full``, ``top_lite``
      - ``ksv_top`` against the reference model, with the AXI4 memory (50 to
-       300 cycles, any return order, injected SLVERR and DECERR), the APB host
+       300 cycles, any return order, injected SLVERR, DECERR and EXOKAY), the APB host
        and stream sinks with random backpressure. Every row of every stream,
        each completion record, the checker result, the interrupt line and the
        performance counters are compared with the model
@@ -73,6 +73,20 @@ build, and every simulation starts from random initial register values
      - the formal harnesses under random stimulus, with their assumptions
        checked as assertions
 
+Reference model
+---------------
+
+The top-level model computes each job from the memory image and the
+descriptor as written to the registers, by these rules:
+
+- EXOKAY counts as success, SLVERR and DECERR as errors.
+- The address bits below each base's alignment are cleared before use.
+- Every cause in an entry is a cause of its row, so an entry with a table
+  index and a column both out of range accepts either status.
+- The model can stop at a row limit. After an abort the limit is the highest
+  row the abort can report, so a job of 2^32 - 1 rows is checked on the rows
+  below that bound only.
+
 Top-level test groups
 ---------------------
 
@@ -111,6 +125,77 @@ seed is fixed in the manifest for each test.
    * - ``perf_mixed``, ``perf_table_only``, ``perf_banded_cache``
      - the rate targets of the requirements on 2^14-row matrices, and the
        witness-cache hit rate (full build only for the banded case)
+   * - ``table_limit``, ``witness_limit``
+     - table indices 2^20 - 1 and 2^20 in a table of 2^20 elements, indices
+       with bits above bit 19 set, a table coefficient with ``table_len`` 0,
+       columns 2^32 - 1 and 2^31 of a witness of 2^32 elements, the last
+       element of odd witness lengths (2^32 - 1 and 33) and the first column
+       past it, and jobs with ``witness_len`` 0
+   * - ``coef_extremes``
+     - small coefficients -2^30, 2^30 - 1, -1, 0 and 1 and table values
+       p - 1, 0 and (p + 1) / 2 against elements 0, 1, p - 1 and p - 2, sums
+       that cancel to 0, on the odd moduli 2^63 + 1, 2^64 - 1, 2^254 + 1 and
+       2^255 - 1, with the checker on
+   * - ``rows_max``
+     - jobs of 2^32 - 1 rows, one aborted with the streams held and one ended
+       by a column error at row 50, then a job whose row pointers start at
+       entry indices 2^33 + 3, 2^36 and 2^40 + 12,345
+   * - ``unaligned_bases``
+     - jobs whose witness, table, row-pointer or entry bases have every bit
+       below their alignment set, one kind per job
+   * - ``same_row_causes``
+     - two causes on one row: in one entry (table index and column out of
+       range, table DECERR and witness SLVERR), in two matrices, a pointer
+       error beside an entry error, and both on row 0
+   * - ``context_switch``
+     - ten queued jobs that run back to back on the four contexts in turn,
+       on the same columns and table indices at other addresses, with an
+       error job and a job of no rows among them. Every read of the odd jobs
+       answers EXOKAY, and one of them meets a DECERR among those beats.
+   * - ``regs_counters``
+     - every performance counter of each job against the model and the
+       transfers seen at the ports, counters after a job of no rows and
+       after the record, writes with ``PSTRB`` 0 to a hole, to an RO
+       register, to a named context, to ``JOB_PUSH`` with the queue full and
+       to ``CMP_POP`` with the queue empty, and accesses with ``PADDR[1:0]``
+       and ``PPROT`` set
+
+Performance counters
+--------------------
+
+``regs_counters`` reads every counter after each job and checks it against
+the model and against transfers counted at the ports during the job. Jobs
+that end on an error are checked only on ``WIT_READS``, ``OUT_STALLS`` and
+``CYCLES``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - counter
+     - check
+   * - ``NONZEROS``, ``COEF_LOOKUPS``
+     - equal to the model's entries and table-coefficient entries
+   * - ``WIT_READS``
+     - equal to the read requests accepted on port 1. It also lies between
+       the distinct witness lines (full build) or columns (lite build) and
+       ``CACHE_LOOKUPS - CACHE_HITS`` (full) or the entries (lite).
+   * - ``COEF_MISSES``
+     - between the table reads accepted on port 0 and ``COEF_LOOKUPS``. The
+       table reads are at least the distinct table indices.
+   * - ``CACHE_LOOKUPS``, ``CACHE_HITS``, ``CACHE_MERGES``
+     - full build: lookups equal the entries, hits and merges together at
+       most the lookups. Lite build: 0.
+   * - ``OUT_STALLS``
+     - at least the cycles with a stalled stream and at most the sum of
+       stalled cycles over the three streams
+   * - ``CYCLES``
+     - at least the cycles from the first read on port 0 to the last stream
+       transfer, at most the cycles from the push to the rise of ``irq_o``
+       plus 2
+
+After a job of no rows every counter but ``CYCLES`` must read 0, and every
+counter must read the same 100 cycles after its record is popped.
 
 Seeds
 -----
@@ -364,3 +449,129 @@ on 2 cores. In that run ``test`` took 1,558 s with ``formal`` (385 s) and
 ``coverage`` 8 s. The two
 top-level builds, each one C++ function of the testbench's inlined main
 initial block, set the wall time of ``test``.
+
+The tests at the edges of the specification (``table_limit`` to
+``regs_counters``) were added after that run. Their 16 runs over both builds
+take 2 to 4 s each and 46 s of CPU time together, measured with
+``dv/run_tests.py -j 2`` on those tests.
+
+Gate-level test
+---------------
+
+``make gl BUILD=lite`` and ``make gl BUILD=full`` run two checks on the yosys
+netlist of the whole block, whose top is ``ksv_top_syn``. By default the
+netlist is the one that ``make synth UNIT=ksv_top_syn`` writes, and
+``NETLIST=<file>`` names another. Like ``make synth`` the target runs outside
+CI. ``dv/gl/run_gl.py`` runs both checks and fails on a missing netlist, cell
+model or tool, on a build error or on a failed check. It prints the wall
+time, CPU time and peak memory of every step. ``GL_ARGS`` passes options to
+it: ``--only xreset`` or ``--only top`` runs one check, ``--test NAME``
+another top-level test of the same build, and ``--memory-limit GB`` limits
+the address space of each process, so that a step too large for a shared
+machine fails alone.
+
+- The reset test (``dv/gl/ksv_gl_xreset.sv``) runs in Icarus with the
+  platform's ASAP7 cell models (the ``*RVT*.v`` files and ``empty.v``) and our
+  own macro models from ``rtl/macros``. Every flop, every macro word and the
+  reset input start at X. The clock runs, every input is idle (valids, readies
+  and data at 0), and reset is held low for 16 cycles and released. For the
+  next 500 cycles every control output is sampled on the falling clock edge:
+  ``pready_o``, ``pslverr_o``, ``irq_o``, ``m0_arvalid_o``, ``m0_rready_o``,
+  ``m1_arvalid_o``, ``m1_rready_o`` and ``tvalid`` and ``tlast`` of the three
+  streams. An X or Z on any of them fails the test, which prints each such
+  output with its first unknown cycle and its number of unknown cycles.
+  Icarus cannot read ``ksv_pkg``, so the testbench repeats the port widths,
+  and the runner fails on any port width warning.
+- The top-level test runs ``top_lite_basic`` or ``top_full_basic`` of
+  ``dv/top/tests.txt`` in Verilator on the netlist, with the case that its
+  manifest line builds, its seed and the flags of ``make test``.
+  ``dv/gl/ksv_gl_top.sv`` is a module named ``ksv_top`` with the RTL's
+  ``Cfg`` parameter and struct ports, which places the netlist's
+  ``ksv_top_syn`` and connects the fields as ``rtl/ksv_top_syn.sv`` does. Its
+  file list ``dv/gl/top.f`` leaves out the formal checkers, which
+  ``dv/top/full.f`` and ``lite.f`` bind into RTL hierarchy that the netlist
+  does not have, and the build defines ``KSV_GATE_LEVEL``. The netlist has
+  lost the ``Lite`` parameter, so ``BUILD`` must be the netlist's own build.
+
+The Verilator build does not read the platform's Verilog cell models. On
+the ``ksv_out`` netlist their UDP tables and specify blocks made Verilator
+need more memory and several times the C++ of plain models, and Verilator
+has only two states, so the X behaviour of those models adds nothing there.
+``dv/gl/lib_models.py`` therefore writes a two-state model of every cell from
+the function, ``ff`` and ``latch`` groups of the typical-corner Liberty
+files that synthesis mapped to, into ``build/gl/<build>/asap7_cells.v``. The
+integrated clock gates have no such model, so a netlist that uses one fails
+to build. We tried these models by hand on the ``ksv_out`` lite netlist in
+place of ``ksv_out`` in the RTL, where ``top_lite_basic`` passed.
+
+Verilator elaborates every instance of a module separately, and the whole
+block is far larger elaborated than in the netlist (the 16 digit stages of
+``ksv_mont`` share one module, for example). Every module under
+``ksv_top_syn`` is therefore built alone as a hierarchical block
+(``--hierarchical``, listed in ``build/gl/<build>/hier_blocks.vlt``), and
+``--flat`` turns that off.
+
+We checked that the reset test can fail. ``dv/gl/plant_fault.py`` writes a
+copy of a netlist in which one named flop loses its reset (the ASAP7 flop
+with reset and set is replaced by the plain flop with the same D, CLK and
+QN). We placed the ``ksv_out`` lite netlist in a stand-in ``ksv_top_syn``
+that ties the other outputs, and removed the reset of the stream A slice's
+valid flop. The test then reported ``sa_tvalid_o`` unknown in all 500
+cycles and failed. In the hierarchical netlist of the whole block the flop
+is named within its module, which the three streams share:
+
+.. code-block:: sh
+
+   python3 dv/gl/plant_fault.py NETLIST build/gl/planted.v 'u_slice\.out_valid_o' --module ksv_out_stream
+   make gl BUILD=lite NETLIST=build/gl/planted.v GL_ARGS="--only xreset"
+
+That run on the whole block has not been made, because each Icarus compile
+of it takes 11.4 GB.
+
+Results
+~~~~~~~
+
+The lite netlist was written by ``make synth UNIT=ksv_top_syn BUILD=lite``
+from a tree in which ``tlast`` was not yet gated with ``tvalid``. It holds
+537,876 cells and 82 macros in 51 modules, which elaborate to 1,174,856
+cells and 165 macros. We ran ``make gl BUILD=lite NETLIST=<copy>`` on the
+shared machine, one check at a time (``GL_ARGS="--only xreset
+--memory-limit 12"`` and ``GL_ARGS="--only top --memory-limit 10"``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - check
+     - result
+     - time and peak memory
+   * - reset test, lite
+     - fails: 10 of the 13 control outputs are known in all 500 cycles
+       after reset, and ``sa_tlast_o``, ``sb_tlast_o`` and ``sc_tlast_o``
+       are unknown in all 500
+     - Icarus compile 160 s and 11.4 GB, simulation 329 s and 4.6 GB
+   * - top-level test, lite
+     - not run, because its Verilator build did not finish
+     - the first Verilator pass peaks at 6.2 GB and keeps that memory
+       while the hierarchical blocks are built, two at a time at 3 GB or
+       more each. After 549 s the machine ran out of memory and the kernel
+       ended the build
+   * - both checks, full
+     - not run
+     - the full netlist was not ready, and it is larger than the lite one
+
+The three ``tlast`` outputs came from a register slice without a reset,
+which loads RAM data while it is empty. The RTL now gates ``tlast`` with
+``tvalid``, and a netlist of that RTL has not been through ``make gl``.
+
+Not checked by ``make gl``:
+
+- timing, because the netlist runs with zero delay and both simulators
+  ignore the cells' specify blocks and timing checks (``make synth`` and
+  ``make pnr`` check timing)
+- the data outputs (``prdata_o``, the AR fields, ``tdata`` and ``tuser``),
+  which may stay unknown while their valid is low
+- the routed netlist of ``make pnr``
+- X behaviour in the top-level test, because Verilator has two states and
+  starts from random values
+- every top-level test but one

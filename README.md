@@ -73,6 +73,7 @@ any of its targets fails.
 | `make model` | the Murphi models (`doc/models.rst`), outside CI |
 | `make synth` | synthesis and timing of every unit and the glue, `BUILD=full` or `lite`, or one unit with `UNIT=` (`doc/synthesis.rst`), outside CI |
 | `make pnr` | layout of every unit at its reduced configuration, or one unit with `UNIT=` (`doc/layout.rst`), outside CI |
+| `make gl` | the reset test from X in Icarus and one top-level test in Verilator on the `ksv_top_syn` netlist of `make synth`, `BUILD=full` or `lite`, or on `NETLIST=` (`doc/verification.rst`), outside CI |
 
 `.ci/run` installs ccache and the Python packages, checks that every tool
 of every target is present, runs `make ci` and fails if no test passed.
@@ -215,3 +216,10 @@ is reported and does not fail `make test`.
   function, because Verilator inlines every task of the testbench's main
   initial block into it. Those two builds set the wall time of `make test`
   on any number of cores.
+- The gate-level test (`make gl`) has not passed. On the lite netlist of the
+  whole block the reset test finds `sa_tlast_o`, `sb_tlast_o` and
+  `sc_tlast_o` unknown for 500 cycles after reset. That netlist was
+  synthesized before `tlast` was gated with `tvalid`, and a netlist of the
+  current RTL has not been tested. The top-level test on the netlist has not
+  run, because its Verilator build needs more memory than the shared machine
+  had, and the full netlist has not been run (`doc/verification.rst`).
