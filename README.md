@@ -188,9 +188,8 @@ is reported and does not fail `make test`.
   `ksv_small` detailed router (`ElemWidth` 48, 26,490 cells) twice when
   memory ran out, with the router at 7.8 GB. `ksv_regs` was still in
   detailed routing after hours in an earlier run. `ksv_out`, `ksv_struct`,
-  `ksv_coef`, `ksv_gather` and `ksv_acc` have not been laid out. `ksv_struct` and `ksv_coef` take their sizes from package
-  constants rather than from `ksv_cfg_t`, so they cannot be reduced for
-  layout.
+  `ksv_coef`, `ksv_gather` and `ksv_acc` have not been laid out. At their reduced configurations `ksv_struct` and `ksv_coef`
+  still have 67,279 and 88,708 cells after synthesis.
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
   add, so the carry select between pieces is not laid out. It first appears
