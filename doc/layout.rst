@@ -246,8 +246,9 @@ The synthesis step of the ``ksv_out`` layout configuration (the flow's
 ``synth`` target with ``syn/layout/config.mk`` and ``UNIT=ksv_out``) gives
 38,814 cells with 27 ``fakeregfile_32x46`` macros. The 39 macros of the
 table above are counted before optimization, and which 12 tiles synthesis
-removes has not been examined. A layout of that size would not have
-finished in the time left, so ``ksv_out`` was not started.
+removes has not been examined. The ``ksv_out`` layout has not been run,
+because the shared machine had already run out of memory twice on the
+smaller ``ksv_small``.
 
 The ``ksv_regs`` hold slack is small because its worst hold path ends at a
 job RAM macro (50 ps of library hold at the BC corner), which the flow's
