@@ -95,17 +95,22 @@ every configuration below elaborates there with no latch.
        between pieces (four at 256 bits) is not in the layout.
    * - ``ksv_gather``
      - ``ksv_gather_pnr``
-     - ``NumTags`` 64 (256), ``WitnessCacheLines`` 512 (2,048)
-     - 7 / 41 (7 / 118)
-     - At 32 tags the per-tag witness RAM goes to flops. 512 lines keep the
-       line RAM and the data RAM in macros and every hit, miss and merge
-       path.
+     - ``NumTags`` 16 (256), ``WitnessCacheLines`` 512 (2,048), core
+       utilization 30%, placement density 0.50, hold margin 20 ps
+     - 8 / 49 (7 / 118)
+     - 512 lines keep the line RAM and the data RAM in macros and every hit,
+       miss and merge path. At 16 tags the per-tag witness RAMs and the
+       Montgomery context RAM stay in macros, and they go to flops at 8. The
+       small-path context RAM (16 x 66) goes to flops, the one RAM that
+       changes kind, which saves about 13,000 cells against 64 tags.
    * - ``ksv_acc``
      - ``ksv_acc_pnr``
-     - ``NumOpenRows`` 64 (128), ``ElemWidth`` 128 (256)
-     - 1 / 31 (1 / 60)
-     - The four lanes stay. Fewer rows or a narrower element take the lane
-       banks (rows x width) to flops.
+     - ``NumOpenRows`` 32 (128), ``ElemWidth`` 144 (256), core
+       utilization 30%, placement density 0.50
+     - 1 / 55 (1 / 60)
+     - The four lanes and four loop stages stay. A lane bank (rows x width)
+       must stay above 4,096 bits, so 32 rows need more than 128 bits, and
+       144 is the next multiple of 16. The adder keeps three 64-bit pieces.
    * - ``ksv_out``
      - ``ksv_out_pnr``
      - ``OutDepth`` 16 (32), ``ElemWidth`` 32 (256)
@@ -231,7 +236,12 @@ configuration on a loaded machine.
      - global routing (``5_1_grt``)
      - +577.71 / +9.68
      - stopped twice in detailed routing when memory ran out
-   * - ``ksv_gather``, ``ksv_acc``, ``ksv_out``
+   * - ``ksv_gather``
+     - 69,765 / 49 after the clock tree
+     - global routing (``5_1_grt``)
+     - +493.16 / -8.85
+     - stopped in detailed routing when memory ran out, at 13.7 GB
+   * - ``ksv_acc``, ``ksv_out``
      -
      -
      -
@@ -241,6 +251,15 @@ configuration on a loaded machine.
      -
      -
      - not run
+
+The ``ksv_gather`` run took 1 h 36 min to the end of global routing, 49
+minutes of it in global routing, and peaked at 2.2 GB there. Its detailed
+router reached 10% of the first pass with no violation in 38 minutes. The
+flow's hold repair had reached +0.18 ps before global routing, and the
+reroute of its 295 buffers took hold back to -8.85 ps at 8 endpoints, so
+``syn/layout/ksv_gather.mk`` now asks for a 20 ps hold margin, which no run
+has used yet. The synthesis step of ``make pnr UNIT=ksv_gather`` gives
+51,177 cells and that of ``make pnr UNIT=ksv_acc`` 48,570.
 
 The synthesis step of the ``ksv_out`` layout configuration (the flow's
 ``synth`` target with ``syn/layout/config.mk`` and ``UNIT=ksv_out``) gives
