@@ -468,7 +468,9 @@ shared machine, one check at a time (``GL_ARGS="--only xreset
        ended the build
    * - both checks, full
      - not run
-     - the full netlist was not ready, and it is larger than the lite one
+     - the full netlist came late in the session. It holds 649,787 cells in
+       60 modules, 1,828,134 elaborated, by the runner's count, and the lite
+       compile in Icarus had already taken 11.4 GB of the machine's 23 GB
 
 The three ``tlast`` outputs came from a register slice without a reset,
 which loads RAM data while it is empty. The RTL now gates ``tlast`` with
