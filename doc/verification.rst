@@ -411,8 +411,10 @@ has only two states, so the X behaviour of those models adds nothing there.
 the function, ``ff`` and ``latch`` groups of the typical-corner Liberty
 files that synthesis mapped to, into ``build/gl/<build>/asap7_cells.v``. The
 integrated clock gates have no such model, so a netlist that uses one fails
-to build. We tried these models by hand on the ``ksv_out`` lite netlist in
-place of ``ksv_out`` in the RTL, where ``top_lite_basic`` passed.
+to build. We tried the whole top-level path of ``make gl`` (shim, file list
+and these models) on a stand-in netlist, the RTL ``ksv_top_syn`` with its
+``ksv_top`` renamed and the ``ksv_out`` lite netlist in place of
+``ksv_out``, where ``top_lite_basic`` passed in 1,600 cycles.
 
 Verilator elaborates every instance of a module separately, and the whole
 block is far larger elaborated than in the netlist (the 16 digit stages of
