@@ -146,6 +146,12 @@ database step. They are read from the run's ``summary.txt``.
      - 1.7 GB
      - 2 min 18 s
      - 2.7 GB
+   * - ``make synth UNIT=ksv_out BUILD=full``
+     - 571,390
+     - 5 min 19 s
+     - 1.5 GB
+     - 1 min 3 s
+     - 2.7 GB
    * - ``make synth UNIT=ksv_top_syn BUILD=lite``
      - 1,175,021
      - 100 min 19 s
@@ -159,8 +165,9 @@ database step. They are read from the run's ``summary.txt``.
      - 3 min 32 s
      - 8.1 GB
 
-The ``ksv_out`` run mapped each of the 16 stages of its multiplier on its
-own, four to six minutes each. Yosys itself peaked at 1.6 GB for the whole
+The ``ksv_out`` run before instance caching, on the earlier RTL, mapped
+each of the 16 stages of its multiplier on its own, four to six minutes
+each, and reached +755.4 ps. Yosys itself peaked at 1.6 GB for the whole
 lite block and 1.8 GB for the full one, and ABC took 2,332 s and 2,505 s of
 their time. The whole block fits the machine in both builds, so we do not
 synthesize it unit by unit for the figures. ``make synth BUILD=<build>`` runs
@@ -560,14 +567,13 @@ Area includes the macros.
        (modulus register to the accumulator)
      - +48.7
    * - ``ksv_out``
-     - ``make synth UNIT=ksv_out BUILD=full SYNTH_HIERARCHICAL=1``, before
-       instance caching
-     - 576,748
-     - 75,276
+     - ``make synth UNIT=ksv_out BUILD=full``
+     - 571,390
+     - 74,692
      - 44
-     - +755.4
-     - ``out_valid_o`` of the checker multiplier's stage 0 to ``acc_sum_q[79]``
-       of stage 1
+     - +754.9
+     - ``out_valid_o`` of one stage of the checker multiplier to
+       ``acc_sum_q[79]`` of the next
      - +37.8
    * - ``ksv_out`` (lite)
      - ``make synth UNIT=ksv_out BUILD=lite``
@@ -579,14 +585,13 @@ Area includes the macros.
        count)
      - +38.4
 
-The whole-block rows and the full-build ``ksv_out`` row are for the RTL
-before three later changes: the stream ``tlast`` gated with ``tvalid`` in
+The whole-block rows are for the RTL before three later changes: the stream ``tlast`` gated with ``tvalid`` in
 ``ksv_out_stream``, the landing slots of ``ksv_struct`` and the sets of
 ``ksv_coef`` sized from the configuration, and the dropped base bits below
 their alignments in ``ksv_regs``. Their rerun on the present RTL had not
-finished when these figures were recorded. The lite ``ksv_out`` row is for
-the present RTL with the hierarchy kept (8,222 cells and +1,290.7 ps flat on
-the earlier RTL).
+finished when these figures were recorded. Both ``ksv_out`` rows are for
+the present RTL with the hierarchy kept (the lite build gave 8,222 cells and
++1,290.7 ps flat on the earlier RTL).
 
 The worst hold slack of the whole block is a ``ksv_small`` result flop that
 drives the write data of an intake macro of ``ksv_acc`` directly, as in

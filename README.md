@@ -121,7 +121,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | `ksv_gather` | lite | 50,662 | 30 | +712 ps | `make synth UNIT=ksv_gather BUILD=lite` |
 | `ksv_small` | both | 115,132 | 0 | +353 ps | `make synth UNIT=ksv_small BUILD=full` |
 | `ksv_mont` | both | 563,903 | 0 | +853 ps | `make synth UNIT=ksv_mont BUILD=lite` |
-| `ksv_out` | full | 576,748 | 44 | +755 ps | `make synth UNIT=ksv_out BUILD=full SYNTH_HIERARCHICAL=1` (before instance caching) |
+| `ksv_out` | full | 571,390 | 44 | +755 ps | `make synth UNIT=ksv_out BUILD=full` |
 | `ksv_out` | lite | 9,127 | 21 | +1,233 ps | `make synth UNIT=ksv_out BUILD=lite` |
 | glue (`ksv_rst_sync`, `ksv_axi_rd_mux`) | both | 1,567 | 0 | +1,363 ps | `make synth UNIT=ksv_glue BUILD=full` |
 
@@ -169,11 +169,11 @@ is reported and does not fail `make test`.
 - The memory self-test `tb_selftest_odd` does not check interleaved read
   data, because its tiny image seldom has two bursts of several beats in
   flight together. The other self-tests check it.
-- The whole-block figures of both builds and the full-build `ksv_out` row are
-  for the RTL before three later changes (stream `tlast` gated with `tvalid`, the
-  configured sizes of `ksv_struct` and `ksv_coef`, the base masking in
-  `ksv_regs`). Their rerun on the present RTL had not finished when these
-  figures were recorded.
+- The whole-block figures of both builds are for the RTL before three later
+  changes (stream `tlast` gated with `tvalid`, the configured sizes of
+  `ksv_struct` and `ksv_coef`, the base masking in `ksv_regs`). Their rerun
+  on the present RTL had not finished when these figures were recorded. The
+  `ksv_regs`, `ksv_struct` and `ksv_coef` rows also predate these changes.
 - The hierarchical runs rely on the slang frontend's instance caching, which
   the frontend marks experimental, to share one module among the stages of a
   multiplier. No gate-level simulation of such a netlist had finished when
