@@ -142,8 +142,7 @@ seed is fixed in the manifest for each test.
        entry indices 2^33 + 3, 2^36 and 2^40 + 12,345
    * - ``unaligned_bases``
      - jobs whose witness, table, row-pointer or entry bases have every bit
-       below their alignment set, one kind per job (fails, see the README's
-       known issues)
+       below their alignment set, one kind per job
    * - ``same_row_causes``
      - two causes on one row: in one entry (table index and column out of
        range, table DECERR and witness SLVERR), in two matrices, a pointer
@@ -455,3 +454,124 @@ The tests at the edges of the specification (``table_limit`` to
 ``regs_counters``) were added after that run. Their 16 runs over both builds
 take 2 to 4 s each and 46 s of CPU time together, measured with
 ``dv/run_tests.py -j 2`` on those tests.
+
+Gate-level test
+---------------
+
+``make gl BUILD=lite`` and ``make gl BUILD=full`` run two checks on the yosys
+netlist of the whole block, whose top is ``ksv_top_syn``. By default the
+netlist is the one that ``make synth UNIT=ksv_top_syn`` writes, and
+``NETLIST=<file>`` names another. Like ``make synth`` the target runs outside
+CI. ``dv/gl/run_gl.py`` runs both checks and fails on a missing netlist, cell
+model or tool, on a build error or on a failed check. It prints the wall
+time, CPU time and peak memory of every step. ``GL_ARGS`` passes options to
+it: ``--only xreset`` or ``--only top`` runs one check, ``--test NAME``
+another top-level test of the same build, and ``--memory-limit GB`` limits
+the address space of each process, so that a step too large for a shared
+machine fails alone.
+
+- The reset test (``dv/gl/ksv_gl_xreset.sv``) runs in Icarus with the
+  platform's ASAP7 cell models (the ``*RVT*.v`` files and ``empty.v``) and our
+  own macro models from ``rtl/macros``. Every flop, every macro word and the
+  reset input start at X. The clock runs, every input is idle (valids, readies
+  and data at 0), and reset is held low for 16 cycles and released. For the
+  next 500 cycles every control output is sampled on the falling clock edge:
+  ``pready_o``, ``pslverr_o``, ``irq_o``, ``m0_arvalid_o``, ``m0_rready_o``,
+  ``m1_arvalid_o``, ``m1_rready_o`` and ``tvalid`` and ``tlast`` of the three
+  streams. An X or Z on any of them fails the test, which prints each such
+  output with its first unknown cycle and its number of unknown cycles.
+  Icarus cannot read ``ksv_pkg``, so the testbench repeats the port widths,
+  and the runner fails on any port width warning.
+- The top-level test runs ``top_lite_basic`` or ``top_full_basic`` of
+  ``dv/top/tests.txt`` in Verilator on the netlist, with the case that its
+  manifest line builds, its seed and the flags of ``make test``.
+  ``dv/gl/ksv_gl_top.sv`` is a module named ``ksv_top`` with the RTL's
+  ``Cfg`` parameter and struct ports, which places the netlist's
+  ``ksv_top_syn`` and connects the fields as ``rtl/ksv_top_syn.sv`` does. Its
+  file list ``dv/gl/top.f`` leaves out the formal checkers, which
+  ``dv/top/full.f`` and ``lite.f`` bind into RTL hierarchy that the netlist
+  does not have, and the build defines ``KSV_GATE_LEVEL``. The netlist has
+  lost the ``Lite`` parameter, so ``BUILD`` must be the netlist's own build.
+
+The Verilator build does not read the platform's Verilog cell models. On
+the ``ksv_out`` netlist their UDP tables and specify blocks made Verilator
+need more memory and several times the C++ of plain models, and Verilator
+has only two states, so the X behaviour of those models adds nothing there.
+``dv/gl/lib_models.py`` therefore writes a two-state model of every cell from
+the function, ``ff`` and ``latch`` groups of the typical-corner Liberty
+files that synthesis mapped to, into ``build/gl/<build>/asap7_cells.v``. The
+integrated clock gates have no such model, so a netlist that uses one fails
+to build. We tried these models by hand on the ``ksv_out`` lite netlist in
+place of ``ksv_out`` in the RTL, where ``top_lite_basic`` passed.
+
+Verilator elaborates every instance of a module separately, and the whole
+block is far larger elaborated than in the netlist (the 16 digit stages of
+``ksv_mont`` share one module, for example). Every module under
+``ksv_top_syn`` is therefore built alone as a hierarchical block
+(``--hierarchical``, listed in ``build/gl/<build>/hier_blocks.vlt``), and
+``--flat`` turns that off.
+
+We checked that the reset test can fail. ``dv/gl/plant_fault.py`` writes a
+copy of a netlist in which one named flop loses its reset (the ASAP7 flop
+with reset and set is replaced by the plain flop with the same D, CLK and
+QN). We placed the ``ksv_out`` lite netlist in a stand-in ``ksv_top_syn``
+that ties the other outputs, and removed the reset of the stream A slice's
+valid flop. The test then reported ``sa_tvalid_o`` unknown in all 500
+cycles and failed. In the hierarchical netlist of the whole block the flop
+is named within its module, which the three streams share:
+
+.. code-block:: sh
+
+   python3 dv/gl/plant_fault.py NETLIST build/gl/planted.v 'u_slice\.out_valid_o' --module ksv_out_stream
+   make gl BUILD=lite NETLIST=build/gl/planted.v GL_ARGS="--only xreset"
+
+That run on the whole block has not been made, because each Icarus compile
+of it takes 11.4 GB.
+
+Results
+~~~~~~~
+
+The lite netlist was written by ``make synth UNIT=ksv_top_syn BUILD=lite``
+from a tree in which ``tlast`` was not yet gated with ``tvalid``. It holds
+537,876 cells and 82 macros in 51 modules, which elaborate to 1,174,856
+cells and 165 macros. We ran ``make gl BUILD=lite NETLIST=<copy>`` on the
+shared machine, one check at a time (``GL_ARGS="--only xreset
+--memory-limit 12"`` and ``GL_ARGS="--only top --memory-limit 10"``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - check
+     - result
+     - time and peak memory
+   * - reset test, lite
+     - fails: 10 of the 13 control outputs are known in all 500 cycles
+       after reset, and ``sa_tlast_o``, ``sb_tlast_o`` and ``sc_tlast_o``
+       are unknown in all 500
+     - Icarus compile 160 s and 11.4 GB, simulation 329 s and 4.6 GB
+   * - top-level test, lite
+     - not run, because its Verilator build did not finish
+     - the first Verilator pass peaks at 6.2 GB and keeps that memory
+       while the hierarchical blocks are built, two at a time at 3 GB or
+       more each. After 549 s the machine ran out of memory and the kernel
+       ended the build
+   * - both checks, full
+     - not run
+     - the full netlist was not ready, and it is larger than the lite one
+
+The three ``tlast`` outputs came from a register slice without a reset,
+which loads RAM data while it is empty. The RTL now gates ``tlast`` with
+``tvalid``, and a netlist of that RTL has not been through ``make gl``.
+
+Not checked by ``make gl``:
+
+- timing, because the netlist runs with zero delay and both simulators
+  ignore the cells' specify blocks and timing checks (``make synth`` and
+  ``make pnr`` check timing)
+- the data outputs (``prdata_o``, the AR fields, ``tdata`` and ``tuser``),
+  which may stay unknown while their valid is low
+- the routed netlist of ``make pnr``
+- X behaviour in the top-level test, because Verilator has two states and
+  starts from random values
+- every top-level test but one

@@ -73,6 +73,7 @@ any of its targets fails.
 | `make model` | the Murphi models (`doc/models.rst`), outside CI |
 | `make synth` | synthesis and timing of the whole block, `BUILD=full` or `lite`, or of one unit with `UNIT=` (`doc/synthesis.rst`), outside CI |
 | `make pnr` | layout of every unit at its reduced configuration, or one unit with `UNIT=` (`doc/layout.rst`), outside CI |
+| `make gl` | the reset test from X in Icarus and one top-level test in Verilator on the `ksv_top_syn` netlist of `make synth`, `BUILD=full` or `lite`, or on `NETLIST=` (`doc/verification.rst`), outside CI |
 
 `.ci/run` installs ccache and the Python packages, checks that every tool
 of every target is present, runs `make ci` and fails if no test passed.
@@ -106,6 +107,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | formal proofs | all pass | 12 of 12 runs pass: 6 proofs unbounded, 2 bounded (depth 12 and 14), 4 cover runs | `make formal` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | see the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue and `ksv_mont` pass, the others not finished (see the layout table and known issues) | `make pnr UNIT=<unit>` |
 | `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 27 min 35 s (110 CPU minutes, so about an hour on 2 cores) | `.ci/run` |
 
 | unit | build | cells | macros | worst setup slack | make target |
@@ -131,7 +133,14 @@ Montgomery multiplier are mapped once (`doc/synthesis.rst`). Each build took
 about 100 minutes, and the full build peaked at 8.1 GB in its timing step.
 `make synth BUILD=<build>` runs the same synthesis and prints its row. The synthesis
 figures come from the timing step after synthesis, with ideal clocks.
-`ksv_glue` also passes layout (`make pnr UNIT=ksv_glue`, `doc/layout.rst`).
+
+Layout runs each unit at the reduced configuration of `doc/layout.rst`.
+Slack is in ps at 2.5 ns after routing, with the reset pins timed.
+
+| unit | configuration | cells / macros | DRC / unrouted | WC setup / hold | BC setup / hold | make target |
+|---|---|---|---|---|---|---|
+| glue | as synthesized | 1,419 / 0 | 0 / 0 | +1,312 / +69 | +1,415 / +30 | `make pnr UNIT=ksv_glue` |
+| `ksv_mont` | `ElemWidth` 32 | 15,302 / 0 | 0 / 0 | +552 / +92 | +1,595 / +46 | `make pnr UNIT=ksv_mont` |
 
 `make model` runs the two Murphi models of the gather protocol (no error or
 deadlock, `doc/models.rst`).
@@ -143,15 +152,16 @@ is reported and does not fail `make test`.
 
 - `top_full_rate_one_entry`, `top_lite_rate_one_entry`: one entry per row
   in each of A, B and C at 300 cycles of memory latency runs at 0.579 (full)
-  and 0.578 (lite) nonzeros per cycle against the 0.85 that must hold. The
-  128-row ring of `ksv_acc` is full and refuses row opens: a row is released
-  about 550 cycles after its last entry leaves `ksv_struct`, where a witness
-  read and the pipelines account for about 380. The extra delay is not in
-  `ksv_struct` and has not been located. Table-coefficient misses in
-  `ksv_coef`, which hold the in-order release for a whole fill, are suspected
-  and not measured. Two fixes in `ksv_struct` (the slot policy at 300
-  cycles, and in a trial not kept, opening rows only eight rows ahead of the
-  emitter, 0.585) did not reach the target.
+  and 0.578 (lite) nonzeros per cycle against 0.85. A traced run of the full
+  build shows that a row waits on average 212 cycles at the head of the
+  128-row ring of `ksv_acc` behind an earlier row whose table coefficient
+  missed, because the witness read of an entry starts only once its
+  coefficient is known and rows are released in order. The pipeline itself
+  takes 347 cycles from the last entry to release. A trial with a 256-row
+  ring, not kept, reached 0.756, and the 256 gather tags, each held about 308
+  cycles at this latency, then cap the rate at 0.83. Starting the witness
+  read while the table fill is in flight would remove the wait and changes
+  the contract between `ksv_coef` and `ksv_gather`.
 - `struct_ring_one_a`: one-entry rows in a single matrix open one row per
   cycle, and the 128-row ring of `ksv_acc` keeps a row about 280 cycles after
   its last entry at 200 cycles of latency, so under the unit testbench's ring
@@ -159,13 +169,6 @@ is reported and does not fail `make test`.
   One entry per cycle on such rows needs about 290 open rows at 200 cycles and
   390 at 300. Without the ring limit the unit streams them at one entry per
   cycle at 200 and 300 cycles (`struct_rate_one_a_300` and others).
-- `top_full_unaligned_bases`, `top_lite_unaligned_bases`: bases with bits
-  below their alignment set are not ignored as the specification states.
-  Table reads go out at the unaligned address (one crosses a 1 KiB
-  boundary), and low bits in a row-pointer or entry base stop the
-  simulation on an assertion in `ksv_struct_stream`. Low bits of the
-  witness base are ignored. Aligned bases, which the specification requires,
-  are not affected.
 - The memory self-test `tb_selftest_odd` does not check interleaved read
   data, because its tiny image seldom has two bursts of several beats in
   flight together. The other self-tests check it.
@@ -190,12 +193,17 @@ is reported and does not fail `make test`.
 - The simulation models of the macros hold read data between reads and
   return the old contents on a read of the address written in the same
   cycle. The fake macros' Liberty files state neither.
-- `make pnr` has laid out only the glue to the end (`doc/layout.rst`).
-  `ksv_regs` and `ksv_small` were still in detailed routing and `ksv_mont`,
-  `ksv_struct`, `ksv_coef`, `ksv_gather`, `ksv_acc` and `ksv_out` have not
-  been laid out. `ksv_struct` and `ksv_coef` take their sizes from package
-  constants rather than from `ksv_cfg_t`, so they cannot be reduced for
-  layout.
+- `make pnr` has laid out only the glue and `ksv_mont` to the end
+  (`doc/layout.rst`). On the shared machine the kernel stopped the
+  `ksv_small` detailed router (`ElemWidth` 48, 26,490 cells) twice when
+  memory ran out, with the router at 7.8 GB. `ksv_regs` was still in
+  detailed routing after hours in an earlier run. `ksv_out`, `ksv_struct`,
+  `ksv_coef`, `ksv_gather` and `ksv_acc` have not been laid out. At their reduced configurations `ksv_struct` and `ksv_coef`
+  still have 67,279 and 88,708 cells after synthesis.
+- The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
+  multiplier in the `ksv_out` layout) has one 64-bit piece in its final
+  add, so the carry select between pieces is not laid out. It first appears
+  at 80 bits.
 - No gate-level simulation of the synthesized netlist has been run.
 - In `make formal` the row release check (depth 14) and the witness-cache
   tag check (depth 12) are bounded. The release of a complete head row is
@@ -217,3 +225,10 @@ is reported and does not fail `make test`.
   function, because Verilator inlines every task of the testbench's main
   initial block into it. Those two builds set the wall time of `make test`
   on any number of cores.
+- The gate-level test (`make gl`) has not passed. On the lite netlist of the
+  whole block the reset test finds `sa_tlast_o`, `sb_tlast_o` and
+  `sc_tlast_o` unknown for 500 cycles after reset. That netlist was
+  synthesized before `tlast` was gated with `tvalid`, and a netlist of the
+  current RTL has not been tested. The top-level test on the netlist has not
+  run, because its Verilator build needs more memory than the shared machine
+  had, and the full netlist has not been run (`doc/verification.rst`).
