@@ -131,8 +131,9 @@ The whole block is synthesized as one run with the config and SDC of the
 unit runs, keeping its hierarchy so that the 16 identical stages of each
 Montgomery multiplier are mapped once (`doc/synthesis.rst`). Each build took
 about 100 minutes, and the full build peaked at 8.1 GB in its timing step.
-`make synth BUILD=<build>` runs the same synthesis and prints its row. The synthesis
-figures come from the timing step after synthesis, with ideal clocks.
+`make synth BUILD=<build>` runs the same synthesis and prints its row. The
+synthesis figures come from the timing step after synthesis, with ideal
+clocks.
 
 Layout runs each unit at the reduced configuration of `doc/layout.rst`.
 Slack is in ps at 2.5 ns after routing, with the reset pins timed.
@@ -179,8 +180,9 @@ is reported and does not fail `make test`.
   `ksv_regs`, `ksv_struct` and `ksv_coef` rows also predate these changes.
 - The hierarchical runs rely on the slang frontend's instance caching, which
   the frontend marks experimental, to share one module among the stages of a
-  multiplier. No gate-level simulation of such a netlist had finished when
-  these figures were recorded.
+  multiplier. A random simulation of the shared stage against its RTL showed
+  no mismatch (`doc/synthesis.rst`), and no gate-level simulation of a whole
+  netlist built this way has passed.
 - The unit runs put 500 ps of input and output delay on every unit port, so
   there a combinational path that crosses two units is not timed as one path.
   The whole-block run times such paths.
