@@ -152,11 +152,11 @@ database step. They are read from the run's ``summary.txt``.
      - 1.5 GB
      - 1 min 3 s
      - 2.7 GB
-   * - ``make synth UNIT=ksv_top_syn BUILD=lite``
-     - 1,175,021
-     - 100 min 19 s
+   * - ``make synth BUILD=lite``
+     - 1,176,444
+     - 62 min 52 s
      - 2.9 GB
-     - 3 min 4 s
+     - 2 min 23 s
      - 5.3 GB
    * - ``make synth UNIT=ksv_top_syn BUILD=full``
      - 1,828,410
@@ -464,12 +464,12 @@ Area includes the macros.
        last reduction stage of ``ksv_small``)
      - -2.3
    * - whole block (lite)
-     - ``make synth UNIT=ksv_top_syn BUILD=lite``
-     - 1,175,021
-     - 197,198
+     - ``make synth BUILD=lite``
+     - 1,176,444
+     - 197,274
      - 165
-     - +367.8
-     - ``u_top.u_coef.u_fill.state_q[3]`` to a tag flop of way 0 of the
+     - +378.5
+     - ``u_top.u_coef.u_fill.state_q[25]`` to a tag flop of way 2 of the
        coefficient cache
      - -2.3
    * - ``ksv_coef``
@@ -585,11 +585,12 @@ Area includes the macros.
        count)
      - +38.4
 
-The whole-block rows are for the RTL before three later changes: the stream ``tlast`` gated with ``tvalid`` in
+The full whole-block row is for the RTL before three later changes: the stream ``tlast`` gated with ``tvalid`` in
 ``ksv_out_stream``, the landing slots of ``ksv_struct`` and the sets of
 ``ksv_coef`` sized from the configuration, and the dropped base bits below
-their alignments in ``ksv_regs``. Their rerun on the present RTL had not
-finished when these figures were recorded. Both ``ksv_out`` rows are for
+their alignments in ``ksv_regs``. On that RTL the lite block gave
+1,175,021 cells and +367.8 ps. The full block has not been rerun on the
+present RTL. Both ``ksv_out`` rows are for
 the present RTL with the hierarchy kept (the lite build gave 8,222 cells and
 +1,290.7 ps flat on the earlier RTL).
 

@@ -113,7 +113,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | unit | build | cells | macros | worst setup slack | make target |
 |---|---|---|---|---|---|
 | whole block | full | 1,828,410 | 276 | +210 ps (RTL before three later changes, see known issues) | `make synth UNIT=ksv_top_syn BUILD=full` |
-| whole block | lite | 1,175,021 | 165 | +368 ps (RTL before three later changes, see known issues) | `make synth UNIT=ksv_top_syn BUILD=lite` |
+| whole block | lite | 1,176,444 | 165 | +378 ps | `make synth BUILD=lite` |
 | `ksv_regs` | full | 28,821 | 14 | +1,091 ps | `make synth UNIT=ksv_regs BUILD=full` |
 | `ksv_regs` | lite | 26,003 | 14 | +883 ps | `make synth UNIT=ksv_regs BUILD=lite` |
 | `ksv_struct` | both | 71,078 | 34 | +670 ps | `make synth UNIT=ksv_struct BUILD=full` |
@@ -173,11 +173,11 @@ is reported and does not fail `make test`.
 - The memory self-test `tb_selftest_odd` does not check interleaved read
   data, because its tiny image seldom has two bursts of several beats in
   flight together. The other self-tests check it.
-- The whole-block figures of both builds are for the RTL before three later
+- The whole-block figure of the full build is for the RTL before three later
   changes (stream `tlast` gated with `tvalid`, the configured sizes of
-  `ksv_struct` and `ksv_coef`, the base masking in `ksv_regs`). Their rerun
-  on the present RTL had not finished when these figures were recorded. The
-  `ksv_regs`, `ksv_struct` and `ksv_coef` rows also predate these changes.
+  `ksv_struct` and `ksv_coef`, the base masking in `ksv_regs`), and has not
+  been rerun. The `ksv_regs`, `ksv_struct` and `ksv_coef` rows also predate
+  these changes.
 - The hierarchical runs rely on the slang frontend's instance caching, which
   the frontend marks experimental, to share one module among the stages of a
   multiplier. A random simulation of the shared stage against its RTL showed
