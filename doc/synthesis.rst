@@ -168,7 +168,7 @@ database step. They are read from the run's ``summary.txt``.
 The ``ksv_out`` run before instance caching, on the earlier RTL, mapped
 each of the 16 stages of its multiplier on its own, four to six minutes
 each, and reached +755.4 ps. Yosys itself peaked at 1.6 GB for the whole
-lite block and 1.8 GB for the full one, and ABC took 2,332 s and 2,505 s of
+lite block and 1.8 GB for the full one, and ABC took 2,178 s and 2,505 s of
 their time. The whole block fits the machine in both builds, so we do not
 synthesize it unit by unit for the figures. ``make synth BUILD=<build>`` runs
 the same synthesis as ``make synth UNIT=ksv_top_syn BUILD=<build>`` and then

@@ -129,8 +129,9 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 
 The whole block is synthesized as one run with the config and SDC of the
 unit runs, keeping its hierarchy so that the 16 identical stages of each
-Montgomery multiplier are mapped once (`doc/synthesis.rst`). Each build took
-about 100 minutes, and the full build peaked at 8.1 GB in its timing step.
+Montgomery multiplier are mapped once (`doc/synthesis.rst`). The lite build
+took 63 minutes and the full build 99, which peaked at 8.1 GB in its timing
+step.
 `make synth BUILD=<build>` runs the same synthesis and prints its row. The
 synthesis figures come from the timing step after synthesis, with ideal
 clocks.
