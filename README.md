@@ -113,7 +113,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | unit | build | cells | macros | worst setup slack | make target |
 |---|---|---|---|---|---|
 | whole block | full | 1,828,410 | 276 | +210 ps (RTL before three later changes, see known issues) | `make synth UNIT=ksv_top_syn BUILD=full` |
-| whole block | lite | 1,175,021 | 165 | +368 ps (RTL before three later changes, see known issues) | `make synth UNIT=ksv_top_syn BUILD=lite` |
+| whole block | lite | 1,176,444 | 165 | +378 ps | `make synth BUILD=lite` |
 | `ksv_regs` | full | 28,821 | 14 | +1,091 ps | `make synth UNIT=ksv_regs BUILD=full` |
 | `ksv_regs` | lite | 26,003 | 14 | +883 ps | `make synth UNIT=ksv_regs BUILD=lite` |
 | `ksv_struct` | both | 71,078 | 34 | +670 ps | `make synth UNIT=ksv_struct BUILD=full` |
@@ -123,16 +123,18 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | `ksv_gather` | lite | 50,662 | 30 | +712 ps | `make synth UNIT=ksv_gather BUILD=lite` |
 | `ksv_small` | both | 115,132 | 0 | +353 ps | `make synth UNIT=ksv_small BUILD=full` |
 | `ksv_mont` | both | 563,903 | 0 | +853 ps | `make synth UNIT=ksv_mont BUILD=lite` |
-| `ksv_out` | full | 576,748 | 44 | +755 ps | `make synth UNIT=ksv_out BUILD=full SYNTH_HIERARCHICAL=1` (before instance caching) |
+| `ksv_out` | full | 571,390 | 44 | +755 ps | `make synth UNIT=ksv_out BUILD=full` |
 | `ksv_out` | lite | 9,127 | 21 | +1,233 ps | `make synth UNIT=ksv_out BUILD=lite` |
 | glue (`ksv_rst_sync`, `ksv_axi_rd_mux`) | both | 1,567 | 0 | +1,363 ps | `make synth UNIT=ksv_glue BUILD=full` |
 
 The whole block is synthesized as one run with the config and SDC of the
 unit runs, keeping its hierarchy so that the 16 identical stages of each
-Montgomery multiplier are mapped once (`doc/synthesis.rst`). Each build took
-about 100 minutes, and the full build peaked at 8.1 GB in its timing step.
-`make synth BUILD=<build>` runs the same synthesis and prints its row. The synthesis
-figures come from the timing step after synthesis, with ideal clocks.
+Montgomery multiplier are mapped once (`doc/synthesis.rst`). The lite build
+took 63 minutes and the full build 99, which peaked at 8.1 GB in its timing
+step.
+`make synth BUILD=<build>` runs the same synthesis and prints its row. The
+synthesis figures come from the timing step after synthesis, with ideal
+clocks.
 
 Layout runs each unit at the reduced configuration of `doc/layout.rst`.
 Slack is in ps at 2.5 ns after routing, with the reset pins timed.
@@ -172,15 +174,16 @@ is reported and does not fail `make test`.
 - The memory self-test `tb_selftest_odd` does not check interleaved read
   data, because its tiny image seldom has two bursts of several beats in
   flight together. The other self-tests check it.
-- The whole-block figures of both builds and the full-build `ksv_out` row are
-  for the RTL before three later changes (stream `tlast` gated with `tvalid`, the
-  configured sizes of `ksv_struct` and `ksv_coef`, the base masking in
-  `ksv_regs`). Their rerun on the present RTL had not finished when these
-  figures were recorded.
+- The whole-block figure of the full build is for the RTL before three later
+  changes (stream `tlast` gated with `tvalid`, the configured sizes of
+  `ksv_struct` and `ksv_coef`, the base masking in `ksv_regs`), and has not
+  been rerun. The `ksv_regs`, `ksv_struct` and `ksv_coef` rows also predate
+  these changes.
 - The hierarchical runs rely on the slang frontend's instance caching, which
   the frontend marks experimental, to share one module among the stages of a
-  multiplier. No gate-level simulation of such a netlist had finished when
-  these figures were recorded.
+  multiplier. A random simulation of the shared stage against its RTL showed
+  no mismatch (`doc/synthesis.rst`), and no gate-level simulation of a whole
+  netlist built this way has passed.
 - The unit runs put 500 ps of input and output delay on every unit port, so
   there a combinational path that crosses two units is not timed as one path.
   The whole-block run times such paths.
