@@ -533,12 +533,10 @@ of it takes 11.4 GB.
 Results
 ~~~~~~~
 
-The lite netlist was written by ``make synth UNIT=ksv_top_syn BUILD=lite``
-from a tree in which ``tlast`` was not yet gated with ``tvalid``. It holds
-537,876 cells and 82 macros in 51 modules, which elaborate to 1,174,856
-cells and 165 macros. We ran ``make gl BUILD=lite NETLIST=<copy>`` on the
-shared machine, one check at a time (``GL_ARGS="--only xreset
---memory-limit 12"`` and ``GL_ARGS="--only top --memory-limit 10"``).
+The lite netlist of the present RTL was written by ``make synth
+BUILD=lite``. It holds 538,634 cells and 82 macros in 51 modules, which
+elaborate to 1,176,279 cells and 165 macros. We ran ``make gl BUILD=lite
+NETLIST=<copy>`` on the shared machine, one check at a time.
 
 .. list-table::
    :header-rows: 1
@@ -547,26 +545,27 @@ shared machine, one check at a time (``GL_ARGS="--only xreset
    * - check
      - result
      - time and peak memory
-   * - reset test, lite
-     - fails: 10 of the 13 control outputs are known in all 500 cycles
-       after reset, and ``sa_tlast_o``, ``sb_tlast_o`` and ``sc_tlast_o``
-       are unknown in all 500
-     - Icarus compile 160 s and 11.4 GB, simulation 329 s and 4.6 GB
-   * - top-level test, lite
+   * - reset test, lite (``GL_ARGS="--only xreset --memory-limit 13"``)
+     - passes: all 13 control outputs are known in every one of the 500
+       cycles after reset
+     - Icarus compile 163 s and 11.4 GB, simulation 351 s and 4.6 GB
+   * - top-level test, lite (``GL_ARGS="--only top --memory-limit 10"``)
      - not run, because its Verilator build did not finish
      - the first Verilator pass peaks at 6.2 GB and keeps that memory
        while the hierarchical blocks are built, two at a time at 3 GB or
        more each. After 549 s the machine ran out of memory and the kernel
-       ended the build
+       ended the build (on the netlist of the RTL before ``tlast`` was
+       gated, which is the same size)
    * - both checks, full
      - not run
-     - the full netlist came late in the session. It holds 649,787 cells in
-       60 modules, 1,828,134 elaborated, by the runner's count, and the lite
-       compile in Icarus had already taken 11.4 GB of the machine's 23 GB
+     - the full netlist holds 649,787 cells in 60 modules, 1,828,134
+       elaborated, by the runner's count, and the lite compile in Icarus
+       already takes 11.4 GB of the machine's 23 GB
 
-The three ``tlast`` outputs came from a register slice without a reset,
-which loads RAM data while it is empty. The RTL now gates ``tlast`` with
-``tvalid``, and a netlist of that RTL has not been through ``make gl``.
+An earlier lite netlist, synthesized before ``tlast`` was gated with
+``tvalid``, failed the reset test with ``sa_tlast_o``, ``sb_tlast_o`` and
+``sc_tlast_o`` unknown in all 500 cycles. They came from a register slice
+without a reset, which loads RAM data while it is empty.
 
 Not checked by ``make gl``:
 

@@ -182,8 +182,9 @@ is reported and does not fail `make test`.
 - The hierarchical runs rely on the slang frontend's instance caching, which
   the frontend marks experimental, to share one module among the stages of a
   multiplier. A random simulation of the shared stage against its RTL showed
-  no mismatch (`doc/synthesis.rst`), and no gate-level simulation of a whole
-  netlist built this way has passed.
+  no mismatch (`doc/synthesis.rst`), and the lite whole-block netlist
+  passes the reset test of `make gl`, but no top-level test has run on such
+  a netlist.
 - The unit runs put 500 ps of input and output delay on every unit port, so
   there a combinational path that crosses two units is not timed as one path.
   The whole-block run times such paths.
@@ -196,18 +197,21 @@ is reported and does not fail `make test`.
 - The simulation models of the macros hold read data between reads and
   return the old contents on a read of the address written in the same
   cycle. The fake macros' Liberty files state neither.
-- `make pnr` has laid out only the glue and `ksv_mont` to the end
-  (`doc/layout.rst`). On the shared machine the kernel stopped the
-  `ksv_small` detailed router (`ElemWidth` 48, 26,490 cells) twice when
-  memory ran out, with the router at 7.8 GB. `ksv_regs` was still in
-  detailed routing after hours in an earlier run. `ksv_out`, `ksv_struct`,
-  `ksv_coef`, `ksv_gather` and `ksv_acc` have not been laid out. At their reduced configurations `ksv_struct` and `ksv_coef`
-  still have 67,279 and 88,708 cells after synthesis.
+- `make pnr` passes for the glue and `ksv_mont` only (`doc/layout.rst`).
+  On the shared machine the kernel stopped the detailed router of
+  `ksv_small` (`ElemWidth` 48, 26,490 cells) twice at 7.8 GB and that of
+  `ksv_gather` (16 tags, 69,765 cells after the clock tree) once at 13.7 GB,
+  when memory ran out. `ksv_gather` had reached global routing with +493 ps
+  setup and -8.85 ps hold before the reset pins are timed. `ksv_regs` was
+  still in detailed routing after hours in an earlier run. `ksv_acc`,
+  `ksv_out`, `ksv_struct` and `ksv_coef` have not been laid out. No
+  configuration field takes `ksv_gather`, `ksv_acc`, `ksv_struct` or
+  `ksv_coef` below about 48,000 cells after synthesis (51,177, 48,570, 67,279
+  and 88,708), because their beat and element datapaths have fixed widths.
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
   add, so the carry select between pieces is not laid out. It first appears
   at 80 bits.
-- No gate-level simulation of the synthesized netlist has been run.
 - In `make formal` the row release check (depth 14) and the witness-cache
   tag check (depth 12) are bounded. The release of a complete head row is
   bounded only over cycles without a product add, and a steady stream of
@@ -228,10 +232,8 @@ is reported and does not fail `make test`.
   function, because Verilator inlines every task of the testbench's main
   initial block into it. Those two builds set the wall time of `make test`
   on any number of cores.
-- The gate-level test (`make gl`) has not passed. On the lite netlist of the
-  whole block the reset test finds `sa_tlast_o`, `sb_tlast_o` and
-  `sc_tlast_o` unknown for 500 cycles after reset. That netlist was
-  synthesized before `tlast` was gated with `tvalid`, and a netlist of the
-  current RTL has not been tested. The top-level test on the netlist has not
-  run, because its Verilator build needs more memory than the shared machine
-  had, and the full netlist has not been run (`doc/verification.rst`).
+- The gate-level top-level test has not run. The reset test from X passes
+  on the lite whole-block netlist in Icarus (`make gl BUILD=lite`), but the
+  top-level test of `make gl` runs in Verilator, which needs more than the
+  machine's 24 GB for the 1.18 million elaborated cells, and the full
+  netlist has not been through `make gl` (`doc/verification.rst`).
