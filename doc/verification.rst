@@ -440,20 +440,16 @@ total CPU time over two cores.
      - the chain above on 8 cores, and all CPU time over two cores on 2,
        against limits of 30 min and 2 hours
 
-The table is the estimate made before the targets were complete. A clean
-``.ci/run`` of the whole ``make ci`` on a clone with an empty HOME then took
-27 min 35 s of wall time and 110 minutes of CPU time on 8 cores, with two
-synthesis runs on the same machine. By the rule above that is about an hour
-on 2 cores. In that run ``test`` took 1,558 s with ``formal`` (385 s) and
-``mutants`` (313 s) beside it, ``elab`` 68 s, ``lint`` 10 s and
-``coverage`` 8 s. The two
-top-level builds, each one C++ function of the testbench's inlined main
-initial block, set the wall time of ``test``.
-
-The tests at the edges of the specification (``table_limit`` to
-``regs_counters``) were added after that run. Their 16 runs over both builds
-take 2 to 4 s each and 46 s of CPU time together, measured with
-``dv/run_tests.py -j 2`` on those tests.
+The table is the estimate made before the targets were complete. The last
+clean ``.ci/run`` of the whole ``make ci`` on a clone with an empty HOME took
+28 min 21 s of wall time on 8 cores, with layout and gate-level runs on the
+same machine. In that run ``test`` took 1,649 s (4,337 s of build CPU time
+and 1,162 s of test CPU time) with ``formal`` (400 s) and ``mutants`` (310 s
+on 8 jobs) beside it, ``elab`` 38 s, ``lint`` 8 s and ``coverage`` 6 s. The
+formal runs add 44 minutes of CPU time and the mutants at most 41, so the
+whole run takes about 180 minutes of CPU time, or about 90 minutes on 2
+cores by the rule above. The two top-level builds, each one C++ function of
+the testbench's inlined main initial block, set the wall time of ``test``.
 
 Gate-level test
 ---------------

@@ -108,7 +108,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | see the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue and `ksv_mont` pass, the others not finished (see the layout table and known issues) | `make pnr UNIT=<unit>` |
-| `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 27 min 35 s (110 CPU minutes, so about an hour on 2 cores) | `.ci/run` |
+| `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 28 min 21 s (about 180 CPU minutes, so about 90 minutes on 2 cores) | `.ci/run` |
 
 | unit | build | cells | macros | worst setup slack | make target |
 |---|---|---|---|---|---|
