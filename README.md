@@ -101,8 +101,8 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | nonzeros per cycle, 50 rows of 256 to 1,024 entries | at least 0.85 | 0.964 (full and lite) | `make test` (`top_full_rate_wide_rows`, `top_lite_rate_wide_rows`) |
 | the same, window moving 16 columns per row (full build) | at least 0.95 | 0.958 | `make test` (`top_full_rate_wide_rows_window`) |
 | nonzeros per cycle, one entry per row in A, B and C, 300 cycles | at least 0.85 | 0.579 (full), 0.578 (lite) (missed, see known issues) | `make test` (`top_full_rate_one_entry`, `top_lite_rate_one_entry`) |
-| line coverage of `rtl/`, unit and top-level tests of both builds | at least 90% | 99.5% (1,909 of 1,919) | `make coverage` |
-| branch coverage of `rtl/` | at least 90% | 98.0% (625 of 638) | `make coverage` |
+| line coverage of `rtl/`, unit and top-level tests of both builds | at least 90% | 99.4% (1,941 of 1,953) | `make coverage` |
+| branch coverage of `rtl/` | at least 90% | 98.8% (638 of 646) | `make coverage` |
 | cover points of the test plan hit | all | 102 of 103, one excluded as unreachable with its reason | `make coverage` |
 | formal proofs | all pass | 12 of 12 runs pass: 6 proofs unbounded, 2 bounded (depth 12 and 14), 4 cover runs | `make formal` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
@@ -212,6 +212,21 @@ is reported and does not fail `make test`.
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
   add, so the carry select between pieces is not laid out. It first appears
   at 80 bits.
+- The layout configurations are simulated only at the sizes they use.
+  `ksv_struct` is tested at 8 and 16 burst slots and `ksv_coef` at 32 and 256
+  sets, and the time-0 checks of an illegal size never fire in a test. At 8
+  slots each pointer stream of `ksv_struct` holds one slot, and its rate
+  there is not measured. The `ksv_gather` layout configuration puts the
+  small-path context RAM (16 x 66) in flops where the full build has macros.
+- The gate-level reset test holds every input idle, so a flop without a
+  reset is caught only when its input depends on unknown state. The
+  two-state cell models that `make gl` writes for Verilator from the Liberty
+  files have been run only on a stand-in netlist, and the clock-gate cells
+  have no model.
+- The top-level tests check `OUT_STALLS` and `CYCLES` only within bounds,
+  because the specification does not say exactly how they count. The
+  testbench's reference model computes every row of a job, so a job of
+  2^32 - 1 rows runs in a test only when an abort or an error ends it early.
 - In `make formal` the row release check (depth 14) and the witness-cache
   tag check (depth 12) are bounded. The release of a complete head row is
   bounded only over cycles without a product add, and a steady stream of
