@@ -105,6 +105,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | branch coverage of `rtl/` | at least 90% | 98.8% (638 of 646) | `make coverage` |
 | cover points of the test plan hit | all | 102 of 103, one excluded as unreachable with its reason | `make coverage` |
 | formal proofs | all pass | 12 of 12 runs pass: 6 proofs unbounded, 2 bounded (depth 12 and 14), 4 cover runs | `make formal` |
+| Murphi models of the gather protocol | no error or deadlock | none in either: 983,816 states (messages), 513,601 states (lookup pipeline) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | see the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue and `ksv_mont` pass, the others not finished (see the layout table and known issues) | `make pnr UNIT=<unit>` |
@@ -144,8 +145,6 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 | glue | as synthesized | 1,419 / 0 | 0 / 0 | +1,312 / +69 | +1,415 / +30 | `make pnr UNIT=ksv_glue` |
 | `ksv_mont` | `ElemWidth` 32 | 15,302 / 0 | 0 / 0 | +552 / +92 | +1,595 / +46 | `make pnr UNIT=ksv_mont` |
 
-`make model` runs the two Murphi models of the gather protocol (no error or
-deadlock, `doc/models.rst`).
 
 ## Known issues
 
