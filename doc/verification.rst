@@ -458,14 +458,14 @@ take 2 to 4 s each and 46 s of CPU time together, measured with
 Gate-level test
 ---------------
 
-``make gl BUILD=lite`` and ``make gl BUILD=full`` run two checks on the yosys
+``make gl BUILD=lite`` and ``make gl BUILD=full`` run three checks on the yosys
 netlist of the whole block, whose top is ``ksv_top_syn``. By default the
 netlist is the one that ``make synth UNIT=ksv_top_syn`` writes, and
 ``NETLIST=<file>`` names another. Like ``make synth`` the target runs outside
 CI. ``dv/gl/run_gl.py`` runs both checks and fails on a missing netlist, cell
 model or tool, on a build error or on a failed check. It prints the wall
 time, CPU time and peak memory of every step. ``GL_ARGS`` passes options to
-it: ``--only xreset`` or ``--only top`` runs one check, ``--test NAME``
+it: ``--only xreset``, ``--only case`` or ``--only top`` runs one check, ``--test NAME``
 another top-level test of the same build, and ``--memory-limit GB`` limits
 the address space of each process, so that a step too large for a shared
 machine fails alone.
@@ -482,6 +482,46 @@ machine fails alone.
   output with its first unknown cycle and its number of unknown cycles.
   Icarus cannot read ``ksv_pkg``, so the testbench repeats the port widths,
   and the runner fails on any port width warning.
+- The case test (``dv/gl/ksv_gl_case.sv``) runs one generated case on the
+  netlist in Icarus, with the same cell and macro models. By default the case
+  is ``dv/tests/cases/tiny_montgomery.txt`` built with ``--seed 12`` (three
+  rows, small and table coefficients, one job on context 0), and
+  ``--case "ARGS"`` gives other ``build_case.py`` arguments.
+  ``dv/gl/case_to_gl.py`` turns the case into files for ``$readmemh``: the
+  APB operations, the memory image as sorted pairs of line address and
+  512-bit data, the expected beats of each stream (``tdata``, ``tuser``,
+  ``tlast``) and a list of counts. The expected beats and the completion
+  record come from the builder's ``expect.txt``. The APB operations write the
+  contexts, enable the DONE interrupt and the engine, write the descriptor
+  and push it as ``dv/top/ksv_tb_top.sv`` does, wait for ``irq_o``, read
+  ``CMP_INFO``, ``CMP_ROW`` and ``CMP_CHECK_ROW`` and compare each exactly,
+  pop the record, clear DONE and check that ``irq_o`` falls.
+- In the case test both read ports keep ``arready`` high and answer their
+  bursts in order, one beat per cycle, after the case's ``lat_min`` knob
+  (16 cycles by default). ARLEN and ARSIZE set the beats and their
+  addresses, and every AR request is checked for INCR bursts, ARSIZE 5 or
+  6, alignment and 1 KiB crossings. The three sinks keep ``tready`` high and
+  compare every beat with the expected list. The test fails on a mismatch,
+  a missing or extra beat, an unknown bit in a beat or AR request, an X on
+  a valid, ``irq_o`` or ``rready``, an APB wait state or PSLVERR, and on the
+  watchdog (5,000 cycles plus 400 per row and 50 per APB operation). It
+  prints ``TEST PASSED`` only after every operation is done, 200 further
+  cycles have passed and every expected beat arrived and matched. Outputs
+  are sampled a quarter cycle before the rising clock edge and inputs
+  change a quarter cycle after it, because the netlist runs with zero
+  delay. The same testbench runs on the RTL in Verilator, which is how it
+  was brought up:
+
+  .. code-block:: sh
+
+     python3 dv/gen/build_case.py file --file dv/tests/cases/tiny_montgomery.txt --seed 12 \
+         --knob lat_min0=16 --knob lat_max0=16 --knob lat_min1=16 --knob lat_max1=16 \
+         --knob reorder=0 --knob interleave=0 --out build/glcase/case
+     python3 dv/gl/case_to_gl.py build/glcase/case --out build/glcase/files --build lite
+     verilator --binary --timing --timescale 1ns/1ps --top-module ksv_gl_case -GLite=1 \
+         -Mdir build/glcase/obj -o sim -f rtl/ksv_lite.f dv/gl/ksv_gl_case.sv
+     build/glcase/obj/sim +case_dir=build/glcase/files
+
 - The top-level test runs ``top_lite_basic`` or ``top_full_basic`` of
   ``dv/top/tests.txt`` in Verilator on the netlist, with the case that its
   manifest line builds, its seed and the flags of ``make test``.

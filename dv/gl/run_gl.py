@@ -35,6 +35,11 @@ ICARUS_PORT_WIDTH = re.compile(r"warning: Port .* expects \d+ bit")
 
 MEMORY_LIMIT = None  # bytes of address space for each step, or None
 
+# Three rows with small and table coefficients, answered after 16 cycles. Each cycle of the
+# whole block takes about 0.6 s in Icarus, so the case is kept this small.
+CASE = ("file --file dv/tests/cases/tiny_montgomery.txt --seed 12 --knob lat_min0=16 --knob lat_max0=16 "
+        "--knob lat_min1=16 --knob lat_max1=16 --knob reorder=0 --knob interleave=0")
+
 
 def limit_memory():
     if MEMORY_LIMIT:
@@ -75,24 +80,31 @@ def tail(log, lines=15):
         print(f"    {line}")
 
 
-def xreset(args, env, out):
-    vvp = out / "xreset.vvp"
-    log = out / "xreset_compile.log"
-    cmd = ["iverilog", "-g2012", "-o", vvp, "-s", "ksv_gl_xreset", "-c", "dv/gl/netlist.f",
-           "dv/gl/ksv_gl_xreset.sv"]
+def icarus_compile(check, top, testbench, args, env, out, defines=()):
+    vvp = out / f"{check}.vvp"
+    log = out / f"{check}_compile.log"
+    cmd = ["iverilog", "-g2012", *[f"-D{name}" for name in defines], "-o", vvp, "-s", top, "-c",
+           "dv/gl/netlist.f", testbench]
     code, wall, cpu, mb = run(cmd, log, env=env)
     text = log.read_text(errors="replace").splitlines()[1:]
     widths = [line for line in text if ICARUS_PORT_WIDTH.search(line)]
     others = [line for line in text if line.strip() and not ICARUS_HARMLESS.search(line)]
-    print(f"gl xreset {args.build}: Icarus compile ({figures(wall, cpu, mb)})", flush=True)
+    print(f"gl {check} {args.build}: Icarus compile ({figures(wall, cpu, mb)})", flush=True)
     if code != 0 or widths:
-        print(f"FAIL gl xreset {args.build}: Icarus compile "
+        print(f"FAIL gl {check} {args.build}: Icarus compile "
               f"{'exit ' + str(code) if code != 0 else 'found port width mismatches'}, see {log}")
         for line in (widths or others)[:15]:
             print(f"    {line}")
-        return False
+        return None
     for line in others[:10]:
         print(f"    {line}")
+    return vvp
+
+
+def xreset(args, env, out):
+    vvp = icarus_compile("xreset", "ksv_gl_xreset", "dv/gl/ksv_gl_xreset.sv", args, env, out)
+    if vvp is None:
+        return False
 
     log = out / "xreset.log"
     code, wall, cpu, mb = run(["vvp", "-n", vvp, f"+cycles={args.cycles}"], log, timeout=args.timeout)
@@ -102,6 +114,43 @@ def xreset(args, env, out):
     why = "time-out" if code is None else f"exit {code}"
     result = "PASS" if ok else "FAIL"
     print(f"{result} gl xreset {args.build}: {summary.group(1) if summary else why} "
+          f"({figures(wall, cpu, mb)}, see {log})", flush=True)
+    if not ok:
+        tail(log)
+    return bool(ok)
+
+
+def case(args, env, out):
+    case_dir = out / "case"
+    files = out / "case_gl"
+    shutil.rmtree(case_dir, ignore_errors=True)
+    shutil.rmtree(files, ignore_errors=True)
+    gen = [sys.executable, "dv/gen/build_case.py", *shlex.split(args.case), "--out", case_dir]
+    code, _, _, _ = run(gen, out / "case_gen.log")
+    if code != 0 or not (case_dir / "expect.txt").is_file():
+        print(f"FAIL gl case {args.build}: case generation failed or wrote no expect.txt, see {out / 'case_gen.log'}")
+        return False
+    conv = [sys.executable, "dv/gl/case_to_gl.py", case_dir, "--out", files, "--build", args.build]
+    code, _, _, _ = run(conv, out / "case_conv.log")
+    if code != 0:
+        print(f"FAIL gl case {args.build}: case conversion failed, see {out / 'case_conv.log'}")
+        tail(out / "case_conv.log")
+        return False
+    print(f"gl case {args.build}: build_case.py {args.case}", flush=True)
+    tail(out / "case_conv.log", 1)
+
+    vvp = icarus_compile("case", "ksv_gl_case", "dv/gl/ksv_gl_case.sv", args, env, out,
+                         defines=["KSV_GATE_LEVEL"])
+    if vvp is None:
+        return False
+
+    log = out / "case.log"
+    code, wall, cpu, mb = run(["vvp", "-n", vvp, f"+case_dir={files}"], log, timeout=args.timeout)
+    text = log.read_text(errors="replace")
+    summary = re.search(r"^(\d+ of \d+ APB operations, .* cycles after reset, 0 errors)$", text, re.M)
+    ok = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text and summary
+    why = "time-out" if code is None else f"exit {code}"
+    print(f"{'PASS' if ok else 'FAIL'} gl case {args.build}: {summary.group(1) if summary else why} "
           f"({figures(wall, cpu, mb)}, see {log})", flush=True)
     if not ok:
         tail(log)
@@ -180,7 +229,8 @@ def main():
     parser.add_argument("--netlist", required=True, help="yosys netlist whose top is ksv_top_syn")
     parser.add_argument("--test", help="top-level test to run, by default top_<build>_basic")
     parser.add_argument("--cycles", type=int, default=500, help="cycles after reset that the X test checks")
-    parser.add_argument("--only", choices=["xreset", "top"], help="run one of the two checks")
+    parser.add_argument("--only", choices=["xreset", "case", "top"], help="run one of the three checks")
+    parser.add_argument("--case", default=CASE, help="build_case.py arguments of the Icarus case test")
     parser.add_argument("--timeout", type=int, default=4 * 3600, help="seconds per simulation")
     parser.add_argument("--flat", action="store_true", help="build the netlist in Verilator without hierarchical blocks")
     parser.add_argument("--memory-limit", type=float, metavar="GB",
@@ -247,7 +297,7 @@ def main():
     out = ROOT / "build" / "gl" / args.build
     out.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ, KSV_GL_NETLIST=str(netlist))
-    checks = {"xreset": xreset, "top": top}
+    checks = {"xreset": xreset, "case": case, "top": top}
     results = [checks[name](args, env, out) for name in checks if args.only in (None, name)]
     return 0 if all(results) else 1
 
