@@ -570,6 +570,15 @@ is named within its module, which the three streams share:
 That run on the whole block has not been made, because each Icarus compile
 of it takes 11.4 GB.
 
+We checked that the case test can fail, on the RTL in Verilator with copies
+of the files that ``case_to_gl.py`` writes for the default case. One copy
+had the last digit of the last expected beat of stream B changed, one had
+the last expected beat of stream C removed and its count lowered, and one
+expected ``CMP_INFO`` to read 01000002 instead of 01000001. Each run failed
+on exactly that beat, extra beat or register, with a nonzero exit code, and
+the unchanged files passed. With ``+max_cycles=250`` the test failed on the
+time-out before the completion record.
+
 Results
 ~~~~~~~
 
@@ -592,6 +601,11 @@ shared machine, one check at a time (``GL_ARGS="--only xreset
        after reset, and ``sa_tlast_o``, ``sb_tlast_o`` and ``sc_tlast_o``
        are unknown in all 500
      - Icarus compile 160 s and 11.4 GB, simulation 329 s and 4.6 GB
+   * - case test, lite, netlist of the present RTL
+     - passes: the default case (44 APB operations, 3 beats on each stream
+       and the completion record) matched, 508 cycles after reset of which
+       the last 200 are the idle wait for extra beats
+     - Icarus compile 176 s and 11.4 GB, simulation 350 s and 4.6 GB
    * - top-level test, lite
      - not run, because its Verilator build did not finish
      - the first Verilator pass peaks at 6.2 GB and keeps that memory
@@ -604,9 +618,16 @@ shared machine, one check at a time (``GL_ARGS="--only xreset
        60 modules, 1,828,134 elaborated, by the runner's count, and the lite
        compile in Icarus had already taken 11.4 GB of the machine's 23 GB
 
+The case test ran on a later lite netlist, synthesized from the present
+RTL. It holds 538,634 cells and 82 macros in 51 modules, which elaborate to
+1,176,279 cells and 165 macros, and the command was ``make gl BUILD=lite
+NETLIST=<copy> GL_ARGS="--only case --memory-limit 13"``. The same case
+passes on the RTL in Verilator in the same 508 cycles.
+
 The three ``tlast`` outputs came from a register slice without a reset,
 which loads RAM data while it is empty. The RTL now gates ``tlast`` with
-``tvalid``, and a netlist of that RTL has not been through ``make gl``.
+``tvalid``, and of the checks in the table only the case test ran on a
+netlist of that RTL.
 
 Not checked by ``make gl``:
 
@@ -616,6 +637,7 @@ Not checked by ``make gl``:
 - the data outputs (``prdata_o``, the AR fields, ``tdata`` and ``tuser``),
   which may stay unknown while their valid is low
 - the routed netlist of ``make pnr``
-- X behaviour in the top-level test, because Verilator has two states and
-  starts from random values
+- X behaviour in the Verilator top-level test, because Verilator has two
+  states and starts from random values. The Icarus case test checks it for
+  its one case only
 - every top-level test but one
