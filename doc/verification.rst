@@ -578,6 +578,10 @@ expected ``CMP_INFO`` to read 01000002 instead of 01000001. Each run failed
 on exactly that beat, extra beat or register, with a nonzero exit code, and
 the unchanged files passed. With ``+max_cycles=250`` the test failed on the
 time-out before the completion record.
+The first copy also ran on the lite netlist of the present RTL, with the
+simulation that ``make gl`` had compiled (``vvp -n build/gl/lite/case.vvp
++case_dir=<copy>``). It failed on the same beat in cycle 286 with exit code
+1, in 367 s at 4.7 GB.
 
 Results
 ~~~~~~~

@@ -36,7 +36,7 @@ ICARUS_PORT_WIDTH = re.compile(r"warning: Port .* expects \d+ bit")
 MEMORY_LIMIT = None  # bytes of address space for each step, or None
 
 # Three rows with small and table coefficients, answered after 16 cycles. Each cycle of the
-# whole block takes about 0.6 s in Icarus, so the case is kept this small.
+# whole block takes about 0.7 s in Icarus, so the case is kept this small.
 CASE = ("file --file dv/tests/cases/tiny_montgomery.txt --seed 12 --knob lat_min0=16 --knob lat_max0=16 "
         "--knob lat_min1=16 --knob lat_max1=16 --knob reorder=0 --knob interleave=0")
 
