@@ -454,14 +454,14 @@ the testbench's inlined main initial block, set the wall time of ``test``.
 Gate-level test
 ---------------
 
-``make gl BUILD=lite`` and ``make gl BUILD=full`` run two checks on the yosys
+``make gl BUILD=lite`` and ``make gl BUILD=full`` run three checks on the yosys
 netlist of the whole block, whose top is ``ksv_top_syn``. By default the
 netlist is the one that ``make synth UNIT=ksv_top_syn`` writes, and
 ``NETLIST=<file>`` names another. Like ``make synth`` the target runs outside
 CI. ``dv/gl/run_gl.py`` runs both checks and fails on a missing netlist, cell
 model or tool, on a build error or on a failed check. It prints the wall
 time, CPU time and peak memory of every step. ``GL_ARGS`` passes options to
-it: ``--only xreset`` or ``--only top`` runs one check, ``--test NAME``
+it: ``--only xreset``, ``--only case`` or ``--only top`` runs one check, ``--test NAME``
 another top-level test of the same build, and ``--memory-limit GB`` limits
 the address space of each process, so that a step too large for a shared
 machine fails alone.
@@ -478,6 +478,46 @@ machine fails alone.
   output with its first unknown cycle and its number of unknown cycles.
   Icarus cannot read ``ksv_pkg``, so the testbench repeats the port widths,
   and the runner fails on any port width warning.
+- The case test (``dv/gl/ksv_gl_case.sv``) runs one generated case on the
+  netlist in Icarus, with the same cell and macro models. By default the case
+  is ``dv/tests/cases/tiny_montgomery.txt`` built with ``--seed 12`` (three
+  rows, small and table coefficients, one job on context 0), and
+  ``--case "ARGS"`` gives other ``build_case.py`` arguments.
+  ``dv/gl/case_to_gl.py`` turns the case into files for ``$readmemh``: the
+  APB operations, the memory image as sorted pairs of line address and
+  512-bit data, the expected beats of each stream (``tdata``, ``tuser``,
+  ``tlast``) and a list of counts. The expected beats and the completion
+  record come from the builder's ``expect.txt``. The APB operations write the
+  contexts, enable the DONE interrupt and the engine, write the descriptor
+  and push it as ``dv/top/ksv_tb_top.sv`` does, wait for ``irq_o``, read
+  ``CMP_INFO``, ``CMP_ROW`` and ``CMP_CHECK_ROW`` and compare each exactly,
+  pop the record, clear DONE and check that ``irq_o`` falls.
+- In the case test both read ports keep ``arready`` high and answer their
+  bursts in order, one beat per cycle, after the case's ``lat_min`` knob
+  (16 cycles by default). ARLEN and ARSIZE set the beats and their
+  addresses, and every AR request is checked for INCR bursts, ARSIZE 5 or
+  6, alignment and 1 KiB crossings. The three sinks keep ``tready`` high and
+  compare every beat with the expected list. The test fails on a mismatch,
+  a missing or extra beat, an unknown bit in a beat or AR request, an X on
+  a valid, ``irq_o`` or ``rready``, an APB wait state or PSLVERR, and on the
+  watchdog (5,000 cycles plus 400 per row and 50 per APB operation). It
+  prints ``TEST PASSED`` only after every operation is done, 200 further
+  cycles have passed and every expected beat arrived and matched. Outputs
+  are sampled a quarter cycle before the rising clock edge and inputs
+  change a quarter cycle after it, because the netlist runs with zero
+  delay. The same testbench runs on the RTL in Verilator, which is how it
+  was brought up:
+
+  .. code-block:: sh
+
+     python3 dv/gen/build_case.py file --file dv/tests/cases/tiny_montgomery.txt --seed 12 \
+         --knob lat_min0=16 --knob lat_max0=16 --knob lat_min1=16 --knob lat_max1=16 \
+         --knob reorder=0 --knob interleave=0 --out build/glcase/case
+     python3 dv/gl/case_to_gl.py build/glcase/case --out build/glcase/files --build lite
+     verilator --binary --timing --timescale 1ns/1ps --top-module ksv_gl_case -GLite=1 \
+         -Mdir build/glcase/obj -o sim -f rtl/ksv_lite.f dv/gl/ksv_gl_case.sv
+     build/glcase/obj/sim +case_dir=build/glcase/files
+
 - The top-level test runs ``top_lite_basic`` or ``top_full_basic`` of
   ``dv/top/tests.txt`` in Verilator on the netlist, with the case that its
   manifest line builds, its seed and the flags of ``make test``.
@@ -526,6 +566,19 @@ is named within its module, which the three streams share:
 That run on the whole block has not been made, because each Icarus compile
 of it takes 11.4 GB.
 
+We checked that the case test can fail, on the RTL in Verilator with copies
+of the files that ``case_to_gl.py`` writes for the default case. One copy
+had the last digit of the last expected beat of stream B changed, one had
+the last expected beat of stream C removed and its count lowered, and one
+expected ``CMP_INFO`` to read 01000002 instead of 01000001. Each run failed
+on exactly that beat, extra beat or register, with a nonzero exit code, and
+the unchanged files passed. With ``+max_cycles=250`` the test failed on the
+time-out before the completion record.
+The first copy also ran on the lite netlist of the present RTL, with the
+simulation that ``make gl`` had compiled (``vvp -n build/gl/lite/case.vvp
++case_dir=<copy>``). It failed on the same beat in cycle 286 with exit code
+1, in 367 s at 4.7 GB.
+
 Results
 ~~~~~~~
 
@@ -545,6 +598,11 @@ NETLIST=<copy>`` on the shared machine, one check at a time.
      - passes: all 13 control outputs are known in every one of the 500
        cycles after reset
      - Icarus compile 163 s and 11.4 GB, simulation 351 s and 4.6 GB
+   * - case test, lite (``GL_ARGS="--only case --memory-limit 13"``)
+     - passes: the default case (44 APB operations, 3 beats on each stream
+       and the completion record) matched, 508 cycles after reset of which
+       the last 200 are the idle wait for extra beats
+     - Icarus compile 176 s and 11.4 GB, simulation 350 s and 4.6 GB
    * - top-level test, lite (``GL_ARGS="--only top --memory-limit 10"``)
      - not run, because its Verilator build did not finish
      - the first Verilator pass peaks at 6.2 GB and keeps that memory
@@ -552,11 +610,13 @@ NETLIST=<copy>`` on the shared machine, one check at a time.
        more each. After 549 s the machine ran out of memory and the kernel
        ended the build (on the netlist of the RTL before ``tlast`` was
        gated, which is the same size)
-   * - both checks, full
+   * - every check, full
      - not run
      - the full netlist holds 649,787 cells in 60 modules, 1,828,134
        elaborated, by the runner's count, and the lite compile in Icarus
        already takes 11.4 GB of the machine's 23 GB
+
+The same case passes on the RTL in Verilator in the same 508 cycles.
 
 An earlier lite netlist, synthesized before ``tlast`` was gated with
 ``tvalid``, failed the reset test with ``sa_tlast_o``, ``sb_tlast_o`` and
@@ -571,6 +631,7 @@ Not checked by ``make gl``:
 - the data outputs (``prdata_o``, the AR fields, ``tdata`` and ``tuser``),
   which may stay unknown while their valid is low
 - the routed netlist of ``make pnr``
-- X behaviour in the top-level test, because Verilator has two states and
-  starts from random values
+- X behaviour in the Verilator top-level test, because Verilator has two
+  states and starts from random values. The Icarus case test checks it for
+  its one case only
 - every top-level test but one
