@@ -51,7 +51,8 @@ test plan.
 | `rtl/` | SystemVerilog RTL, file lists `ksv_full.f` and `ksv_lite.f`, simulation models of the RAM macros in `rtl/macros/` |
 | `dv/` | testbenches, reference model, test manifests, test inputs, cover-point binds (`dv/cover/`), mutant table (`dv/mutants/`) |
 | `formal/` | SymbiYosys harnesses and the checkers bound into the top-level testbench |
-| `model/` | Murphi models of the gather protocol |
+| `model/` | gate-level test of the lite whole-block netlist | reset from X leaves every control output known, one top-level test passes | 13 of 13 outputs known for 500 cycles, the `tiny_montgomery` case matches in 508 cycles (Icarus) | `make gl BUILD=lite GL_ARGS="--only xreset"` and `GL_ARGS="--only case"` |
+| Murphi models of the gather protocol |
 | `doc/` | specification and design notes |
 | `regs/` | register table and its generator |
 | `sw/` | generated C register header |
@@ -73,7 +74,7 @@ any of its targets fails.
 | `make model` | the Murphi models (`doc/models.rst`), outside CI |
 | `make synth` | synthesis and timing of the whole block, `BUILD=full` or `lite`, or of one unit with `UNIT=` (`doc/synthesis.rst`), outside CI |
 | `make pnr` | layout of every unit at its reduced configuration, or one unit with `UNIT=` (`doc/layout.rst`), outside CI |
-| `make gl` | the reset test from X in Icarus and one top-level test in Verilator on the `ksv_top_syn` netlist of `make synth`, `BUILD=full` or `lite`, or on `NETLIST=` (`doc/verification.rst`), outside CI |
+| `make gl` | on the `ksv_top_syn` netlist of `make synth` (`BUILD=full` or `lite`, or `NETLIST=`): the reset test from X and a generated top-level case in Icarus, and a top-level test of `make test` in Verilator (`doc/verification.rst`), outside CI |
 
 `.ci/run` installs ccache and the Python packages, checks that every tool
 of every target is present, runs `make ci` and fails if no test passed.
@@ -182,8 +183,7 @@ is reported and does not fail `make test`.
   the frontend marks experimental, to share one module among the stages of a
   multiplier. A random simulation of the shared stage against its RTL showed
   no mismatch (`doc/synthesis.rst`), and the lite whole-block netlist
-  passes the reset test of `make gl`, but no top-level test has run on such
-  a netlist.
+  passes the reset test and the top-level case of `make gl`.
 - The unit runs put 500 ps of input and output delay on every unit port, so
   there a combinational path that crosses two units is not timed as one path.
   The whole-block run times such paths.
@@ -246,8 +246,8 @@ is reported and does not fail `make test`.
   function, because Verilator inlines every task of the testbench's main
   initial block into it. Those two builds set the wall time of `make test`
   on any number of cores.
-- The gate-level top-level test has not run. The reset test from X passes
-  on the lite whole-block netlist in Icarus (`make gl BUILD=lite`), but the
-  top-level test of `make gl` runs in Verilator, which needs more than the
-  machine's 24 GB for the 1.18 million elaborated cells, and the full
-  netlist has not been through `make gl` (`doc/verification.rst`).
+- Only the lite whole-block netlist has been through `make gl`, and there
+  only the Icarus checks: the reset test and one generated case of three
+  rows (`tiny_montgomery`) pass. The Verilator top-level check needs more
+  than the machine's 24 GB for the 1.18 million elaborated cells and has not
+  run, and a plain `make gl` therefore fails here (`doc/verification.rst`).
