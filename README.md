@@ -146,6 +146,13 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 | glue | as synthesized | 1,419 / 0 | 0 / 0 | +1,312 / +69 | +1,415 / +30 | `make pnr UNIT=ksv_glue` |
 | `ksv_mont` | `ElemWidth` 32 | 15,302 / 0 | 0 / 0 | +552 / +92 | +1,595 / +46 | `make pnr UNIT=ksv_mont` |
 
+The other units have not passed layout (see known issues). Their layout
+configurations change these fields of the full build's configuration:
+`ksv_regs` `NumContexts` 2, `ksv_small` `ElemWidth` 48, `ksv_gather`
+`NumTags` 16 and `WitnessCacheLines` 512, `ksv_acc` `NumOpenRows` 32 and
+`ElemWidth` 144, `ksv_out` `OutDepth` 16 and `ElemWidth` 32, `ksv_struct`
+`StructBursts` 8 and `ksv_coef` `CoefLines` 128.
+
 
 ## Known issues
 
