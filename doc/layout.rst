@@ -207,7 +207,17 @@ shared with synthesis, simulation and other layout runs at the time.
      - +1595.46 / +45.55
      - 50 min / 4.5 GB
      - pass
+   * - ``ksv_small``
+     - 26,490 / 0
+     - 0 / 0
+     - +634.68 / +36.56
+     - +1646.18 / +13.47
+     - 25 min / 9.1 GB
+     - pass
 
+The ``ksv_small`` row is from ``make pnr-resume UNIT=ksv_small
+PNR_CORES=6`` on an otherwise idle machine, which ran the whole flow again
+from synthesis because the sources had changed since the stopped run.
 Detailed routing took 39 of the 50 ``ksv_mont`` minutes. Its first pass
 left 2,127 violations, and three more passes cleared them.
 
@@ -231,11 +241,6 @@ configuration on a loaded machine.
      - global routing (``5_1_grt``)
      - +898.11 / +0.83
      - stopped in detailed routing after hours
-   * - ``ksv_small``
-     - 26,490 / 0
-     - global routing (``5_1_grt``)
-     - +577.71 / +9.68
-     - stopped twice in detailed routing when memory ran out
    * - ``ksv_gather``
      - 69,765 / 49 after the clock tree
      - global routing (``5_1_grt``)
@@ -274,8 +279,8 @@ job RAM macro (50 ps of library hold at the BC corner), which the flow's
 hold repair pads to just above zero (+0.05 ps after the clock tree).
 
 The machine was shared with synthesis, simulation and the other layout runs,
-and had 24 GB and no swap. The kernel stopped the ``ksv_small`` detailed
-router twice, with the router holding 7.8 GB, the largest single process at
+and had 24 GB and no swap. Before the run above, the kernel stopped the
+``ksv_small`` detailed router twice, with the router holding 7.8 GB, the largest single process at
 the time. The first attempt (``make pnr UNIT=ksv_small``) took 64 minutes
 to that point: 23 minutes to the end of global routing, then 14 minutes of
 pin access and 23 minutes for the router's first pass, which left 2,990

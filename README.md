@@ -109,7 +109,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | Murphi models of the gather protocol | no error or deadlock | none in either: 983,816 states (messages), 513,601 states (lookup pipeline) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | see the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue and `ksv_mont` pass, the others not finished (see the layout table and known issues) | `make pnr UNIT=<unit>` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_mont` and `ksv_small` pass, the others not finished (see the layout table and known issues) | `make pnr UNIT=<unit>` |
 | `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 28 min 21 s (about 180 CPU minutes, so about 90 minutes on 2 cores) | `.ci/run` |
 
 | unit | build | cells | macros | worst setup slack | make target |
@@ -145,10 +145,11 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 |---|---|---|---|---|---|---|
 | glue | as synthesized | 1,419 / 0 | 0 / 0 | +1,312 / +69 | +1,415 / +30 | `make pnr UNIT=ksv_glue` |
 | `ksv_mont` | `ElemWidth` 32 | 15,302 / 0 | 0 / 0 | +552 / +92 | +1,595 / +46 | `make pnr UNIT=ksv_mont` |
+| `ksv_small` | `ElemWidth` 48 | 26,490 / 0 | 0 / 0 | +635 / +37 | +1,646 / +13 | `make pnr UNIT=ksv_small` |
 
 The other units have not passed layout (see known issues). Their layout
 configurations change these fields of the full build's configuration:
-`ksv_regs` `NumContexts` 2, `ksv_small` `ElemWidth` 48, `ksv_gather`
+`ksv_regs` `NumContexts` 2, `ksv_gather`
 `NumTags` 16 and `WitnessCacheLines` 512, `ksv_acc` `NumOpenRows` 32 and
 `ElemWidth` 144, `ksv_out` `OutDepth` 16 and `ElemWidth` 32, `ksv_struct`
 `StructBursts` 8 and `ksv_coef` `CoefLines` 128.
@@ -203,11 +204,10 @@ is reported and does not fail `make test`.
 - The simulation models of the macros hold read data between reads and
   return the old contents on a read of the address written in the same
   cycle. The fake macros' Liberty files state neither.
-- `make pnr` passes for the glue and `ksv_mont` only (`doc/layout.rst`).
-  On the shared machine the kernel stopped the detailed router of
-  `ksv_small` (`ElemWidth` 48, 26,490 cells) twice at 7.8 GB and that of
-  `ksv_gather` (16 tags, 69,765 cells after the clock tree) once at 13.7 GB,
-  when memory ran out. `ksv_gather` had reached global routing with +493 ps
+- `make pnr` passes for the glue, `ksv_mont` and `ksv_small` only
+  (`doc/layout.rst`). On the shared machine the kernel stopped the detailed
+  router of `ksv_gather` (16 tags, 69,765 cells after the clock tree) at
+  13.7 GB when memory ran out. `ksv_gather` had reached global routing with +493 ps
   setup and -8.85 ps hold before the reset pins are timed. `ksv_regs` was
   still in detailed routing after hours in an earlier run. `ksv_acc`,
   `ksv_out`, `ksv_struct` and `ksv_coef` have not been laid out. No
