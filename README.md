@@ -24,7 +24,7 @@ ports, one row of each per transfer, on one 400 MHz clock.
 ## Features
 
 - Matrices in CSR form with 64-bit row pointers and 8-byte entries, a
-  witness of up to 2^32 elements of 256 bits, rows 0 to 2^32 - 1 per job.
+  witness of up to 2^32 elements of 256 bits, 0 to 2^32 - 1 rows per job.
 - Coefficients as signed 31-bit integers or as indices into a table of up
   to 2^20 elements in Montgomery form. Products keep the witness's domain.
 - Eight-deep job queue and completion queue, four modulus contexts, sticky
@@ -34,14 +34,13 @@ ports, one row of each per transfer, on one 400 MHz clock.
   with a status and a row. Rows below the reported row are still emitted.
 - Build options: a 2,048-element witness cache and a satisfiability checker.
   The full build has both and the lite build neither.
-
 - Every array over 4,096 bits sits on the ASAP7 platform's fakeregfile and
   fakeram macros behind the RAM wrappers (276 macros in the full build, 165
   in the lite build).
 
 The specification is `doc/interface.rst`. The unit contracts are in
 `doc/microarchitecture.rst`, `doc/design_review.rst` lists the faults found
-in the plan with the tests that cover them, and `doc/verification.rst` is the
+in the plan and by the tests, with the tests that cover them, and `doc/verification.rst` is the
 test plan.
 
 ## Layout
@@ -51,8 +50,7 @@ test plan.
 | `rtl/` | SystemVerilog RTL, file lists `ksv_full.f` and `ksv_lite.f`, simulation models of the RAM macros in `rtl/macros/` |
 | `dv/` | testbenches, reference model, test manifests, test inputs, cover-point binds (`dv/cover/`), mutant table (`dv/mutants/`) |
 | `formal/` | SymbiYosys harnesses and the checkers bound into the top-level testbench |
-| `model/` | gate-level test of the lite whole-block netlist | reset from X leaves every control output known, one top-level test passes | 13 of 13 outputs known for 500 cycles, the `tiny_montgomery` case matches in 508 cycles (Icarus) | `make gl BUILD=lite GL_ARGS="--only xreset"` and `GL_ARGS="--only case"` |
-| Murphi models of the gather protocol |
+| `model/` | Murphi models of the gather protocol |
 | `doc/` | specification and design notes |
 | `regs/` | register table and its generator |
 | `sw/` | generated C register header |
@@ -87,7 +85,8 @@ whose name or build contains NAME, `-x NAME` leaves tests out, and
 ## Measured results
 
 Each figure is from one run of the make target named beside it, on the
-tree as committed. The rate figures count nonzeros from the job's push to
+tree as committed, except the synthesis rows that the known issues name as
+older. The rate figures count nonzeros from the job's push to
 its completion interrupt, with fixed memory latency and always-ready sinks.
 
 | figure | target | measured | make target |
@@ -110,6 +109,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | see the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_mont` and `ksv_small` pass, the others not finished (see the layout table and known issues) | `make pnr UNIT=<unit>` |
+| gate-level test of the lite whole-block netlist | reset from X leaves every control output known, one top-level test passes | 13 of 13 control outputs known for 500 cycles, the `tiny_montgomery` case matches in 508 cycles (both in Icarus), the Verilator top-level test not run (see known issues) | `make gl BUILD=lite GL_ARGS="--only xreset"`, `make gl BUILD=lite GL_ARGS="--only case"` |
 | `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 28 min 21 s (about 180 CPU minutes, so about 90 minutes on 2 cores) | `.ci/run` |
 
 | unit | build | cells | macros | worst setup slack | make target |
@@ -145,7 +145,7 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 |---|---|---|---|---|---|---|
 | glue | as synthesized | 1,419 / 0 | 0 / 0 | +1,312 / +69 | +1,415 / +30 | `make pnr UNIT=ksv_glue` |
 | `ksv_mont` | `ElemWidth` 32 | 15,302 / 0 | 0 / 0 | +552 / +92 | +1,595 / +46 | `make pnr UNIT=ksv_mont` |
-| `ksv_small` | `ElemWidth` 48 | 26,490 / 0 | 0 / 0 | +635 / +37 | +1,646 / +13 | `make pnr UNIT=ksv_small` |
+| `ksv_small` | `ElemWidth` 48 | 26,490 / 0 | 0 / 0 | +635 / +37 | +1,646 / +13 | `make pnr-resume UNIT=ksv_small` (a full rerun, see `doc/layout.rst`) |
 
 The other units have not passed layout (see known issues). Their layout
 configurations change these fields of the full build's configuration:
@@ -175,7 +175,8 @@ is reported and does not fail `make test`.
 - `struct_ring_one_a`: one-entry rows in a single matrix open one row per
   cycle, and the 128-row ring of `ksv_acc` keeps a row about 280 cycles after
   its last entry at 200 cycles of latency, so under the unit testbench's ring
-  model `ksv_struct` runs at 0.444 entries per cycle (0.328 at 300 cycles).
+  model `ksv_struct` runs at 0.444 entries per cycle (0.328 at 300 cycles, in
+  a run by hand outside `make test`).
   One entry per cycle on such rows needs about 290 open rows at 200 cycles and
   390 at 300. Without the ring limit the unit streams them at one entry per
   cycle at 200 and 300 cycles (`struct_rate_one_a_300` and others).
@@ -229,16 +230,19 @@ is reported and does not fail `make test`.
   two-state cell models that `make gl` writes for Verilator from the Liberty
   files have been run only on a stand-in netlist, and the clock-gate cells
   have no model.
-- The top-level tests check `OUT_STALLS` and `CYCLES` only within bounds,
-  because the specification does not say exactly how they count. The
+- The top-level tests check `OUT_STALLS` and `CYCLES` only within bounds.
+  The specification does not say whether a cycle in which several streams
+  are stalled counts once or once per stream, and the start and record
+  cycles that bound `CYCLES` are not seen at the ports. The
   testbench's reference model computes every row of a job, so a job of
   2^32 - 1 rows runs in a test only when an abort or an error ends it early.
 - In `make formal` the row release check (depth 14) and the witness-cache
   tag check (depth 12) are bounded. The release of a complete head row is
   bounded only over cycles without a product add, and a steady stream of
   product adds to later rows can delay the merges of the head row. The tag
-  harness runs the witness cache at 8 lines, because `ksv_gather_return`
-  does not elaborate with 4 (`doc/formal.rst`).
+  harness runs the witness cache at four lines of two elements
+  (`WitnessCacheLines` 8), because `ksv_gather_return` does not elaborate
+  with two (`doc/formal.rst`).
 - The cycle-by-cycle Murphi model of the cache lookup covers one path and
   one line. A copy with four entries did not finish within ten minutes.
 - The `_LO`/`_HI` counter shadow across a carry is tested only in the
