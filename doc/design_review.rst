@@ -7,9 +7,9 @@ plan and reported the faults below, each with a failing case. The plan was
 fixed before the RTL was written. A second reading of the plan against the
 requirements, after the RTL was written, found DR10 to DR12. The last column
 names the tests and runs that cover each finding, with the result of each
-when it was last run on the current RTL, through ``dv/run_tests.py`` on the
-test's own seed and through ``make model``. A rate is given with the target
-that its test checks.
+when it was last run on the current RTL, by ``make test`` (every test on its
+own seed) and by ``make model``. A rate is given with the target that its
+test checks.
 
 .. list-table::
    :header-rows: 1
@@ -67,8 +67,10 @@ that its test checks.
      - The checker is done when it has checked every row below
        min(kill_row, N), and it joins the idle condition.
      - the top-level tests ``top_full_dr4_check_kill`` (error at row 0 with
-       the check enabled) and ``top_full_rows_zero`` (N = 0), and their lite
-       copies (pass)
+       the check enabled) and ``top_full_rows_zero`` (N = 0 with the check
+       enabled), both pass. Their lite copies ``top_lite_dr4_check_kill``
+       and ``top_lite_rows_zero`` run the same jobs without a checker and
+       pass.
    * - DR5
      - On banded rows a cache of 2,048 one-element lines hits about 89.5%,
        below the 90% target, because merges count as misses.
@@ -181,8 +183,8 @@ that its test checks.
        ``top_full_abort_drain`` and their lite copies, and the unit tests
        ``regs_abort``, ``acc_abort`` and ``out_abort`` (pass)
 
-Findings of the release tests
------------------------------
+Findings of the tests at the edges of the specification
+-------------------------------------------------------
 
 The top-level tests added at the edges of the specification found one
 fault in the RTL, which is fixed.

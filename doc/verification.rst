@@ -91,8 +91,11 @@ Top-level test groups
 ---------------------
 
 Every top-level test runs in the full and in the lite build under the same
-name after its ``top_full_`` or ``top_lite_`` prefix. The case builder's own
-seed is fixed in the manifest for each test.
+name after its ``top_full_`` or ``top_lite_`` prefix, except six that run in
+the full build only: ``perf_banded_cache``, ``perf_mixed_varied``,
+``rate_long_row_window``, ``rate_wide_rows_window``, ``line_race`` and
+``errors_last_beat``. The case builder's own seed is fixed in the manifest
+for each test.
 
 .. list-table::
    :header-rows: 1
@@ -107,11 +110,15 @@ seed is fixed in the manifest for each test.
      - the corner cases of the requirements: empty matrices, a duplicated
        column in one row, a row longer than all 256 tags, -1 against a zero
        element
-   * - ``errors_row0``, ``errors_mid``, ``errors_last``, ``two_errors``
+   * - ``errors_row0``, ``errors_mid``, ``errors_last``,
+       ``errors_last_beat``, ``two_errors``
      - every error kind at row 0, in mid-job and on the last row, the status
        and row of the record, the rows emitted before the error
-   * - ``dr1_*`` to ``dr8_*``
-     - the failing cases of the design review, one test each
+   * - ``dr1_*`` to ``dr8_*``, ``line_race``
+     - the failing cases of the design review (``doc/design_review.rst``),
+       two tests for DR1 and one for each of DR2, DR3, DR4, DR6, DR7, DR8
+       and DR10. DR5, DR9 and DR11 are covered by the performance tests
+       and DR12 by ``abort_*``
    * - ``domains``, ``check_fail``, ``rows_zero``
      - the checker in both witness domains, a failing row, N = 0
    * - ``abort_*``, ``enable_clear``, ``reset_traffic``, ``hold_stream``
@@ -125,6 +132,12 @@ seed is fixed in the manifest for each test.
    * - ``perf_mixed``, ``perf_table_only``, ``perf_banded_cache``
      - the rate targets of the requirements on 2^14-row matrices, and the
        witness-cache hit rate (full build only for the banded case)
+   * - ``perf_mixed_varied``, ``rate_*``
+     - the first target's coefficients on rows of other shapes: lengths
+       uniform over 0 to 8, one entry per row at 300 cycles, one row of
+       32,768 entries, 50 rows of 256 to 1,024 entries, and in the full
+       build the long and wide rows with columns in a moving 1,024-element
+       window
    * - ``table_limit``, ``witness_limit``
      - table indices 2^20 - 1 and 2^20 in a table of 2^20 elements, indices
        with bits above bit 19 set, a table coefficient with ``table_len`` 0,
@@ -334,7 +347,8 @@ nonzero in any test of either build, counting the unit testbenches.
        ``cov_only_a_held``, ``cov_only_c_held``, ``cov_release_held``,
        ``cov_tlast``
      - each 32-row output buffer full, backpressure on each stream, on one
-       stream alone, release held by admission, TLAST sent
+       stream alone, release held by admission (excluded as unreachable,
+       with its reason in ``dv/cover/exclusions.txt``), TLAST sent
    * -
      - ``cov_pass_mont``, ``cov_fail_mont``, ``cov_pass_standard``,
        ``cov_fail_standard``, ``cov_input_full``
@@ -458,7 +472,7 @@ Gate-level test
 netlist of the whole block, whose top is ``ksv_top_syn``. By default the
 netlist is the one that ``make synth UNIT=ksv_top_syn`` writes, and
 ``NETLIST=<file>`` names another. Like ``make synth`` the target runs outside
-CI. ``dv/gl/run_gl.py`` runs both checks and fails on a missing netlist, cell
+CI. ``dv/gl/run_gl.py`` runs the three checks and fails on a missing netlist, cell
 model or tool, on a build error or on a failed check. It prints the wall
 time, CPU time and peak memory of every step. ``GL_ARGS`` passes options to
 it: ``--only xreset``, ``--only case`` or ``--only top`` runs one check, ``--test NAME``
@@ -614,7 +628,7 @@ NETLIST=<copy>`` on the shared machine, one check at a time.
      - not run
      - the full netlist holds 649,787 cells in 60 modules, 1,828,134
        elaborated, by the runner's count, and the lite compile in Icarus
-       already takes 11.4 GB of the machine's 23 GB
+       already takes 11.4 GB of the machine's 24 GB
 
 The same case passes on the RTL in Verilator in the same 508 cycles.
 
