@@ -100,7 +100,8 @@ The time is the wall time of each run. The whole target took 11 min 54 s with tw
 runs at a time. It was not measured on an idle machine or with 8 jobs. There
 its wall time is bounded below by the longest run, ``rows:values``. The two
 tag runs were measured again by ``make formal FORMAL_RUNS="tags:prove
-tags:cache" JOBS=2`` after the harness moved to 8 cache lines.
+tags:cache" JOBS=2`` after the harness moved to four cache lines of two
+elements (``WitnessCacheLines`` 8).
 
 .. list-table::
    :header-rows: 1
@@ -167,10 +168,9 @@ tags:cache" JOBS=2`` after the harness moved to 8 cache lines.
      - pass
      - 7 s
 
-Each harness has a cover run, which must reach every cover point:
-
-The cover runs took 129 s (tags), 204 s (rows), 13 s (output streams) and
-5 s (adder).
+Each harness has a cover run, which must reach every cover point. The
+cover runs took 129 s (tags), 204 s (rows), 13 s (output streams) and 5 s
+(adder).
 
 - ``tags:cover`` (depth 17): all 4 tags in flight, both dispatchers done in
   one cycle, an AR with the whole pool owned, and a returned tag waiting more
@@ -216,9 +216,10 @@ Assumptions and what is left out
   256 such cycles.
 - The tag harness narrows rows to 2 bits, columns and the witness length to 4
   bits and kill rows to 3 bits, and ties the coefficient and read data to
-  zero. With the cache it has 4 lines of two elements, so columns 8 apart
-  meet on one line. ``ksv_gather_return`` does not elaborate with one line
-  bit (2 lines), which the harness used before. Kills, range errors and SLVERR or DECERR returns are left free. The
+  zero. With the cache it has 4 lines of two elements (``WitnessCacheLines``
+  8), so columns 8 apart meet on one line. ``ksv_gather_return`` does not
+  elaborate with one line bit (2 lines), which the harness used before.
+  Kills, range errors and SLVERR or DECERR returns are left free. The
   environment returns R only for IDs in flight, one beat each, and returns a
   credit only for a product it holds. Entries hold while stalled.
 - The row harness sends opens in row order below the job's row count, counts
@@ -240,20 +241,15 @@ Assumptions and what is left out
 Top-level runs
 --------------
 
-The binds were compiled into both top-level builds, and ``verilator
---lint-only`` of ``dv/top/full.f`` and ``dv/top/lite.f`` elaborates them
-with the current RTL. On an earlier tree, before the testbench started its
-reset high, ``top_full_basic``, ``top_full_two_errors``,
-``top_full_reset_traffic``, ``top_full_long_row``, ``top_full_hold_stream``
-and ``top_full_dup_column`` passed with the checkers on. Seven others stopped
-on the first clock edge, six on the unreset range assertions of
-``ksv_ram_1r1w`` and one on ``p_return_consumed_in_bound``, because the
-internal reset had not yet reached any flop. After the testbench change
-``top_full_basic`` passed and ``top_lite_basic`` stopped on the
-``ksv_ram_1r1w`` range assertion at the first edge. The RAM wrapper assertions
-are now held off during reset, but no top-level test was rerun with the
-checkers after that change, because each build took over 40 minutes on the
-shared machine.
+``dv/top/full.f`` and ``dv/top/lite.f`` include ``formal/ksv_fv_top.f``, so
+the checkers are compiled into both top-level builds and run in every
+top-level test of ``make test``. A failing property stops its test like any
+other assertion, so a top-level test that passes has also passed these
+checkers. Early runs stopped on the first clock edge, on the range
+assertions of ``ksv_ram_1r1w`` and once on ``p_return_consumed_in_bound``,
+because the internal reset had not yet reached any flop. The testbench now
+starts ``rst_n`` high and lowers it at 1 ns, so that the asynchronous reset
+sees an edge, and the RAM wrapper assertions are held off during reset.
 
 Planted faults
 --------------
