@@ -8,10 +8,11 @@ has 500 ps of input or output delay, and the flow times the slow (``WC``)
 and the fast (``BC``) corner. The RAM macros are placed by the flow's macro
 placer with the 2 um halo of ``MACRO_PLACE_HALO``.
 
-We expect 1.4 to 1.8 million cells for the full block (see Synthesis), far
-past the 40,000 cells up to which the specification asks for the block to
-be laid out whole. We therefore lay it out unit by unit, and every unit at
-the smallest configuration that keeps its structure.
+The whole block synthesizes to well over a million cells
+(``doc/synthesis.rst``), far past the 40,000 cells up to which the
+specification asks for the block to be laid out whole. We therefore lay it
+out unit by unit, and every unit at the smallest configuration that keeps
+its structure.
 
 .. code-block:: text
 
@@ -98,9 +99,10 @@ every configuration below elaborates there with no latch.
      - ``NumTags`` 16 (256), ``WitnessCacheLines`` 512 (2,048), core
        utilization 30%, placement density 0.50, hold margin 20 ps
      - 8 / 49 (7 / 118)
-     - 512 lines keep the line RAM and the data RAM in macros and every hit,
-       miss and merge path. At 16 tags the per-tag witness RAMs and the
-       Montgomery context RAM stay in macros, and they go to flops at 8. The
+     - 512 elements (256 lines of two) keep the line RAM and the data RAM
+       in macros and every hit, miss and merge path. At 16 tags the per-tag
+       witness RAMs and the Montgomery context RAM stay in macros, and they
+       go to flops at 8. The
        small-path context RAM (16 x 66) goes to flops, the one RAM that
        changes kind, which saves about 13,000 cells against 64 tags.
    * - ``ksv_acc``
@@ -137,7 +139,7 @@ every configuration below elaborates there with no latch.
        sets it would go to flops. The tag RAMs are flops in both.
        ``syn/layout/ksv_coef.mk`` adds the macro to the flow.
 
-These two reductions stay far above 30,000 cells. The synthesis step of
+These two reductions stay far above 40,000 cells. The synthesis step of
 ``make pnr UNIT=ksv_struct`` gives 67,279 cells (71,078 at full size) and
 that of ``make pnr UNIT=ksv_coef`` 88,708 (161,640). Most of what remains
 has no configuration field. Of the 12,884 flops of ``ksv_struct``, 6,192
@@ -178,10 +180,12 @@ either corner.
 Results
 -------
 
-Slack is in ps at the 2.5 ns clock, from ``6_corners.rpt``. Each row was
-measured by ``make pnr UNIT=<unit>`` with ``PNR_CORES=2``, and run time and
-peak memory are those that ``syn/pnr_check.py`` prints. The machine was
-shared with synthesis, simulation and other layout runs at the time.
+Slack is in ps at the 2.5 ns clock, from ``6_corners.rpt``. The glue and
+``ksv_mont`` rows were measured by ``make pnr UNIT=<unit>`` with
+``PNR_CORES=2`` and the ``ksv_small`` row as given below the table. Run time
+and peak memory are those that ``syn/pnr_check.py`` prints. The glue and
+``ksv_mont`` runs shared the machine with synthesis, simulation and other
+layout runs.
 
 .. list-table::
    :header-rows: 1

@@ -585,14 +585,17 @@ Area includes the macros.
        count)
      - +38.4
 
-The full whole-block row is for the RTL before three later changes: the stream ``tlast`` gated with ``tvalid`` in
-``ksv_out_stream``, the landing slots of ``ksv_struct`` and the sets of
-``ksv_coef`` sized from the configuration, and the dropped base bits below
-their alignments in ``ksv_regs``. On that RTL the lite block gave
-1,175,021 cells and +367.8 ps. The full block has not been rerun on the
-present RTL. Both ``ksv_out`` rows are for
-the present RTL with the hierarchy kept (the lite build gave 8,222 cells and
-+1,290.7 ps flat on the earlier RTL).
+The full whole-block row is for the RTL before three later changes: the
+stream ``tlast`` gated with ``tvalid`` in ``ksv_out_stream``, the landing
+slots of ``ksv_struct`` and the sets of ``ksv_coef`` sized from the
+configuration, and the dropped base bits below their alignments in
+``ksv_regs``. On that RTL the lite block gave 1,175,021 cells and +367.8 ps.
+The full block has not been rerun on the present RTL. The ``ksv_regs`` rows
+of both builds, the ``ksv_struct`` row and the ``ksv_coef`` row were also
+measured before the change to their own unit, and have not been rerun
+either. Both ``ksv_out`` rows are for the present RTL with the hierarchy
+kept (the lite build gave 8,222 cells and +1,290.7 ps flat on the earlier
+RTL).
 
 The worst hold slack of the whole block is a ``ksv_small`` result flop that
 drives the write data of an intake macro of ``ksv_acc`` directly, as in
