@@ -224,7 +224,10 @@ on a loaded machine.
    * - ``acc_reset_traffic``
      - reset in mid-job, then a clean job
 
-Measured with seed 1 on the 128-slot ring:
+Measured by ``acc_stream_one_row`` and ``acc_release_rate`` of
+``make test`` on the 128-slot ring, when the runner still gave every test
+simulator seed 1. The tests now run on their own seeds and check the
+thresholds above, and these figures have not been read again:
 
 .. list-table::
    :header-rows: 1

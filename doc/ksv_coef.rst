@@ -279,8 +279,10 @@ valid table entry.
      - reset in the middle of traffic, then a clean job
 
 The main job's table base sits just below a 2^25 boundary, so the split
-address addition carries. Results at seed 1, with the input always valid and
-the output always ready:
+address addition carries. Results of ``coef_target_25``, ``coef_target_100``
+and ``coef_stride_1024`` of ``make test``, with the input always valid and
+the output always ready, from the time when the runner gave every test
+simulator seed 1:
 
 .. list-table::
    :header-rows: 1
@@ -306,9 +308,9 @@ Limits
 
 - Every fill costs one lookup cycle when table entries arrive back to back,
   because the cache RAMs are single-port.
-- The unit has not been through the OpenROAD flow (``make synth``). A
-  standalone estimate, with the RAM wrappers replaced by registered
-  stand-ins, yosys and abc on the slow-corner RVT libraries and OpenROAD
-  placement with ``repair_design`` but no ``repair_timing``, gave about
-  75,700 cells and a worst setup slack of -190 ps. That is not a sign-off
-  figure, and the failing paths are still to be fixed in the RTL.
+- ``make synth UNIT=ksv_coef BUILD=full``, with the data RAMs on
+  fakeram7_256x256 macros, meets the clock with +922.6 ps and needed no RTL
+  change (``doc/synthesis.rst``). That run predates the sets being sized
+  from the configuration. An earlier standalone estimate outside the make
+  targets, with the RAMs in flops, had shown about -190 ps. The unit has not
+  been laid out.

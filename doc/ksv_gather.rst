@@ -365,8 +365,10 @@ ideal clocks, read with OpenSTA from the synthesized netlist.
 
 Run 3 has 180,839 cells and 118 macros, and every other endpoint has at
 least +300 ps, the least being the data RAM write address. The line
-register is now loaded in every cycle, which removes its hold mux. That
-last change has not been synthesized, and neither has the lite build.
+register is now loaded in every cycle, which removes its hold mux. With
+that change ``make synth UNIT=ksv_gather`` gives +316.0 ps in the full
+build, on the same write address, and +711.7 ps in the lite build
+(``doc/synthesis.rst``).
 
 Known limits
 ------------

@@ -139,8 +139,10 @@ cells and 1,800 flops. Before placement, with ideal clocks and no wire load,
 the worst register-to-register path at the slow corner took 1.72 ns of the
 2.5 ns period. It runs from the phase flop of an iteration through its fanout
 buffers, the operand multiplexer, a multiplier and the compressor. The
-full-width unit has not been synthesized, and no placed or routed timing
-exists yet.
+full-width unit meets the clock after synthesis with +853.5 ps
+(``make synth UNIT=ksv_mont BUILD=lite``, ``doc/synthesis.rst``), and the
+layout at ``ElemWidth`` 32 passes with +552 ps of setup slack at the slow corner
+(``make pnr UNIT=ksv_mont``, ``doc/layout.rst``).
 
 Resources
 ---------

@@ -102,8 +102,9 @@ never allocated, which an assertion in ``ksv_gather_tags`` checks.
 Results
 -------
 
-Both runs use two threads. The times vary with the load on the machine,
-and the slowest run so far took 86 s for the pipeline model.
+The figures below are from ``make model``. Both runs use two threads. The
+times vary with the load on the machine, and the slowest run so far took
+86 s for the pipeline model.
 
 .. list-table::
    :header-rows: 1
