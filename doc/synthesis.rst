@@ -616,8 +616,8 @@ fakeregfile_64x64 macros, the unit meets the clock by 922 ps and needs no
 RTL change. Its worst hold slack is a flop that drives a macro's write data
 directly, against the macro's 50 ps hold time, which the hold repair after
 clock tree synthesis is expected to fix. The full-build ``ksv_regs`` figure
-is for its RTL before a later change from main, and the lite figure is for
-the RTL with that change.
+predates the reset connection of its job RAM wrapper, which only holds the
+wrapper's assertions off during reset, and the lite figure includes it.
 
 ``python3 syn/synth_summary.py table build/syn full ksv_regs ksv_struct
 ksv_coef ksv_glue`` prints the four full-build rows as one table, 263,106

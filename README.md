@@ -190,8 +190,9 @@ is reported and does not fail `make test`.
   these changes.
 - The hierarchical runs rely on the slang frontend's instance caching, which
   the frontend marks experimental, to share one module among the stages of a
-  multiplier. A random simulation of the shared stage against its RTL showed
-  no mismatch (`doc/synthesis.rst`), and the lite whole-block netlist
+  multiplier. A random simulation of the shared stage against its RTL, a
+  one-off check outside the make targets, showed no mismatch
+  (`doc/synthesis.rst`), and the lite whole-block netlist
   passes the reset test and the top-level case of `make gl`.
 - The unit runs put 500 ps of input and output delay on every unit port, so
   there a combinational path that crosses two units is not timed as one path.
@@ -225,6 +226,10 @@ is reported and does not fail `make test`.
   slots each pointer stream of `ksv_struct` holds one slot, and its rate
   there is not measured. The `ksv_gather` layout configuration puts the
   small-path context RAM (16 x 66) in flops where the full build has macros.
+  No test runs the layout configurations of `ksv_mont` (`ElemWidth` 32),
+  `ksv_small` (`ElemWidth` 48), `ksv_out` or `ksv_regs`. Their unit
+  testbenches run at 256 and 64 bits, or at the full and lite
+  configurations.
 - The gate-level reset test holds every input idle, so a flop without a
   reset is caught only when its input depends on unknown state. The
   two-state cell models that `make gl` writes for Verilator from the Liberty
