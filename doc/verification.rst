@@ -41,13 +41,13 @@ build, and every simulation starts from random initial register values
      - full, lite
      - register access, queues, sequencing and kill row, see ``doc/ksv_regs.rst``
    * - ``dv/unit/ksv_struct``
-     - one
+     - 16 and 8 burst slots
      - pointer and entry fetch, row interleave, errors, see ``doc/ksv_struct.rst``
    * - ``dv/unit/ksv_coef``
-     - one
+     - 1,024 and 128 lines
      - coefficient cache, fills, miss buffer, see ``doc/ksv_coef.rst``
    * - ``dv/unit/ksv_gather``
-     - with and without the witness cache
+     - with and without the witness cache, and the layout configuration
      - tags, witness cache, dispatch, see ``doc/ksv_gather.rst``
    * - ``dv/unit/ksv_mont``
      - 256-bit and 64-bit
@@ -59,7 +59,7 @@ build, and every simulation starts from random initial register values
      - 256-bit and 64-bit
      - the modular adder against wide integers and galois
    * - ``dv/unit/ksv_acc``
-     - 128 and 8 open rows
+     - 128 and 8 open rows, and 32 open rows at 144 bits
      - lanes, merges, release order, kill and abort, see ``doc/ksv_acc.rst``
    * - ``dv/unit/ksv_out``
      - full, lite
