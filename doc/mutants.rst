@@ -9,7 +9,7 @@ designer makes: a wrong operand, an inverted condition, a dropped handshake
 term, a slice off by one or a wrong reset value.
 
 The table is ``dv/mutants/mutants.txt``. Each row gives the unit, the file, the
-line of the draw, the class (control or datapath), the old and new text, the
+line in the present RTL, the class (control or datapath), the old and new text, the
 catching test and the expected result. ``dv/mutants/mutants.py`` reads it.
 
 Drawing the lines
@@ -28,9 +28,10 @@ We took the lines in drawn order until 15 control and 15 datapath faults were
 placed. Control means state machines, handshakes, counters, pointers, flags
 and compares. Datapath means values that are carried or computed (elements,
 addresses, row numbers, identifiers and the values software reads). The draw
-was made on the RTL of commit 26e2b16 and the table keeps those line numbers.
-Running the same command on that RTL (``git archive 26e2b16 rtl``) repeats it.
-Six drawn lines were not used, and the table header lists them:
+was made on the RTL of commit 26e2b16, and running the same command on that
+RTL (``git archive 26e2b16 rtl``) repeats it. The line numbers of the table
+have since been moved to the present RTL. Six drawn lines were not used, and
+the table header lists them at their numbers in the draw:
 
 - three lines whose value is always overwritten before it is read, so no
   one-line fault on them can change any behaviour (a reset value cleared
@@ -101,8 +102,11 @@ top-level build, and none of the drawn lines needed the top level.
 Results
 -------
 
-The results below are from one ``make mutants JOBS=2`` on the tree as
-committed. It passed, and every catching test passed on the clean tree.
+The results below are from one ``make mutants JOBS=2``, run before the
+last three RTL changes (``tlast`` gated with ``tvalid``, the configured sizes
+of ``ksv_struct`` and ``ksv_coef``, the base masking in ``ksv_regs``). It
+passed, and every catching test passed on the clean tree. The ``make ci``
+run of ``doc/verification.rst`` ran the target again on the present RTL.
 
 .. list-table::
    :header-rows: 1
