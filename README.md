@@ -77,8 +77,8 @@ any of its targets fails.
 `.ci/run` installs ccache and the Python packages, checks that every tool
 of every target is present, runs `make ci` and fails if no test passed.
 
-Each test runs the simulator on its own seed, the CRC-32 of its name, which
-its result line prints. `python3 dv/run_tests.py -k NAME` runs the tests
+Each test runs the simulator on its own seed, derived from the CRC-32 of its
+name, which its result line prints. `python3 dv/run_tests.py -k NAME` runs the tests
 whose name or build contains NAME, `-x NAME` leaves tests out, and
 `--rerun NAME [--seed N]` reruns one test.
 
