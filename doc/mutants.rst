@@ -1,7 +1,7 @@
 Mutation tests
 ==============
 
-The mutants are deliberate faults. Each is a one-line change of the RTL that
+The mutants are deliberate test bugs. Each is a one-line fault in the RTL that
 ``make mutants`` applies to its own copy of the tree under ``build/mutants/``
 and runs against one test. The faults never enter ``rtl/`` and no build option
 selects them. We use them to show that the tests catch faults of the kind a
