@@ -454,17 +454,33 @@ the testbench's inlined main initial block, set the wall time of ``test``.
 Gate-level test
 ---------------
 
-``make gl BUILD=lite`` and ``make gl BUILD=full`` run three checks on the yosys
-netlist of the whole block, whose top is ``ksv_top_syn``. By default the
-netlist is the one that ``make synth UNIT=ksv_top_syn`` writes, and
-``NETLIST=<file>`` names another. Like ``make synth`` the target runs outside
-CI. ``dv/gl/run_gl.py`` runs both checks and fails on a missing netlist, cell
-model or tool, on a build error or on a failed check. It prints the wall
-time, CPU time and peak memory of every step. ``GL_ARGS`` passes options to
-it: ``--only xreset``, ``--only case`` or ``--only top`` runs one check, ``--test NAME``
-another top-level test of the same build, and ``--memory-limit GB`` limits
-the address space of each process, so that a step too large for a shared
-machine fails alone.
+``make gl BUILD=lite`` and ``make gl BUILD=full`` check the yosys netlist of
+the whole block, whose top is ``ksv_top_syn``. By default the netlist is the
+one that ``make synth UNIT=ksv_top_syn`` writes, and ``NETLIST=<file>`` names
+another. Like ``make synth`` the target runs outside CI. The release
+requirement is that the netlist passes one top-level test and that, started
+from X in Icarus, it leaves reset with every control output known. The two
+Icarus checks below meet it, and ``make gl`` runs them in that order.
+
+The third check, a top-level test of ``make test`` in Verilator, is not run
+by default, because its build of the lite netlist ran out of memory on the
+24 GB machine (see the results below). ``GL_ARGS=--verilator`` adds it after
+the Icarus checks. ``make gl`` without it prints a ``NOT RUN gl top`` line
+with this reason before the first check and again after the summary.
+
+``dv/gl/run_gl.py`` runs the checks in turn and prints the wall time, CPU
+time and peak memory of every step, then a summary line. It fails on a
+missing netlist, cell model or tool, on a build error, on a failed check
+and on a simulation log without its result line. When the Verilator check
+is asked for, it fails the same way when that build or run fails. We tried
+these paths on a stand-in netlist of two cells with the ports of
+``ksv_top_syn``. A missing ``iverilog`` or ``verilator``, a simulation log
+without its summary line, a failed case and a Verilator syntax error each
+failed the run, and the default printed the ``NOT RUN`` lines.
+``GL_ARGS`` passes options to it: ``--only xreset``, ``--only case`` or
+``--only top`` runs one check, ``--test NAME`` another top-level test of the
+same build, and ``--memory-limit GB`` limits the address space of each
+process, so that a step too large for a shared machine fails alone.
 
 - The reset test (``dv/gl/ksv_gl_xreset.sv``) runs in Icarus with the
   platform's ASAP7 cell models (the ``*RVT*.v`` files and ``empty.v``) and our
@@ -585,7 +601,9 @@ Results
 The lite netlist of the present RTL was written by ``make synth
 BUILD=lite``. It holds 538,634 cells and 82 macros in 51 modules, which
 elaborate to 1,176,279 cells and 165 macros. We ran ``make gl BUILD=lite
-NETLIST=<copy>`` on the shared machine, one check at a time.
+NETLIST=<copy>`` on the shared machine, one check at a time. The default of
+``make gl`` runs the same two Icarus checks one after the other, and has not
+been run on the whole block as a single command.
 
 .. list-table::
    :header-rows: 1
@@ -625,6 +643,8 @@ without a reset, which loads RAM data while it is empty.
 
 Not checked by ``make gl``:
 
+- any top-level test of ``make test``, unless ``GL_ARGS=--verilator`` is
+  given, and that check has not passed on a whole-block netlist
 - timing, because the netlist runs with zero delay and both simulators
   ignore the cells' specify blocks and timing checks (``make synth`` and
   ``make pnr`` check timing)

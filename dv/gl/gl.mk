@@ -1,6 +1,7 @@
 # GATE-LEVEL TEST
-# make gl BUILD=full|lite runs the reset test from X and one generated case in Icarus and one
-# top-level test in Verilator on the ksv_top_syn netlist of make synth, or on NETLIST=<file>.
+# make gl BUILD=full|lite runs the reset test from X and one generated case in Icarus on the
+# ksv_top_syn netlist of make synth, or on NETLIST=<file>. The top-level test in Verilator ran
+# out of memory on the 24 GB machine, so it runs only with GL_ARGS=--verilator.
 BUILD       ?= full
 NETLIST     ?= build/syn/ksv_top_syn_$(BUILD)/results/asap7/ksv_top_syn/base/1_2_yosys.v
 GL_JOBS     ?= 2

@@ -111,7 +111,7 @@ def xreset(args, env, out):
     text = log.read_text(errors="replace")
     summary = re.search(r"^(\d+ control outputs checked .*)$", text, re.M)
     ok = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text and summary
-    why = "time-out" if code is None else f"exit {code}"
+    why = "time-out" if code is None else f"exit {code}" if code else "no summary line in the log"
     result = "PASS" if ok else "FAIL"
     print(f"{result} gl xreset {args.build}: {summary.group(1) if summary else why} "
           f"({figures(wall, cpu, mb)}, see {log})", flush=True)
@@ -149,7 +149,7 @@ def case(args, env, out):
     text = log.read_text(errors="replace")
     summary = re.search(r"^(\d+ of \d+ APB operations, .* cycles after reset, 0 errors)$", text, re.M)
     ok = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text and summary
-    why = "time-out" if code is None else f"exit {code}"
+    why = "time-out" if code is None else f"exit {code}" if code else "no summary line with 0 errors in the log"
     print(f"{'PASS' if ok else 'FAIL'} gl case {args.build}: {summary.group(1) if summary else why} "
           f"({figures(wall, cpu, mb)}, see {log})", flush=True)
     if not ok:
@@ -230,6 +230,8 @@ def main():
     parser.add_argument("--test", help="top-level test to run, by default top_<build>_basic")
     parser.add_argument("--cycles", type=int, default=500, help="cycles after reset that the X test checks")
     parser.add_argument("--only", choices=["xreset", "case", "top"], help="run one of the three checks")
+    parser.add_argument("--verilator", action="store_true",
+                        help="run the Verilator top-level test after the two Icarus checks")
     parser.add_argument("--case", default=CASE, help="build_case.py arguments of the Icarus case test")
     parser.add_argument("--timeout", type=int, default=4 * 3600, help="seconds per simulation")
     parser.add_argument("--flat", action="store_true", help="build the netlist in Verilator without hierarchical blocks")
@@ -237,7 +239,13 @@ def main():
                         help="address space limit of each process, so that a step too large fails alone")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="Verilator build jobs")
     args = parser.parse_args()
+    if args.verilator and args.only not in (None, "top"):
+        parser.error(f"--verilator runs the top-level test, which --only {args.only} leaves out")
     args.test = args.test or f"top_{args.build}_basic"
+    if args.only:
+        names = [args.only]
+    else:
+        names = ["xreset", "case"] + (["top"] if args.verilator else [])
     global MEMORY_LIMIT
     MEMORY_LIMIT = int(args.memory_limit * 2**30) if args.memory_limit else None
 
@@ -249,7 +257,9 @@ def main():
     if not flow or not (pathlib.Path(flow) / CELLS / "empty.v").is_file():
         print(f"FAIL gl {args.build}: FLOW_HOME does not hold the ASAP7 cell models")
         return 1
-    for tool in ("iverilog", "vvp", "verilator"):
+    tools = ["iverilog", "vvp"] if {"xreset", "case"} & set(names) else []
+    tools += ["verilator"] if "top" in names else []
+    for tool in tools:
         if not shutil.which(tool):
             print(f"FAIL gl {args.build}: {tool} not on PATH")
             return 1
@@ -294,12 +304,27 @@ def main():
           f"{macros} macros elaborated, {len(repeated)} modules placed more than once", flush=True)
     del text
 
+    # The Verilator build of the lite block ran out of memory on the 24 GB machine, so the
+    # default leaves the top-level test out and says so at the start and at the end.
+    skipped = None
+    if args.only is None and not args.verilator:
+        skipped = (f"NOT RUN gl top {args.build}: the top-level test in Verilator is left out by default, "
+                   f"because its build of the whole block ran out of memory on a 24 GB machine. "
+                   f"--verilator (GL_ARGS=--verilator) runs it")
+        print(skipped, flush=True)
+
     out = ROOT / "build" / "gl" / args.build
     out.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ, KSV_GL_NETLIST=str(netlist))
     checks = {"xreset": xreset, "case": case, "top": top}
-    results = [checks[name](args, env, out) for name in checks if args.only in (None, name)]
-    return 0 if all(results) else 1
+    results = {name: checks[name](args, env, out) for name in names}
+
+    failed = [name for name, ok in results.items() if not ok]
+    print(f"{'FAIL ' if failed else ''}gl {args.build}: {len(results) - len(failed)} of {len(results)} "
+          f"checks passed ({', '.join(failed) + ' failed' if failed else ', '.join(results)})", flush=True)
+    if skipped:
+        print(skipped)
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

@@ -74,7 +74,7 @@ any of its targets fails.
 | `make model` | the Murphi models (`doc/models.rst`), outside CI |
 | `make synth` | synthesis and timing of the whole block, `BUILD=full` or `lite`, or of one unit with `UNIT=` (`doc/synthesis.rst`), outside CI |
 | `make pnr` | layout of every unit at its reduced configuration, or one unit with `UNIT=` (`doc/layout.rst`), outside CI |
-| `make gl` | on the `ksv_top_syn` netlist of `make synth` (`BUILD=full` or `lite`, or `NETLIST=`): the reset test from X and a generated top-level case in Icarus, and a top-level test of `make test` in Verilator (`doc/verification.rst`), outside CI |
+| `make gl` | on the `ksv_top_syn` netlist of `make synth` (`BUILD=full` or `lite`, or `NETLIST=`): the reset test from X and a generated top-level case in Icarus, and with `GL_ARGS=--verilator` also a top-level test of `make test` in Verilator, which is not run by default because it ran out of memory on the 24 GB machine (`doc/verification.rst`), outside CI |
 
 `.ci/run` installs ccache and the Python packages, checks that every tool
 of every target is present, runs `make ci` and fails if no test passed.
@@ -255,6 +255,7 @@ is reported and does not fail `make test`.
   on any number of cores.
 - Only the lite whole-block netlist has been through `make gl`, and there
   only the Icarus checks: the reset test and one generated case of three
-  rows (`tiny_montgomery`) pass. The Verilator top-level check needs more
-  than the machine's 24 GB for the 1.18 million elaborated cells and has not
-  run, and a plain `make gl` therefore fails here (`doc/verification.rst`).
+  rows (`tiny_montgomery`) pass. The Verilator top-level check ran out of
+  the machine's 24 GB while building the 1.18 million elaborated cells and
+  has never run, so `make gl` leaves it out unless `GL_ARGS=--verilator` is
+  given, and prints that it was not run (`doc/verification.rst`).
