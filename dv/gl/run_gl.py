@@ -64,9 +64,17 @@ def run(cmd, log, timeout=None, env=None):
         timer = threading.Timer(timeout, expire) if timeout else None
         if timer:
             timer.start()
-        _, status, usage = os.wait4(proc.pid, 0)
-        if timer:
-            timer.cancel()
+
+        # Each step runs in its own session, so a stopped runner must end the step itself.
+        try:
+            _, status, usage = os.wait4(proc.pid, 0)
+        except BaseException:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            raise
+        finally:
+            if timer:
+                timer.cancel()
     code = None if expired.is_set() else os.waitstatus_to_exitcode(status)
     return code, time.time() - start, usage.ru_utime + usage.ru_stime, usage.ru_maxrss / 1024
 
@@ -224,6 +232,7 @@ def top(args, env, out):
 
 
 def main():
+    signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(128 + number))
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", choices=["full", "lite"], required=True)
     parser.add_argument("--netlist", required=True, help="yosys netlist whose top is ksv_top_syn")
