@@ -51,8 +51,7 @@ test plan.
 | `rtl/` | SystemVerilog RTL, file lists `ksv_full.f` and `ksv_lite.f`, simulation models of the RAM macros in `rtl/macros/` |
 | `dv/` | testbenches, reference model, test manifests, test inputs, cover-point binds (`dv/cover/`), mutant table (`dv/mutants/`) |
 | `formal/` | SymbiYosys harnesses and the checkers bound into the top-level testbench |
-| `model/` | gate-level test of the lite whole-block netlist | reset from X leaves every control output known, one top-level test passes | 13 of 13 outputs known for 500 cycles, the `tiny_montgomery` case matches in 508 cycles (Icarus) | `make gl BUILD=lite GL_ARGS="--only xreset"` and `GL_ARGS="--only case"` |
-| Murphi models of the gather protocol |
+| `model/` | Murphi models of the gather protocol |
 | `doc/` | specification and design notes |
 | `regs/` | register table and its generator |
 | `sw/` | generated C register header |
@@ -107,6 +106,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | cover points of the test plan hit | all | 102 of 103, one excluded as unreachable with its reason | `make coverage` |
 | formal proofs | all pass | 12 of 12 runs pass: 6 proofs unbounded, 2 bounded (depth 12 and 14), 4 cover runs | `make formal` |
 | Murphi models of the gather protocol | no error or deadlock | none in either: 983,816 states (messages), 513,601 states (lookup pipeline) | `make model` |
+| gate-level test of the lite whole-block netlist | reset from X leaves every control output known, one top-level test passes | 13 of 13 outputs known for 500 cycles, the `tiny_montgomery` case matches in 508 cycles (Icarus) | `make gl BUILD=lite GL_ARGS="--only xreset"` and `GL_ARGS="--only case"` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | see the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_mont` and `ksv_small` pass, the others not finished (see the layout table and known issues) | `make pnr UNIT=<unit>` |
