@@ -102,8 +102,11 @@ never allocated, which an assertion in ``ksv_gather_tags`` checks.
 Results
 -------
 
-Both runs use two threads. The times vary with the load on the machine,
-and the slowest run so far took 86 s for the pipeline model.
+Both runs use two threads. The times vary with the load on the machine.
+The slowest run so far had both threads on one core of a loaded machine. It
+took 31 s for the message model and 104 s for the pipeline model, and the
+whole of ``make model``, with the install of rumur and both C compiles, took
+2 min 52 s at a peak of 101 MB.
 
 .. list-table::
    :header-rows: 1
