@@ -41,13 +41,13 @@ build, and every simulation starts from random initial register values
      - full, lite
      - register access, queues, sequencing and kill row, see ``doc/ksv_regs.rst``
    * - ``dv/unit/ksv_struct``
-     - 16 and 8 burst slots
+     - one
      - pointer and entry fetch, row interleave, errors, see ``doc/ksv_struct.rst``
    * - ``dv/unit/ksv_coef``
-     - 1,024 and 128 lines
+     - one
      - coefficient cache, fills, miss buffer, see ``doc/ksv_coef.rst``
    * - ``dv/unit/ksv_gather``
-     - with and without the witness cache, and the layout configuration
+     - with and without the witness cache
      - tags, witness cache, dispatch, see ``doc/ksv_gather.rst``
    * - ``dv/unit/ksv_mont``
      - 256-bit and 64-bit
@@ -59,7 +59,7 @@ build, and every simulation starts from random initial register values
      - 256-bit and 64-bit
      - the modular adder against wide integers and galois
    * - ``dv/unit/ksv_acc``
-     - 128 and 8 open rows, and 32 open rows at 144 bits
+     - 128 and 8 open rows
      - lanes, merges, release order, kill and abort, see ``doc/ksv_acc.rst``
    * - ``dv/unit/ksv_out``
      - full, lite
@@ -91,11 +91,8 @@ Top-level test groups
 ---------------------
 
 Every top-level test runs in the full and in the lite build under the same
-name after its ``top_full_`` or ``top_lite_`` prefix, except six that run in
-the full build only: ``perf_banded_cache``, ``perf_mixed_varied``,
-``rate_long_row_window``, ``rate_wide_rows_window``, ``line_race`` and
-``errors_last_beat``. The case builder's own seed is fixed in the manifest
-for each test.
+name after its ``top_full_`` or ``top_lite_`` prefix. The case builder's own
+seed is fixed in the manifest for each test.
 
 .. list-table::
    :header-rows: 1
@@ -110,15 +107,11 @@ for each test.
      - the corner cases of the requirements: empty matrices, a duplicated
        column in one row, a row longer than all 256 tags, -1 against a zero
        element
-   * - ``errors_row0``, ``errors_mid``, ``errors_last``,
-       ``errors_last_beat``, ``two_errors``
+   * - ``errors_row0``, ``errors_mid``, ``errors_last``, ``two_errors``
      - every error kind at row 0, in mid-job and on the last row, the status
        and row of the record, the rows emitted before the error
-   * - ``dr1_*`` to ``dr8_*``, ``line_race``
-     - the failing cases of the design review (``doc/design_review.rst``),
-       two tests for DR1 and one for each of DR2, DR3, DR4, DR6, DR7, DR8
-       and DR10. DR5, DR9 and DR11 are covered by the performance tests
-       and DR12 by ``abort_*``
+   * - ``dr1_*`` to ``dr8_*``
+     - the failing cases of the design review, one test each
    * - ``domains``, ``check_fail``, ``rows_zero``
      - the checker in both witness domains, a failing row, N = 0
    * - ``abort_*``, ``enable_clear``, ``reset_traffic``, ``hold_stream``
@@ -132,12 +125,6 @@ for each test.
    * - ``perf_mixed``, ``perf_table_only``, ``perf_banded_cache``
      - the rate targets of the requirements on 2^14-row matrices, and the
        witness-cache hit rate (full build only for the banded case)
-   * - ``perf_mixed_varied``, ``rate_*``
-     - the first target's coefficients on rows of other shapes: lengths
-       uniform over 0 to 8, one entry per row at 300 cycles, one row of
-       32,768 entries, 50 rows of 256 to 1,024 entries, and in the full
-       build the long and wide rows with columns in a moving 1,024-element
-       window
    * - ``table_limit``, ``witness_limit``
      - table indices 2^20 - 1 and 2^20 in a table of 2^20 elements, indices
        with bits above bit 19 set, a table coefficient with ``table_len`` 0,
@@ -347,8 +334,7 @@ nonzero in any test of either build, counting the unit testbenches.
        ``cov_only_a_held``, ``cov_only_c_held``, ``cov_release_held``,
        ``cov_tlast``
      - each 32-row output buffer full, backpressure on each stream, on one
-       stream alone, release held by admission (excluded as unreachable,
-       with its reason in ``dv/cover/exclusions.txt``), TLAST sent
+       stream alone, release held by admission, TLAST sent
    * -
      - ``cov_pass_mont``, ``cov_fail_mont``, ``cov_pass_standard``,
        ``cov_fail_standard``, ``cov_input_full``
@@ -468,17 +454,33 @@ the testbench's inlined main initial block, set the wall time of ``test``.
 Gate-level test
 ---------------
 
-``make gl BUILD=lite`` and ``make gl BUILD=full`` run three checks on the yosys
-netlist of the whole block, whose top is ``ksv_top_syn``. By default the
-netlist is the one that ``make synth UNIT=ksv_top_syn`` writes, and
-``NETLIST=<file>`` names another. Like ``make synth`` the target runs outside
-CI. ``dv/gl/run_gl.py`` runs the three checks and fails on a missing netlist, cell
-model or tool, on a build error or on a failed check. It prints the wall
-time, CPU time and peak memory of every step. ``GL_ARGS`` passes options to
-it: ``--only xreset``, ``--only case`` or ``--only top`` runs one check, ``--test NAME``
-another top-level test of the same build, and ``--memory-limit GB`` limits
-the address space of each process, so that a step too large for a shared
-machine fails alone.
+``make gl BUILD=lite`` and ``make gl BUILD=full`` check the yosys netlist of
+the whole block, whose top is ``ksv_top_syn``. By default the netlist is the
+one that ``make synth UNIT=ksv_top_syn`` writes, and ``NETLIST=<file>`` names
+another. Like ``make synth`` the target runs outside CI. The release
+requirement is that the netlist passes one top-level test and that, started
+from X in Icarus, it leaves reset with every control output known. The two
+Icarus checks below meet it, and ``make gl`` runs them in that order.
+
+The third check, a top-level test of ``make test`` in Verilator, is not run
+by default, because its build of the lite netlist ran out of memory on the
+24 GB machine (see the results below). ``GL_ARGS=--verilator`` adds it after
+the Icarus checks. ``make gl`` without it prints a ``NOT RUN gl top`` line
+with this reason before the first check and again after the summary.
+
+``dv/gl/run_gl.py`` runs the checks in turn and prints the wall time, CPU
+time and peak memory of every step, then a summary line. It fails on a
+missing netlist, cell model or tool, on a build error, on a failed check
+and on a simulation log without its result line. When the Verilator check
+is asked for, it fails the same way when that build or run fails. We tried
+these paths on a stand-in netlist of two cells with the ports of
+``ksv_top_syn``. A missing ``iverilog`` or ``verilator``, a simulation log
+without its summary line, a failed case and a Verilator syntax error each
+failed the run, and the default printed the ``NOT RUN`` lines.
+``GL_ARGS`` passes options to it: ``--only xreset``, ``--only case`` or
+``--only top`` runs one check, ``--test NAME`` another top-level test of the
+same build, and ``--memory-limit GB`` limits the address space of each
+process, so that a step too large for a shared machine fails alone.
 
 - The reset test (``dv/gl/ksv_gl_xreset.sv``) runs in Icarus with the
   platform's ASAP7 cell models (the ``*RVT*.v`` files and ``empty.v``) and our
@@ -599,7 +601,9 @@ Results
 The lite netlist of the present RTL was written by ``make synth
 BUILD=lite``. It holds 538,634 cells and 82 macros in 51 modules, which
 elaborate to 1,176,279 cells and 165 macros. We ran ``make gl BUILD=lite
-NETLIST=<copy>`` on the shared machine, one check at a time.
+NETLIST=<copy>`` on the shared machine, one check at a time. The default of
+``make gl`` runs the same two Icarus checks one after the other, and has not
+been run on the whole block as a single command.
 
 .. list-table::
    :header-rows: 1
@@ -628,7 +632,7 @@ NETLIST=<copy>`` on the shared machine, one check at a time.
      - not run
      - the full netlist holds 649,787 cells in 60 modules, 1,828,134
        elaborated, by the runner's count, and the lite compile in Icarus
-       already takes 11.4 GB of the machine's 24 GB
+       already takes 11.4 GB of the machine's 23 GB
 
 The same case passes on the RTL in Verilator in the same 508 cycles.
 
@@ -639,6 +643,8 @@ without a reset, which loads RAM data while it is empty.
 
 Not checked by ``make gl``:
 
+- any top-level test of ``make test``, unless ``GL_ARGS=--verilator`` is
+  given, and that check has not passed on a whole-block netlist
 - timing, because the netlist runs with zero delay and both simulators
   ignore the cells' specify blocks and timing checks (``make synth`` and
   ``make pnr`` check timing)
