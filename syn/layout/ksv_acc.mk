@@ -2,3 +2,7 @@
 # utilization and density leave the router room around them, as for ksv_gather.
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.50
+
+# The lane banks take writes from flops next to their pins, with 50 ps of library hold at
+# the fast corner. Repair to a 20 ps margin, as for ksv_gather.
+export HOLD_SLACK_MARGIN = 20
