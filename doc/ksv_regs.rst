@@ -177,6 +177,14 @@ the other units mocked by the testbench:
        never reaches job 28
    * - ``flush``
      - queued jobs removed, the running job finishes, queue usable again
+   * - ``flush_edge``
+     - a flush written in each cycle from 20 before to 6 after the record of
+       the running job, with one job queued and only ``DONE`` enabled. The
+       record is written once in its cycle, ``DONE`` is set and ``irq_o``
+       rises two cycles after the record cycle. The queued job is removed
+       up to the record cycle and runs from its pop cycle on, and a later
+       job always runs. A ``STATUS`` read set up in the cycle after a record
+       is the first to show it, and ``irq_o`` is high in its access phase
    * - ``cmp_full``
      - no start with eight records pending, one start per pop
    * - ``zero_rows``

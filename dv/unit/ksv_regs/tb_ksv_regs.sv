@@ -707,6 +707,197 @@ module tb_ksv_regs;
     check_started();
   endtask
 
+  // FLUSH AROUND A RECORD
+  // Cycle numbers below name the cycle that ends at the sampling edge, so a
+  // write's setup phase and record_valid carry the cycle in which they act.
+  longint unsigned start_cycles [$];
+  longint unsigned record_cycles [$];
+  int unsigned     record_ids [$];
+  longint unsigned pop_cycles [$];
+  longint unsigned irq_rises [$];
+  longint unsigned flush_cycle;
+  logic            irq_before;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_before <= 1'b0;
+    end else begin
+      irq_before <= irq;
+      if (irq && !irq_before) irq_rises.push_back(cycle);
+      if (job_start) start_cycles.push_back(cycle);
+      if (u_dut.jq_pop) pop_cycles.push_back(cycle);
+      if (u_dut.record_valid) begin
+        record_cycles.push_back(cycle);
+        record_ids.push_back(int'(u_dut.record.job_id));
+      end
+      if (apb.req.psel && !apb.req.penable && apb.req.pwrite && apb.req.paddr == CTRL_OFFSET &&
+          apb.req.pstrb[0] && apb.req.pwdata[CTRL_FLUSH_LSB]) begin
+        flush_cycle <= cycle;
+      end
+    end
+  end
+
+  task automatic clear_trace();
+    start_cycles.delete();
+    record_cycles.delete();
+    record_ids.delete();
+    pop_cycles.delete();
+    irq_rises.delete();
+  endtask
+
+  // Job 0 runs and job 1 waits behind it with only DONE enabled. A flush is
+  // written in each cycle from 20 before to 6 after the record of job 0. The
+  // mocked units end a job a fixed number of cycles after its start, which a
+  // lone job measures first. Job 1 is removed when the flush acts no later
+  // than the record cycle, and runs when the flush falls in its pop cycle
+  // (the cycle after the record) or later. Job 2, pushed afterwards, must
+  // always run.
+  task automatic test_flush_edge();
+    longint unsigned length;
+    logic [31:0]     v;
+    int              same_cycle_runs = 0;
+    mock_busy_cycles = 40;
+    wr(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK);
+    wr(IRQ_STATUS_OFFSET, 32'h7);
+
+    // lone job
+    clear_trace();
+    set_enable(1'b0);
+    push_job(make_desc(499, 0, 10), 1'b0);
+    set_enable(1'b1);
+    wait_idle_engine(2000);
+    expect_true(start_cycles.size() == 1 && record_cycles.size() == 1, "lone job: one start, one record");
+    length = record_cycles[0] - start_cycles[0];
+    expect_true(length > 30, $sformatf("lone job took %0d cycles, too few for the earliest flush", length));
+    pop_record(499, StatusOk, 0, 1'b0, 1'b0, 0);
+    check_started();
+    wr(IRQ_STATUS_OFFSET, 32'h7);
+
+    for (int offset = -20; offset <= 6; offset++) begin
+      int unsigned     id0 = 500 + offset + 20;
+      int unsigned     id1 = 600 + offset + 20;
+      int unsigned     id2 = 700 + offset + 20;
+      ksv_desc_t       job1;
+      longint unsigned rec;
+      longint unsigned target;
+      bit              runs = (offset >= 1);
+      string           at = $sformatf("flush at record %0d", offset);
+
+      clear_trace();
+      set_enable(1'b0);
+      push_job(make_desc(id0, 0, 10), 1'b0);
+      job1 = make_desc(id1, 1, 10);
+      push_job(job1, 1'b0);
+      set_enable(1'b1);
+      while (start_cycles.size() == 0) @(negedge clk);
+      rec    = start_cycles[0] + length;
+      target = longint'(rec) + offset;
+
+      // setup phase of the flush in cycle target
+      @(posedge clk);
+      #1;
+      while (cycle < target) begin
+        @(posedge clk);
+        #1;
+      end
+      expect_true(cycle == target, $sformatf("%s: missed cycle %0d", at, target));
+      wr(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_FLUSH_MASK);
+      expect_true(flush_cycle == target, $sformatf("%s: flush acted in cycle %0d, wanted %0d", at,
+                                                   flush_cycle, target));
+      rd(STATUS_OFFSET, v);
+      expect_true(v[STATUS_JOBQ_EMPTY_LSB] && field(v, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH) == 0,
+                  $sformatf("%s: STATUS %08h after the flush", at, v));
+
+      // a flushed job no longer names its context
+      if (!runs) begin
+        write_context(1, 1'b0);
+        void'(pushed.pop_back());
+      end
+
+      wait_idle_engine(2000);
+      wait_cycles(4);
+
+      // job 0: one record in the expected cycle, DONE and irq_o
+      expect_true(record_cycles.size() != 0 && record_cycles[0] == rec,
+                  $sformatf("%s: record of job 0 not in cycle %0d", at, rec));
+      expect_true(irq_rises.size() == 1 && irq_rises[0] == rec + 2,
+                  $sformatf("%s: irq_o rose %0d times, first in cycle %0d, expected once in %0d", at,
+                            irq_rises.size(), irq_rises.size() != 0 ? irq_rises[0] : 0, rec + 2));
+      expect_true(irq === 1'b1, $sformatf("%s: irq_o low with DONE enabled", at));
+      rd_expect(IRQ_STATUS_OFFSET, IRQ_STATUS_DONE_MASK, at);
+
+      // job 1: removed, or popped in the cycle after the record and complete
+      if (runs) begin
+        expect_true(record_ids.size() == 2 && record_ids[0] == id0 && record_ids[1] == id1,
+                    $sformatf("%s: %0d records, expected jobs %0d and %0d", at, record_ids.size(), id0, id1));
+        expect_true(pop_cycles.size() == 2 && pop_cycles[1] == rec + 1,
+                    $sformatf("%s: job 1 not popped in cycle %0d", at, rec + 1));
+        if (pop_cycles.size() == 2 && pop_cycles[1] == flush_cycle) begin
+          same_cycle_runs++;
+        end
+      end else begin
+        expect_true(record_ids.size() == 1 && record_ids[0] == id0,
+                    $sformatf("%s: %0d records, expected job %0d only", at, record_ids.size(), id0));
+        expect_true(pop_cycles.size() == 1 && start_cycles.size() == 1, $sformatf("%s: flushed job 1 started", at));
+      end
+      pop_record(id0, StatusOk, 0, 1'b0, 1'b0, 0);
+      if (runs) begin
+        pop_record(id1, StatusOk, 0, 1'b0, 1'b0, 0);
+      end
+      rd_expect(CMP_INFO_OFFSET, 32'h0, $sformatf("%s: records left", at));
+      check_started();
+      wr(IRQ_STATUS_OFFSET, 32'h7);
+      wait_cycles(3);
+      expect_true(irq === 1'b0, $sformatf("%s: irq_o high after the clear", at));
+
+      // job 2 after the flush
+      clear_trace();
+      push_job(make_desc(id2, 2, 10), 1'b0);
+      wait_idle_engine(2000);
+      wait_cycles(4);
+      expect_true(record_ids.size() == 1 && record_ids[0] == id2, $sformatf("%s: job 2 records", at));
+      expect_true(irq_rises.size() == 1 && irq === 1'b1, $sformatf("%s: irq_o for job 2", at));
+      pop_record(id2, StatusOk, 0, 1'b0, 1'b0, 0);
+      rd_expect(CMP_INFO_OFFSET, 32'h0, $sformatf("%s: records left after job 2", at));
+      check_started();
+      wr(IRQ_STATUS_OFFSET, 32'h7);
+      if (runs) begin
+        $display("%s: job 1 ran, record of job 0 in cycle %0d, irq_o high from %0d", at, rec, rec + 2);
+      end else begin
+        $display("%s: job 1 removed, record of job 0 in cycle %0d, irq_o high from %0d", at, rec, rec + 2);
+      end
+    end
+    expect_true(same_cycle_runs == 1, $sformatf("%0d runs with the flush in the pop cycle of job 1",
+                                                same_cycle_runs));
+
+    // The first STATUS read that shows a record has its setup phase in the
+    // cycle after the record, and irq_o is already high in its access phase
+    for (int k = 0; k < 2; k++) begin
+      longint unsigned rec;
+      clear_trace();
+      push_job(make_desc(800 + k, 0, 10), 1'b0);
+      while (start_cycles.size() == 0) @(negedge clk);
+      rec = start_cycles[0] + length;
+      @(posedge clk);
+      #1;
+      while (cycle < rec + k) begin
+        @(posedge clk);
+        #1;
+      end
+      rd(STATUS_OFFSET, v);
+      expect_true(field(v, STATUS_CMPQ_COUNT_LSB, STATUS_CMPQ_COUNT_WIDTH) == k,
+                  $sformatf("STATUS read set up %0d cycles after the record shows %0d records", k,
+                            field(v, STATUS_CMPQ_COUNT_LSB, STATUS_CMPQ_COUNT_WIDTH)));
+      expect_true(irq_rises.size() == k && (k == 0 || irq_rises[0] == rec + 2),
+                  $sformatf("irq_o at the end of a STATUS read set up %0d cycles after the record", k));
+      wait_idle_engine(2000);
+      pop_record(800 + k, StatusOk, 0, 1'b0, 1'b0, 0);
+      wr(IRQ_STATUS_OFFSET, 32'h7);
+    end
+    check_started();
+    mock_busy_cycles = 20;
+  endtask
+
   task automatic test_cmp_full();
     logic [31:0] v;
     set_enable(1'b1);
@@ -1142,6 +1333,7 @@ module tb_ksv_regs;
       "context":   test_context();
       "abort":     test_abort();
       "flush":     test_flush();
+      "flush_edge": test_flush_edge();
       "cmp_full":  test_cmp_full();
       "zero_rows": test_zero_rows();
       "irq":       test_irq();
