@@ -158,12 +158,12 @@ database step. They are read from the run's ``summary.txt``.
      - 2.9 GB
      - 2 min 23 s
      - 5.3 GB
-   * - ``make synth UNIT=ksv_top_syn BUILD=full``
-     - 1,828,410
-     - 99 min 13 s
-     - 4.3 GB
-     - 3 min 32 s
-     - 8.1 GB
+   * - ``make synth BUILD=full``
+     - 1,831,704
+     - 108 min 50 s
+     - 4.4 GB
+     - 6 min 50 s
+     - 8.3 GB
 
 The ``ksv_out`` run before instance caching, on the earlier RTL, mapped
 each of the 16 stages of its multiplier on its own, four to six minutes
@@ -455,13 +455,13 @@ Area includes the macros.
      - worst setup path
      - worst hold slack (ps)
    * - whole block (full)
-     - ``make synth UNIT=ksv_top_syn BUILD=full``
-     - 1,828,410
-     - 305,354
+     - ``make synth BUILD=full``
+     - 1,831,704
+     - 305,545
      - 276
-     - +210.1
-     - ``u_top.u_small.sub_twice_part_q[71]`` to ``reduced_q[253]`` (the
-       last reduction stage of ``ksv_small``)
+     - +316.0
+     - ``u_top.u_gather.u_return.line_ret_line_o[0]`` to the write address
+       of a witness-cache data macro
      - -2.3
    * - whole block (lite)
      - ``make synth BUILD=lite``
@@ -585,12 +585,15 @@ Area includes the macros.
        count)
      - +38.4
 
-The full whole-block row is for the RTL before three later changes: the
-stream ``tlast`` gated with ``tvalid`` in ``ksv_out_stream``, the landing
-slots of ``ksv_struct`` and the sets of ``ksv_coef`` sized from the
-configuration, and the dropped base bits below their alignments in
-``ksv_regs``. On that RTL the lite block gave 1,175,021 cells and +367.8 ps.
-The full block has not been rerun on the present RTL. The ``ksv_regs`` rows
+Both whole-block rows are for the present RTL. The full run shared the
+machine with six layout runs, which is why it took longer than the 99
+minutes of an earlier full run. That earlier run, on the RTL before three
+later changes (the stream ``tlast`` gated with ``tvalid`` in
+``ksv_out_stream``, the landing slots of ``ksv_struct`` and the sets of
+``ksv_coef`` sized from the configuration, and the dropped base bits below
+their alignments in ``ksv_regs``), gave 1,828,410 cells and +210.1 ps, with
+its worst path in the last reduction stage of ``ksv_small``. On that RTL the
+lite block gave 1,175,021 cells and +367.8 ps. The ``ksv_regs`` rows
 of both builds, the ``ksv_struct`` row and the ``ksv_coef`` row were also
 measured before the change to their own unit, and have not been rerun
 either. Both ``ksv_out`` rows are for the present RTL with the hierarchy
@@ -599,9 +602,10 @@ RTL).
 
 The worst hold slack of the whole block is a ``ksv_small`` result flop that
 drives the write data of an intake macro of ``ksv_acc`` directly, as in
-``ksv_coef`` below. The worst setup path of the full block is the last
-reduction stage of ``ksv_small``, the same stage as in the flat
-``ksv_small`` run, which has +353.2 ps there.
+``ksv_coef`` below. The worst setup path of the full block runs from the
+line register of the witness-cache return to the write address of the
+cache's data RAM, whose low address bits drive 64 macros, as in the
+``ksv_gather`` run (+316.0 ps there).
 
 The ``ksv_mont`` row is for the wrapper with the hierarchy kept and holds
 for both builds. An earlier flat run at the module's defaults (a one-bit

@@ -114,7 +114,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 
 | unit | build | cells | macros | worst setup slack | make target |
 |---|---|---|---|---|---|
-| whole block | full | 1,828,410 | 276 | +210 ps (RTL before three later changes, see known issues) | `make synth UNIT=ksv_top_syn BUILD=full` |
+| whole block | full | 1,831,704 | 276 | +316 ps | `make synth BUILD=full` |
 | whole block | lite | 1,176,444 | 165 | +378 ps | `make synth BUILD=lite` |
 | `ksv_regs` | full | 28,821 | 14 | +1,091 ps | `make synth UNIT=ksv_regs BUILD=full` |
 | `ksv_regs` | lite | 26,003 | 14 | +883 ps | `make synth UNIT=ksv_regs BUILD=lite` |
@@ -132,8 +132,8 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 The whole block is synthesized as one run with the config and SDC of the
 unit runs, keeping its hierarchy so that the 16 identical stages of each
 Montgomery multiplier are mapped once (`doc/synthesis.rst`). The lite build
-took 63 minutes and the full build 99, which peaked at 8.1 GB in its timing
-step.
+took 63 minutes. The full build took 116 minutes on a machine shared with
+layout runs and peaked at 8.3 GB in its timing step.
 `make synth BUILD=<build>` runs the same synthesis and prints its row. The
 synthesis figures come from the timing step after synthesis, with ideal
 clocks.
@@ -183,11 +183,10 @@ is reported and does not fail `make test`.
 - The memory self-test `tb_selftest_odd` does not check interleaved read
   data, because its tiny image seldom has two bursts of several beats in
   flight together. The other self-tests check it.
-- The whole-block figure of the full build is for the RTL before three later
-  changes (stream `tlast` gated with `tvalid`, the configured sizes of
-  `ksv_struct` and `ksv_coef`, the base masking in `ksv_regs`), and has not
-  been rerun. The `ksv_regs`, `ksv_struct` and `ksv_coef` rows also predate
-  these changes.
+- The `ksv_regs`, `ksv_struct` and `ksv_coef` unit rows of the synthesis
+  table predate the last change to their own unit (the base masking, the
+  configured landing slots and the configured sets). Both whole-block rows
+  are for the present RTL.
 - The hierarchical runs rely on the slang frontend's instance caching, which
   the frontend marks experimental, to share one module among the stages of a
   multiplier. A random simulation of the shared stage against its RTL, a
