@@ -482,20 +482,20 @@ Area includes the macros.
      - -1.9
    * - ``ksv_regs``
      - ``make synth UNIT=ksv_regs BUILD=full``
-     - 28,821
-     - 5,295
+     - 29,310
+     - 5,313
      - 14
-     - +1,091.1
-     - ``apb_req_i[46]`` to ``jq_valid_q[0]`` (input port to the job queue)
+     - +759.4
+     - ``apb_req_i[45]`` to ``jq_valid_q[5]`` (input port to the job queue)
      - +3.1
    * - ``ksv_regs`` (lite)
      - ``make synth UNIT=ksv_regs BUILD=lite``
-     - 26,003
-     - 4,840
+     - 25,667
+     - 4,808
      - 14
-     - +882.6
-     - ``apb_req_i[47]`` to ``jq_ctx_q[0]`` (input port to the job queue)
-     - +3.5
+     - +837.9
+     - ``apb_req_i[49]`` to ``jq_count_q[3]`` (input port to the job queue)
+     - +3.0
    * - ``ksv_struct``
      - ``make synth UNIT=ksv_struct BUILD=full``
      - 71,078
@@ -593,12 +593,13 @@ later changes (the stream ``tlast`` gated with ``tvalid`` in
 ``ksv_coef`` sized from the configuration, and the dropped base bits below
 their alignments in ``ksv_regs``), gave 1,828,410 cells and +210.1 ps, with
 its worst path in the last reduction stage of ``ksv_small``. On that RTL the
-lite block gave 1,175,021 cells and +367.8 ps. The ``ksv_regs`` rows
-of both builds, the ``ksv_struct`` row and the ``ksv_coef`` row were also
-measured before the change to their own unit, and have not been rerun
-either. Both ``ksv_out`` rows are for the present RTL with the hierarchy
-kept (the lite build gave 8,222 cells and +1,290.7 ps flat on the earlier
-RTL).
+lite block gave 1,175,021 cells and +367.8 ps. The ``ksv_regs`` rows of both builds and the ``ksv_struct`` row were run
+again on the present RTL. The ``ksv_struct`` netlist at full size came out
+as before, because its slot count follows the configuration only at other
+sizes. The ``ksv_coef`` row was measured before its set index was folded
+and has not been rerun. Both ``ksv_out`` rows are for the present RTL with
+the hierarchy kept (the lite build gave 8,222 cells and +1,290.7 ps flat on
+the earlier RTL).
 
 The worst hold slack of the whole block is a ``ksv_small`` result flop that
 drives the write data of an intake macro of ``ksv_acc`` directly, as in
@@ -619,18 +620,17 @@ coefficient data on fakeram7_256x256 macros and the miss payload on
 fakeregfile_64x64 macros, the unit meets the clock by 922 ps and needs no
 RTL change. Its worst hold slack is a flop that drives a macro's write data
 directly, against the macro's 50 ps hold time, which the hold repair after
-clock tree synthesis is expected to fix. The full-build ``ksv_regs`` figure
-predates the reset connection of its job RAM wrapper, which only holds the
-wrapper's assertions off during reset, and the lite figure includes it.
+clock tree synthesis is expected to fix. The ``ksv_regs`` setup margin is
++759.4 ps on the present RTL, against +1,091.1 ps before the base masking,
+and its worst path is still an APB input to the job queue. We have not
+examined why it moved.
 
-``python3 syn/synth_summary.py table build/syn full ksv_regs ksv_struct
-ksv_coef ksv_glue`` prints the four full-build rows as one table, 263,106
-cells and 57,860 um2 with 54 macros, worst slack +670.4 ps. The glue and
+The glue and
 ``ksv_struct`` in the lite build (``make synth UNIT=ksv_glue BUILD=lite``,
 ``make synth UNIT=ksv_struct BUILD=lite``) give the same figures as in the
 full build.
 
-Yosys took 55 minutes for ``ksv_coef``, 75 for ``ksv_acc``, 16 for
+Yosys took 55 minutes for ``ksv_coef``, 75 for ``ksv_acc``, 2 for
 ``ksv_regs`` and 17 for ``ksv_struct`` on the shared machine, so
 ``make synth-units`` has not been run as one command. Only ``ksv_regs``,
 ``ksv_gather`` and ``ksv_out`` read the build options, so ``ksv_struct``,

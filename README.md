@@ -116,8 +116,8 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 |---|---|---|---|---|---|
 | whole block | full | 1,831,704 | 276 | +316 ps | `make synth BUILD=full` |
 | whole block | lite | 1,176,444 | 165 | +378 ps | `make synth BUILD=lite` |
-| `ksv_regs` | full | 28,821 | 14 | +1,091 ps | `make synth UNIT=ksv_regs BUILD=full` |
-| `ksv_regs` | lite | 26,003 | 14 | +883 ps | `make synth UNIT=ksv_regs BUILD=lite` |
+| `ksv_regs` | full | 29,310 | 14 | +759 ps | `make synth UNIT=ksv_regs BUILD=full` |
+| `ksv_regs` | lite | 25,667 | 14 | +838 ps | `make synth UNIT=ksv_regs BUILD=lite` |
 | `ksv_struct` | both | 71,078 | 34 | +670 ps | `make synth UNIT=ksv_struct BUILD=full` |
 | `ksv_coef` | both | 161,640 | 6 | +923 ps | `make synth UNIT=ksv_coef BUILD=full` |
 | `ksv_acc` | both | 126,963 | 60 | +679 ps | `make synth UNIT=ksv_acc BUILD=full` |
@@ -183,10 +183,9 @@ is reported and does not fail `make test`.
 - The memory self-test `tb_selftest_odd` does not check interleaved read
   data, because its tiny image seldom has two bursts of several beats in
   flight together. The other self-tests check it.
-- The `ksv_regs`, `ksv_struct` and `ksv_coef` unit rows of the synthesis
-  table predate the last change to their own unit (the base masking, the
-  configured landing slots and the configured sets). Both whole-block rows
-  are for the present RTL.
+- The `ksv_coef` row of the synthesis table predates the folded set index
+  of its cache and has not been rerun. The other rows are for the present
+  RTL.
 - The hierarchical runs rely on the slang frontend's instance caching, which
   the frontend marks experimental, to share one module among the stages of a
   multiplier. A random simulation of the shared stage against its RTL, a
