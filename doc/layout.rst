@@ -180,12 +180,11 @@ either corner.
 Results
 -------
 
-Slack is in ps at the 2.5 ns clock, from ``6_corners.rpt``. The glue and
-``ksv_mont`` rows were measured by ``make pnr UNIT=<unit>`` with
-``PNR_CORES=2`` and the ``ksv_small`` row as given below the table. Run time
-and peak memory are those that ``syn/pnr_check.py`` prints. The glue and
-``ksv_mont`` runs shared the machine with synthesis, simulation and other
-layout runs.
+Slack is in ps at the 2.5 ns clock, from ``6_corners.rpt``. Each row was
+measured by ``make pnr UNIT=<unit>``, except where the text below the table
+says otherwise, and run time and peak memory are those that
+``syn/pnr_check.py`` prints. Every run shared the machine with synthesis,
+simulation or other layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -204,6 +203,13 @@ layout runs.
      - +1414.71 / +30.32
      - not recorded
      - pass
+   * - ``ksv_regs``
+     - 30,662 / 14
+     - 0 / 0
+     - +585.06 / +80.21
+     - +1357.59 / +19.05
+     - 169 min / 9.5 GB
+     - pass
    * - ``ksv_mont``
      - 15,302 / 0
      - 0 / 0
@@ -219,76 +225,99 @@ layout runs.
      - 25 min / 9.1 GB
      - pass
 
-The ``ksv_small`` row is from ``make pnr-resume UNIT=ksv_small
-PNR_CORES=6`` on an otherwise idle machine, which ran the whole flow again
-from synthesis because the sources had changed since the stopped run.
+The glue and ``ksv_mont`` rows ran with ``PNR_CORES=2``. The ``ksv_small``
+row is from ``make pnr-resume UNIT=ksv_small PNR_CORES=6`` on an otherwise
+idle machine, which ran the whole flow again from synthesis because the
+sources had changed since the stopped run. The ``ksv_regs`` row ran with
+``PNR_CORES=3`` next to five other layouts and the whole-block synthesis,
+so its 169 minutes are mostly waiting for a core. Its macro placement took
+17 minutes and detailed routing 114, in five passes (7,131 violations after
+the first, then 704, 420 and 1, and none after the fifth), at 9.5 GB.
 Detailed routing took 39 of the 50 ``ksv_mont`` minutes. Its first pass
 left 2,127 violations, and three more passes cleared them.
 
-The other runs have not reached the end of the flow. The figures below are
-the flow's worst slack over both corners at the last finished step of
-``make pnr UNIT=<unit>`` (from ``logs/asap7/<unit>/base/<step>.json``),
-before detailed routing and before the reset pins are timed. They are not
-sign-off figures. The ``ksv_regs`` row is from an earlier run at the same
-configuration on a loaded machine.
+The other units have not reached the end of the flow. The figures below are
+the flow's worst slack over both corners at the last finished step (from
+``logs/asap7/<unit>/base/<step>.json``), before detailed routing and before
+the reset pins are timed. They are not sign-off figures.
 
 .. list-table::
    :header-rows: 1
 
    * - ``UNIT``
-     - cells / macros
+     - instances / macros
      - last finished step
      - setup / hold
      - state
-   * - ``ksv_regs``
-     - 31,065 / 14
+   * - ``ksv_out``
+     - 42,183 / 27
      - global routing (``5_1_grt``)
-     - +898.11 / +0.83
-     - stopped in detailed routing after hours
+     - +508.43 / +10.07
+     - in detailed routing
    * - ``ksv_gather``
-     - 69,765 / 49 after the clock tree
-     - global routing (``5_1_grt``)
-     - +493.16 / -8.85
-     - stopped in detailed routing when memory ran out, at 13.7 GB
-   * - ``ksv_acc``, ``ksv_out``
-     -
-     -
-     -
-     - not run
-   * - ``ksv_struct``, ``ksv_coef``
-     -
-     -
-     -
-     - not run
+     - 71,050 / 49
+     - clock tree (``4_1_cts``)
+     - +568.19 / +20.03
+     - stopped in global routing
+   * - ``ksv_acc``
+     - 60,906 / 55
+     - clock tree (``4_1_cts``)
+     - +39.28 / +20.01
+     - stopped in global routing
+   * - ``ksv_struct``
+     - 70,234 / 26
+     - floorplan (``2_1_floorplan``)
+     - +1042.91 / -1.98
+     - stopped in global placement
+   * - ``ksv_coef``
+     - 90,795 / 26
+     - floorplan (``2_1_floorplan``)
+     - +699.97 / -1.93
+     - stopped in global placement
 
-The ``ksv_gather`` run took 1 h 36 min to the end of global routing, 49
-minutes of it in global routing, and peaked at 2.2 GB there. Its detailed
-router reached 10% of the first pass with no violation in 38 minutes. The
-flow's hold repair had reached +0.18 ps before global routing, and the
-reroute of its 295 buffers took hold back to -8.85 ps at 8 endpoints, so
-``syn/layout/ksv_gather.mk`` now asks for a 20 ps hold margin, which no run
-has used yet. The synthesis step of ``make pnr UNIT=ksv_gather`` gives
-51,177 cells and that of ``make pnr UNIT=ksv_acc`` 48,570.
+All six ran together from the start, next to the whole-block synthesis,
+with ``PNR_CORES`` of 2 or 3. The detailed router's memory follows the
+instance count (4.5 GB for ``ksv_mont``, 9.1 to 9.5 GB for ``ksv_small``
+and ``ksv_regs``, 11.5 GB for ``ksv_out`` in its first pass), so at most two
+routers fit the machine's 24 GB at a time. We therefore stopped
+``ksv_struct`` and ``ksv_coef`` in global placement and ``ksv_acc`` and
+``ksv_gather`` in global routing, where both were removing overflow (9 and
+6 of 30 extra iterations), to leave memory for the two routers and the
+whole-block synthesis. At about 0.3 MB per instance, ``ksv_acc``,
+``ksv_gather`` and ``ksv_struct`` need 18 to 22 GB each, so each needs the
+machine to itself, and ``ksv_coef`` about 27 GB, more than the machine has. ``make pnr-resume UNIT=<unit>`` continues a stopped run
+from its last finished step.
 
-The synthesis step of the ``ksv_out`` layout configuration (the flow's
-``synth`` target with ``syn/layout/config.mk`` and ``UNIT=ksv_out``) gives
-38,814 cells with 27 ``fakeregfile_32x46`` macros. The 39 macros of the
-table above are counted before optimization, and which 12 tiles synthesis
-removes has not been examined. The ``ksv_out`` layout has not been run,
-because the shared machine had already run out of memory twice on the
-smaller ``ksv_small``.
+The ``ksv_out`` run repaired hold to the 10 ps margin of
+``syn/layout/ksv_out.mk``. Without it, global routing ended at -0.44 ps at 15
+endpoints, and the run was taken back to the clock tree with the margin.
+``ksv_gather`` and ``ksv_acc`` use a 20 ps margin, and both held it after the
+clock tree. The ``ksv_acc`` setup margin after the clock tree (+39 ps,
+against +679 ps after synthesis of the full-size unit) is thin, and we have
+not examined its worst path.
 
-The ``ksv_regs`` hold slack is small because its worst hold path ends at a
-job RAM macro (50 ps of library hold at the BC corner), which the flow's
-hold repair pads to just above zero (+0.05 ps after the clock tree).
+An earlier ``ksv_gather`` run without the hold margin took 1 h 36 min to
+the end of global routing, 49 minutes of it in global routing, and peaked
+at 2.2 GB there. The kernel stopped its detailed router at 13.7 GB when
+memory ran out, at 10% of the first pass. Its hold repair had reached
++0.18 ps before global routing, and the reroute of its 295 buffers took
+hold back to -8.85 ps at 8 endpoints, which led to the 20 ps margin.
 
-The machine was shared with synthesis, simulation and the other layout runs,
-and had 24 GB and no swap. Before the run above, the kernel stopped the
-``ksv_small`` detailed router twice, with the router holding 7.8 GB, the largest single process at
-the time. The first attempt (``make pnr UNIT=ksv_small``) took 64 minutes
-to that point: 23 minutes to the end of global routing, then 14 minutes of
-pin access and 23 minutes for the router's first pass, which left 2,990
-violations. The second
-(``make pnr-resume UNIT=ksv_small``) repeated the router from the global
-route and was stopped after 36 minutes, at the end of the same pass. At the
-earlier ``ElemWidth`` of 64 the unit had 33,603 cells.
+The synthesis step of the ``ksv_out`` layout configuration gives 38,814
+cells with 27 ``fakeregfile_32x46`` macros. The 39 macros of the table of
+reduced configurations are counted before optimization, and which 12 tiles
+synthesis removes has not been examined.
+
+The ``ksv_regs`` hold slack at the BC corner is the smallest margin of the
+passing units. Its worst hold path ends at a job RAM macro (50 ps of library
+hold at the BC corner).
+
+Before the ``ksv_small`` run above, the kernel stopped its detailed router
+twice, with the router holding 7.8 GB, the largest single process at the
+time. The first attempt (``make pnr UNIT=ksv_small``) took 64 minutes to
+that point: 23 minutes to the end of global routing, then 14 minutes of pin
+access and 23 minutes for the router's first pass, which left 2,990
+violations. The second (``make pnr-resume UNIT=ksv_small``) repeated the
+router from the global route and was stopped after 36 minutes, at the end
+of the same pass. At the earlier ``ElemWidth`` of 64 the unit had 33,603
+cells.

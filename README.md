@@ -108,7 +108,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | Murphi models of the gather protocol | no error or deadlock | none in either: 983,816 states (messages), 513,601 states (lookup pipeline) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | see the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_mont` and `ksv_small` pass, the others not finished (see the layout table and known issues) | `make pnr UNIT=<unit>` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont` and `ksv_small` pass, the others not finished (see the layout table and known issues) | `make pnr UNIT=<unit>` |
 | gate-level test of the lite whole-block netlist | reset from X leaves every control output known, one top-level test passes | 13 of 13 control outputs known for 500 cycles, the `tiny_montgomery` case matches in 508 cycles (both in Icarus), the Verilator top-level test not run (see known issues) | `make gl BUILD=lite GL_ARGS="--only xreset"`, `make gl BUILD=lite GL_ARGS="--only case"` |
 | `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 28 min 21 s (about 180 CPU minutes, so about 90 minutes on 2 cores) | `.ci/run` |
 
@@ -144,13 +144,13 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 | unit | configuration | cells / macros | DRC / unrouted | WC setup / hold | BC setup / hold | make target |
 |---|---|---|---|---|---|---|
 | glue | as synthesized | 1,419 / 0 | 0 / 0 | +1,312 / +69 | +1,415 / +30 | `make pnr UNIT=ksv_glue` |
+| `ksv_regs` | `NumContexts` 2 | 30,662 / 14 | 0 / 0 | +585 / +80 | +1,358 / +19 | `make pnr UNIT=ksv_regs` |
 | `ksv_mont` | `ElemWidth` 32 | 15,302 / 0 | 0 / 0 | +552 / +92 | +1,595 / +46 | `make pnr UNIT=ksv_mont` |
 | `ksv_small` | `ElemWidth` 48 | 26,490 / 0 | 0 / 0 | +635 / +37 | +1,646 / +13 | `make pnr-resume UNIT=ksv_small` (a full rerun, see `doc/layout.rst`) |
 
 The other units have not passed layout (see known issues). Their layout
 configurations change these fields of the full build's configuration:
-`ksv_regs` `NumContexts` 2, `ksv_gather`
-`NumTags` 16 and `WitnessCacheLines` 512, `ksv_acc` `NumOpenRows` 32 and
+`ksv_gather` `NumTags` 16 and `WitnessCacheLines` 512, `ksv_acc` `NumOpenRows` 32 and
 `ElemWidth` 144, `ksv_out` `OutDepth` 16 and `ElemWidth` 32, `ksv_struct`
 `StructBursts` 8 and `ksv_coef` `CoefLines` 128.
 
@@ -204,16 +204,21 @@ is reported and does not fail `make test`.
 - The simulation models of the macros hold read data between reads and
   return the old contents on a read of the address written in the same
   cycle. The fake macros' Liberty files state neither.
-- `make pnr` passes for the glue, `ksv_mont` and `ksv_small` only
-  (`doc/layout.rst`). On the shared machine the kernel stopped the detailed
-  router of `ksv_gather` (16 tags, 69,765 cells after the clock tree) at
-  13.7 GB when memory ran out. `ksv_gather` had reached global routing with +493 ps
-  setup and -8.85 ps hold before the reset pins are timed. `ksv_regs` was
-  still in detailed routing after hours in an earlier run. `ksv_acc`,
-  `ksv_out`, `ksv_struct` and `ksv_coef` have not been laid out. No
+- `make pnr` passes for the glue, `ksv_regs`, `ksv_mont` and `ksv_small`
+  only (`doc/layout.rst`). The detailed router needs about 0.3 MB per
+  instance, so `ksv_gather`, `ksv_acc` and `ksv_struct` (60,000 to 71,000
+  instances) each need about 18 to 22 GB of the machine's 24 GB, and
+  `ksv_coef` (91,000) about 27 GB, more than the machine has. `ksv_out` (42,183 instances)
+  was in detailed routing after global routing at +508 ps setup and +10 ps
+  hold. `ksv_gather` and `ksv_acc` were stopped in global routing, after the
+  clock tree at +568 and +39 ps setup and +20 ps hold, and `ksv_struct` and
+  `ksv_coef` in global placement, to leave memory for the routers. An
+  earlier `ksv_gather` router was stopped by the kernel at 13.7 GB. No
   configuration field takes `ksv_gather`, `ksv_acc`, `ksv_struct` or
-  `ksv_coef` below about 48,000 cells after synthesis (51,177, 48,570, 67,279
-  and 88,708), because their beat and element datapaths have fixed widths.
+  `ksv_coef` below about 48,000 cells after synthesis (51,177, 48,570,
+  67,279 and 88,708), because their beat and element datapaths have fixed
+  widths. The +39 ps setup margin of `ksv_acc` after the clock tree is thin
+  and its worst path has not been examined.
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
   add, so the carry select between pieces is not laid out. It first appears
