@@ -265,6 +265,23 @@ is reported and does not fail `make test`.
   function, because Verilator inlines every task of the testbench's main
   initial block into it. Those two builds set the wall time of `make test`
   on any number of cores.
+- Some clauses of `doc/interface.rst` have no top-level test: every error
+  code raising `IRQ_STATUS.ERROR` and an abort raising it, a cause kept when
+  its clearing write lands in the same cycle, a write without `PSTRB[0]` to
+  `IRQ_STATUS`, `IRQ_ENABLE` or `CTRL`, a push or pop on a partial strobe,
+  back-to-back APB transfers, a flush in the cycles around a job's end, a
+  job waiting for room in a full completion queue, moduli on both sides of
+  each 64-bit boundary, a failing read shared by rows of all three matrices,
+  and bases in the top of the 64-bit address space. Tests for them were
+  written and pass in a separate top-level build, which is not in `make
+  test` because its 1,254 CPU seconds of build time have not been fitted into
+  the CI budget. The flush case also runs in the `ksv_regs` unit testbench
+  (`regs_flush_edge`).
+- The top-level flows `perf_job`, `abort_end` and the counter checks read
+  the cycle of the last `irq_o` rise right after the status poll that sees a
+  record, in the same time step in which the testbench's monitor updates it.
+  A poll that ends one cycle after the record would read the value of the
+  job before and fail the test with a false report. No test has failed so.
 - Only the lite whole-block netlist has been through `make gl`, and there
   only the Icarus checks: the reset test and one generated case of three
   rows (`tiny_montgomery`) pass. The Verilator top-level check ran out of
