@@ -272,11 +272,10 @@ is reported and does not fail `make test`.
   back-to-back APB transfers, a flush in the cycles around a job's end, a
   job waiting for room in a full completion queue, moduli on both sides of
   each 64-bit boundary, a failing read shared by rows of all three matrices,
-  and bases in the top of the 64-bit address space. Tests for them were
-  written and pass in a separate top-level build, which is not in `make
-  test` because its 1,254 CPU seconds of build time have not been fitted into
-  the CI budget. The flush case also runs in the `ksv_regs` unit testbench
-  (`regs_flush_edge`).
+  and bases in the top of the 64-bit address space. Flows for them grow
+  the top-level testbench build by about 1,250 CPU seconds, which has not
+  yet been fitted into the CI budget. The flush case runs in the `ksv_regs`
+  unit testbench (`regs_flush_edge`).
 - The top-level flows `perf_job`, `abort_end` and the counter checks read
   the cycle of the last `irq_o` rise right after the status poll that sees a
   record, in the same time step in which the testbench's monitor updates it.
