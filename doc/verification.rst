@@ -442,13 +442,15 @@ total CPU time over two cores.
 
 The table is the estimate made before the targets were complete. The last
 clean ``.ci/run`` of the whole ``make ci`` on a clone with an empty HOME took
-28 min 21 s of wall time on 8 cores, with layout and gate-level runs on the
-same machine. In that run ``test`` took 1,649 s (4,337 s of build CPU time
-and 1,162 s of test CPU time) with ``formal`` (400 s) and ``mutants`` (310 s
-on 8 jobs) beside it, ``elab`` 38 s, ``lint`` 8 s and ``coverage`` 6 s. The
-formal runs add 44 minutes of CPU time and the mutants at most 41, so the
-whole run takes about 180 minutes of CPU time, or about 90 minutes on 2
-cores by the rule above. The two top-level builds, each one C++ function of
+42 min 59 s of wall time on 8 cores, with a four-thread detailed router of
+``make pnr`` on the same machine for all of it. In that run ``test`` took
+2,481 s (6,390 s of build CPU time and 1,861 s of test CPU time) with
+``formal`` (617 s) and ``mutants`` (455 s on 8 jobs) beside it, ``elab``
+58 s, ``lint`` 13 s and ``coverage`` 11 s. The whole run took 165 minutes
+of CPU time (159 user and 7 system), or about 83 minutes on 2 cores by the
+rule above. An earlier clean run of the same targets, with lighter load on
+the machine, took 28 min 21 s and about 180 minutes of CPU time.
+The two top-level builds, each one C++ function of
 the testbench's inlined main initial block, set the wall time of ``test``.
 
 Gate-level test

@@ -102,7 +102,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | the same, window moving 16 columns per row (full build) | at least 0.95 | 0.958 | `make test` (`top_full_rate_wide_rows_window`) |
 | nonzeros per cycle, one entry per row in A, B and C, 300 cycles | at least 0.85 | 0.579 (full), 0.578 (lite) (missed, see known issues) | `make test` (`top_full_rate_one_entry`, `top_lite_rate_one_entry`) |
 | line coverage of `rtl/`, unit and top-level tests of both builds | at least 90% | 99.4% (1,941 of 1,953) | `make coverage` |
-| branch coverage of `rtl/` | at least 90% | 98.8% (638 of 646) | `make coverage` |
+| branch coverage of `rtl/` | at least 90% | 98.9% (639 of 646) | `make coverage` |
 | cover points of the test plan hit | all | 102 of 103, one excluded as unreachable with its reason | `make coverage` |
 | formal proofs | all pass | 12 of 12 runs pass: 6 proofs unbounded, 2 bounded (depth 12 and 14), 4 cover runs | `make formal` |
 | Murphi models of the gather protocol | no error or deadlock | none in either: 983,816 states (messages), 513,601 states (lookup pipeline) | `make model` |
@@ -110,7 +110,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | see the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont` and `ksv_small` pass, the others not finished (see the layout table and known issues) | `make pnr UNIT=<unit>` |
 | gate-level test of the lite whole-block netlist | reset from X leaves every control output known, one top-level test passes | 13 of 13 control outputs known for 500 cycles, the `tiny_montgomery` case matches in 508 cycles (both in Icarus), the Verilator top-level test not run (see known issues) | `make gl BUILD=lite GL_ARGS="--only xreset"`, `make gl BUILD=lite GL_ARGS="--only case"` |
-| `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 28 min 21 s (about 180 CPU minutes, so about 90 minutes on 2 cores) | `.ci/run` |
+| `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 42 min 59 s beside a four-thread layout router, 165 CPU minutes, so about 83 minutes on 2 cores (an earlier run with less load: 28 min 21 s) | `.ci/run` |
 
 | unit | build | cells | macros | worst setup slack | make target |
 |---|---|---|---|---|---|
