@@ -253,7 +253,7 @@ the reset pins are timed. They are not sign-off figures.
      - 42,183 / 27
      - global routing (``5_1_grt``)
      - +508.43 / +10.07
-     - in detailed routing
+     - in detailed routing, 8,406 violations after the first pass
    * - ``ksv_gather``
      - 71,050 / 49
      - clock tree (``4_1_cts``)
@@ -278,8 +278,8 @@ the reset pins are timed. They are not sign-off figures.
 All six ran together from the start, next to the whole-block synthesis,
 with ``PNR_CORES`` of 2 or 3. The detailed router's memory follows the
 instance count (4.5 GB for ``ksv_mont``, 9.1 to 9.5 GB for ``ksv_small``
-and ``ksv_regs``, 11.5 GB for ``ksv_out`` in its first pass), so at most two
-routers fit the machine's 24 GB at a time. We therefore stopped
+and ``ksv_regs``, 13.6 GB for ``ksv_out`` in its second pass), so at most
+two routers fit the machine's 24 GB at a time. We therefore stopped
 ``ksv_struct`` and ``ksv_coef`` in global placement and ``ksv_acc`` and
 ``ksv_gather`` in global routing, where both were removing overflow (9 and
 6 of 30 extra iterations), to leave memory for the two routers and the

@@ -209,8 +209,9 @@ is reported and does not fail `make test`.
   instance, so `ksv_gather`, `ksv_acc` and `ksv_struct` (60,000 to 71,000
   instances) each need about 18 to 22 GB of the machine's 24 GB, and
   `ksv_coef` (91,000) about 27 GB, more than the machine has. `ksv_out` (42,183 instances)
-  was in detailed routing after global routing at +508 ps setup and +10 ps
-  hold. `ksv_gather` and `ksv_acc` were stopped in global routing, after the
+  reached global routing at +508 ps setup and +10 ps hold, and its detailed
+  router had left 8,406 violations after its first pass and was still
+  running at 13.6 GB when these figures were taken. `ksv_gather` and `ksv_acc` were stopped in global routing, after the
   clock tree at +568 and +39 ps setup and +20 ps hold, and `ksv_struct` and
   `ksv_coef` in global placement, to leave memory for the routers. An
   earlier `ksv_gather` router was stopped by the kernel at 13.7 GB. No
