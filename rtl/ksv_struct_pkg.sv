@@ -28,7 +28,7 @@ package ksv_struct_pkg;
 
   // ROW DESCRIPTORS
   localparam int unsigned RowQueueDepth = 512;  // latency plus one block of one-entry rows
-  localparam int unsigned OpenQueueDepth = 256;
+  localparam int unsigned OpenQueueDepth = 512;  // entry reads must run a latency ahead of the opens
   localparam int unsigned QueueSlack = 32;  // free places that let pointer streams run deep
 
   // Stream positions hold base + 8 * index without wrapping, so an array that
