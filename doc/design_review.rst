@@ -132,13 +132,14 @@ test checks.
      - the performance tests, which count each job from its push to its
        completion interrupt. ``perf_mixed`` (0.983), ``perf_table_only``
        (0.494), ``rate_long_row`` (0.966), ``rate_wide_rows`` (0.966),
-       ``rate_one_entry`` at 300 cycles (0.759 full, 0.757 lite, against
+       ``rate_one_entry`` at 300 cycles (0.758 full, 0.757 lite, against
        0.75) and ``rate_one_entry_200`` (0.933) pass in both builds, and
-       ``top_full_perf_mixed_varied`` (0.899),
+       ``top_full_perf_mixed_varied`` (0.898),
        ``top_full_rate_long_row_window`` (0.970) and
        ``top_full_rate_wide_rows_window`` (0.967) pass. ``rate_one_a_200``
-       (0.813 against 0.85) fails in both builds and is in the README's
-       known issues, bounded by the 256-row ring.
+       (0.912 against 0.85) passes in both builds. It gave 0.813 while the
+       open queue of ``ksv_struct`` held 256 rows, because rows then opened
+       in the 256-row ring before their entries had landed.
    * - DR10
      - Column 0 misses and its primary reads the 64-byte beat of elements 0
        and 1. Before the return, column 1 links to that primary. If the

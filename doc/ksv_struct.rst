@@ -32,7 +32,7 @@ in ``microarchitecture.rst``.
      - pointer walk, pointer checks, slot admission, open queue, ``row_open``
    * - ``ksv_struct_rowq``
      - RAM-backed row queue with a flop head, used for the open queue
-       (256 rows) and the emitter queue (512 rows)
+       and the emitter queue (512 rows each)
    * - ``ksv_struct_emit``
      - entry emitter, counts, entry errors, kill point, output register slice
    * - ``ksv_axi_rd_mux``
@@ -200,9 +200,8 @@ other streams then leave the awaited slots free, so the wait ends when the
 next slot is freed. The wait cannot deadlock, because the pointer streams hold
 at most 12 slots and every entry slot holds data of rows already in the queue,
 which the emitter drains. Because P moves when a row is checked rather than
-when it is opened, entry reads run up to 512 rows ahead of the emitter while
-opens are accepted, and up to 256 rows ahead while the accumulator ring is
-full.
+when it is opened, entry reads run up to 512 rows ahead of the emitter, also
+while the accumulator ring is full and the rows wait in the open queue.
 
 The emitter queue sets how far P runs ahead when every row is short. An entry
 burst goes out only once P passes its block end, and its data arrives one
@@ -211,6 +210,18 @@ one entry per row in a single matrix that is about 128 + 300 + 25 rows at 300
 cycles, and the queue was seen to hold up to 447 rows. That leaves the 36
 free places that keep ``slack_o`` high, so the pointer streams keep their
 fourth slot. The queue is a ``ksv_ram_1r1w`` of 512 x 227 bits.
+
+The open queue has the same depth for the case in which the ring of
+``ksv_acc`` is full. Rows then wait in the open queue, and P can lead the
+next open only by the rows it holds. With 256 rows and one-entry rows in a
+single matrix at about 0.85 rows per cycle, the entry burst of a block left
+only about 150 cycles before the block's first row opened, so the first rows
+of a block held their ring slots until their beat landed and the emitter
+waited on beats. With 512 rows the burst leaves more than one latency ahead
+of the opens. A probe on the row events in a one-off run of
+``top_full_rate_one_a_200``, which was not kept, saw a row's entry leave 43
+cycles after its open on average (up to 90) with 256 rows, and always 3
+cycles after it with 512. The queue is a ``ksv_ram_1r1w`` of 512 x 35 bits.
 
 The head of the open queue is offered on ``row_open``. Once offered, a row
 stays offered until it is accepted, even if ``kill_row`` falls below it. A row
@@ -316,11 +327,12 @@ The 64-bit paths are split as follows:
 
 The whole unit was synthesized with its RAMs on the platform's macros by
 ``make synth UNIT=ksv_struct BUILD=full`` on the present RTL, with the
-68-bit stream positions and the 256-row ring in the configuration. The
+68-bit stream positions, the 512-row open queue and the 256-row ring in
+the configuration. The
 figures are from the post-synthesis timing report at the slow corner with
 the 2.5 ns clock, before placement. After the two RRESP paths the worst
-endpoint is a limit addition (``job_i`` to ``u_fetch.e1_low_q``) at +910 ps,
-and every endpoint beyond the five worst has at least +980 ps.
+endpoint is a limit addition (``job_i`` to ``u_fetch.p2_low_q``) at +938 ps,
+and every endpoint beyond the five worst has at least +951 ps.
 
 .. list-table::
    :header-rows: 1
@@ -328,14 +340,14 @@ and every endpoint beyond the five worst has at least +980 ps.
    * - figure
      - value
    * - worst setup slack
-     - +626 ps (read pointer of the second stream reader to the read data
+     - +858 ps (read pointer of the first stream reader to the read data
        of the RRESP RAM)
    * - worst hold slack, fast corner
      - +1.4 ps
    * - cells
-     - 71,921, with 34 ``fakeregfile_128x64`` macros
+     - 71,799, with 36 ``fakeregfile_128x64`` macros
    * - area
-     - 19,526 um2
+     - 20,072 um2
 
 No path failed, so no timing change was made. The unit is the same in
 both builds. ``make synth UNIT=ksv_struct BUILD=lite`` gave the same figures
@@ -458,8 +470,8 @@ the emitter queue full, and a row waiting on its beat with room in the queue.
      - 0.997 (0.996)
      - 0.996 (0.995)
    * - 1 entry per row in A only, ring model, whole job
-     - 0.791 (0.951)
-     - 0.600 (0.940) (run by hand)
+     - 0.863 (0.951)
+     - 0.640 (0.940) (run by hand)
 
 The figures come from ``make test`` (the tests above), except the ones marked
 as run by hand. These are ``struct_rate_short`` with ``+latency=300``, and
@@ -469,14 +481,17 @@ were read from ``python3 dv/run_tests.py -k struct_ring``.
 
 Known limits:
 
-- The 256-row ring of ``ksv_acc`` holds a row from its open until about 280
-  cycles after its last entry at 200 cycles of latency. One-entry rows in a
-  single matrix open one row per cycle, and a row is opened some cycles
-  before its entry leaves. Under the ring model these rows run at 0.791
-  entries per cycle, so a slot turns over about every 324 cycles
-  (``struct_ring_one_a``, which fails), and at 0.600 at 300 cycles with a
-  380-cycle lag (run by hand). With the 128-row ring they ran at 0.444 and
-  0.328. The limit is the ring size, not this unit.
+- The ring model holds a row from its open until 280 cycles after its last
+  entry at 200 cycles of latency. One-entry rows in a single matrix open one
+  row per entry, and a row's entry leaves 3 cycles after its open (see
+  Opener), so the model allows at most 256 / 283 = 0.905 entries per cycle
+  once the ring is full. Under it these rows run at 0.863 entries per cycle over the whole
+  job (``struct_ring_one_a``, which fails against its threshold of 0.951),
+  and at 0.640 at 300 cycles with a 380-cycle lag (run by hand). The
+  threshold assumes one entry per cycle, which the model's ring cannot take,
+  so the test cannot pass with this lag. With a 256-row open queue the
+  figures were 0.791 and 0.600, because a row opened up to about 90 cycles
+  before its entry landed, and with the 128-row ring 0.444 and 0.328.
 - The emitter queue leaves about 30 rows of margin over the lookahead that
   one-entry rows in one matrix need at 300 cycles. A latency much past 300
   would end the pointer streams' fourth slot and lower that rate.

@@ -125,11 +125,11 @@ every configuration below elaborates there with no latch.
    * - ``ksv_struct``
      - ``ksv_struct_pnr``
      - ``StructBursts`` 8 (16)
-     - 1 / 26 (1 / 34)
+     - 1 / 28 (1 / 36)
      - The eight landing banks (128 x 64 bits each) stay in macros, and 8 is
        the smallest legal count. The pointer streams hold one slot each
        instead of four, so their slot FIFOs are one deep. The row queues
-       do not follow the configuration and keep their 18 macros.
+       do not follow the configuration and keep their 20 macros.
    * - ``ksv_coef``
      - ``ksv_coef_pnr``
      - ``CoefLines`` 128 (1,024)

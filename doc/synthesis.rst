@@ -256,11 +256,11 @@ The mapping below was read from the elaborated design (slang, both builds).
      -
    * - ``ksv_struct``
      - ``u_open.u_open_queue.u_ram``
-     - 256 x 35
+     - 512 x 35
      - fakeregfile_128x64
-     - 2 x 1
+     - 4 x 1
      - 1
-     - 2
+     - 4
    * - ``ksv_struct``
      - ``u_rowq.u_ram``
      - 512 x 227
@@ -493,12 +493,12 @@ Area includes the macros.
      - +3.0
    * - ``ksv_struct``
      - ``make synth UNIT=ksv_struct BUILD=full``
-     - 71,921
-     - 19,526
-     - 34
-     - +626.5
-     - ``u_land.gen_reader[1].u_slots.rd_ptr_q[1]`` to
-       ``u_land.u_resp.rd_data_o[1]`` (read pointer to the response flops)
+     - 71,799
+     - 20,072
+     - 36
+     - +858.0
+     - ``u_land.gen_reader[0].u_slots.rd_ptr_q[1]`` to
+       ``u_land.u_resp.rd_data_o[0]`` (read pointer to the response flops)
      - +1.4
    * - ``ksv_glue``
      - ``make synth UNIT=ksv_glue BUILD=full``

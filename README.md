@@ -95,7 +95,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | figure | target | measured | make target |
 |---|---|---|---|
 | nonzeros per cycle, 2^14 rows of 4 entries, 25% table coefficients, 200 cycles | at least 0.85 | 0.983 (full and lite) | `make test` (`top_full_perf_mixed`, `top_lite_perf_mixed`) |
-| the same with row lengths uniform over 0 to 8 | at least 0.85 | 0.899 | `make test` (`top_full_perf_mixed_varied`) |
+| the same with row lengths uniform over 0 to 8 | at least 0.85 | 0.898 | `make test` (`top_full_perf_mixed_varied`) |
 | nonzeros per cycle, only table coefficients | at least 0.45 | 0.494 (full and lite) | `make test` (`top_full_perf_table_only`, `top_lite_perf_table_only`) |
 | nonzeros per cycle, banded rows with the witness cache | at least 0.95 | 0.980 | `make test` (`top_full_perf_banded_cache`) |
 | witness-cache hit rate, banded rows | at least 90% | 92.9% | `make test` (`top_full_perf_banded_cache`) |
@@ -103,9 +103,9 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | the same, columns in one 1,024-element window (full build) | at least 0.95 | 0.970 | `make test` (`top_full_rate_long_row_window`) |
 | nonzeros per cycle, 50 rows of 256 to 1,024 entries | at least 0.85 | 0.966 (full and lite) | `make test` (`top_full_rate_wide_rows`, `top_lite_rate_wide_rows`) |
 | the same, window moving 16 columns per row (full build) | at least 0.95 | 0.967 | `make test` (`top_full_rate_wide_rows_window`) |
-| nonzeros per cycle, one entry per row in A, B and C, 300 cycles | at least 0.75 | 0.759 (full), 0.757 (lite) | `make test` (`top_full_rate_one_entry`, `top_lite_rate_one_entry`) |
+| nonzeros per cycle, one entry per row in A, B and C, 300 cycles | at least 0.75 | 0.758 (full), 0.757 (lite) | `make test` (`top_full_rate_one_entry`, `top_lite_rate_one_entry`) |
 | the same at 200 cycles | at least 0.85 | 0.933 (full and lite) | `make test` (`top_full_rate_one_entry_200`, `top_lite_rate_one_entry_200`) |
-| nonzeros per cycle, 2^16 rows of one entry in A only, 200 cycles | at least 0.85 | 0.813 (full and lite) (missed, see known issues) | `make test` (`top_full_rate_one_a_200`, `top_lite_rate_one_a_200`) |
+| nonzeros per cycle, 2^16 rows of one entry in A only, 200 cycles | at least 0.85 | 0.912 (full and lite) | `make test` (`top_full_rate_one_a_200`, `top_lite_rate_one_a_200`) |
 | line coverage of `rtl/`, unit and top-level tests of both builds | at least 90% | 99.4% (1,999 of 2,011) | `make coverage` |
 | branch coverage of `rtl/` | at least 90% | 99.1% (658 of 664) | `make coverage` |
 | cover points of the test plan hit | all | 117 of 118, one excluded as unreachable with its reason | `make coverage` |
@@ -123,7 +123,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | whole block | lite | 1,176,444 | 165 | +378 ps (earlier RTL, see known issues) | `make synth BUILD=lite` |
 | `ksv_regs` | full | 29,310 | 14 | +759 ps | `make synth UNIT=ksv_regs BUILD=full` |
 | `ksv_regs` | lite | 25,667 | 14 | +838 ps | `make synth UNIT=ksv_regs BUILD=lite` |
-| `ksv_struct` | full | 71,921 | 34 | +626 ps | `make synth UNIT=ksv_struct BUILD=full` |
+| `ksv_struct` | full | 71,799 | 36 | +858 ps | `make synth UNIT=ksv_struct BUILD=full` |
 | `ksv_coef` | both | 142,786 | 4 | +883 ps | `make synth UNIT=ksv_coef BUILD=full` |
 | `ksv_acc` | both | 126,963 | 60 | +679 ps (128 open rows, see known issues) | `make synth UNIT=ksv_acc BUILD=full` |
 | `ksv_gather` | full | 222,664 | 118 | +316 ps | `make synth UNIT=ksv_gather BUILD=full` |
@@ -165,24 +165,22 @@ configurations change these fields of the full build's configuration:
 The test runner reads the test names in this list. A listed test that fails
 is reported and does not fail `make test`.
 
-- `top_full_rate_one_a_200`, `top_lite_rate_one_a_200`: 2^16 rows of one
-  entry in A only, with B and C empty, run at 0.813 nonzeros per cycle in
-  both builds at 200 cycles against 0.85. Such rows open one row per
-  nonzero, so the 256-row ring of `ksv_acc` bounds them. The rate implies
-  that a row is held about 315 cycles from its open to its release, against
-  the 280 the plan budgeted. A copy of the full build with 512 open rows, a
-  one-off run outside `make test` that was not kept, reached 0.949.
 - `struct_ring_one_a`: one-entry rows in a single matrix open one row per
-  cycle, and the 256-row ring of `ksv_acc` keeps a row about 280 cycles after
-  its last entry at 200 cycles of latency, so under the unit testbench's ring
-  model `ksv_struct` runs at 0.791 entries per cycle against 0.951 (0.600 at
-  300 cycles with a 380-cycle lag, in a run by hand outside `make test`). The
-  128-row ring gave 0.444 and 0.328. Without the ring limit the unit streams
-  them at one entry per cycle at 200 and 300 cycles (`struct_rate_one_a_300`
-  and others).
+  entry, and the unit testbench's ring model keeps each of its 256 rows
+  until 280 cycles after the row's last entry at 200 cycles of latency.
+  A row's entry leaves `ksv_struct` 3 cycles after its open, so the model
+  allows at most 256 / 283 = 0.905 entries per cycle, and the unit runs at
+  0.863 over the whole job against a threshold of 0.951 that assumes one
+  entry per cycle (0.640 at 300 cycles with a 380-cycle lag, in a run by
+  hand outside `make test`). The test cannot pass with this lag. With the
+  earlier 256-row open queue of `ksv_struct` it gave 0.791 and 0.600, and
+  with the 128-row ring 0.444 and 0.328. Without the ring limit the unit
+  streams these rows at one entry per cycle at 200 and 300 cycles
+  (`struct_rate_one_a_300` and others).
 - The two whole-block rows of the synthesis table were run with the miss
-  buffer of `ksv_coef` and the 128-row ring, which the present RTL no longer
-  has, and have not been rerun. The `ksv_acc` row is for the 128-row ring.
+  buffer of `ksv_coef`, the 128-row ring and the 256-row open queue of
+  `ksv_struct`, which the present RTL no longer has, and have not been
+  rerun. The `ksv_acc` row is for the 128-row ring.
   `make synth UNIT=ksv_acc BUILD=full` at 256 rows was still in ABC
   technology mapping after more than two hours, and a run with the
   hierarchy kept spent over 80 minutes on `ksv_acc_lanes` alone, so the
