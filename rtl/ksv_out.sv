@@ -60,13 +60,14 @@ module ksv_out
   // STREAMS
   ksv_out_stream #(
     .Depth     (Cfg.OutDepth),
+    .ElemWidth (Cfg.ElemWidth),
     .axis_req_t(axis_req_t),
     .axis_rsp_t(axis_rsp_t)
   ) u_stream_a (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .push_i    (accept),
-    .data_i    (row_i.az),
+    .data_i    (row_i.az[Cfg.ElemWidth-1:0]),
     .user_i    (row_i.row),
     .last_i    (last),
     .room_o    (room[MatA]),
@@ -78,13 +79,14 @@ module ksv_out
 
   ksv_out_stream #(
     .Depth     (Cfg.OutDepth),
+    .ElemWidth (Cfg.ElemWidth),
     .axis_req_t(axis_req_t),
     .axis_rsp_t(axis_rsp_t)
   ) u_stream_b (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .push_i    (accept),
-    .data_i    (row_i.bz),
+    .data_i    (row_i.bz[Cfg.ElemWidth-1:0]),
     .user_i    (row_i.row),
     .last_i    (last),
     .room_o    (room[MatB]),
@@ -96,13 +98,14 @@ module ksv_out
 
   ksv_out_stream #(
     .Depth     (Cfg.OutDepth),
+    .ElemWidth (Cfg.ElemWidth),
     .axis_req_t(axis_req_t),
     .axis_rsp_t(axis_rsp_t)
   ) u_stream_c (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .push_i    (accept),
-    .data_i    (row_i.cz),
+    .data_i    (row_i.cz[Cfg.ElemWidth-1:0]),
     .user_i    (row_i.row),
     .last_i    (last),
     .room_o    (room[MatC]),

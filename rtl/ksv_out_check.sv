@@ -21,11 +21,40 @@ module ksv_out_check
 );
 
   localparam int unsigned Width = Cfg.ElemWidth;
-  localparam int unsigned InDepth = 16;
   localparam int unsigned MontMaxLatency = 64;
+  localparam int unsigned RamFlopMaxBits = 4096;  // largest ksv_ram_1r1w built from flops
+
+  typedef logic [Width-1:0] value_t;
+
+  typedef struct packed {
+    row_t   row;
+    value_t az;
+    value_t bz;
+    value_t cz;
+  } in_row_t;
+
+  typedef struct packed {
+    row_t   row;
+    value_t expect_value;  // Cz in the Montgomery domain, 0 in the standard domain
+  } retire_t;
+
+  // A RAM at a reduced ElemWidth is deepened by doubling until it is larger
+  // than a flop RAM, so that a layout of a narrow build keeps the macros of
+  // the full build. At ElemWidth 256 both depths are the minimum.
+  function automatic int unsigned macro_depth(int unsigned depth, int unsigned width);
+    int unsigned result = depth;
+    for (int i = 0; i < 16; i++) begin
+      if (result * width <= RamFlopMaxBits) begin
+        result = 2 * result;
+      end
+    end
+    return result;
+  endfunction
+
+  localparam int unsigned InDepth = macro_depth(16, $bits(in_row_t));
   // Rows between the input RAM read and the compare. One row per two
   // cycles over the multiplier latency, plus the stages around it.
-  localparam int unsigned RetireDepth = MontMaxLatency / 2 + 8;
+  localparam int unsigned RetireDepth = macro_depth(MontMaxLatency / 2 + 8, $bits(retire_t));
   localparam int unsigned InPtrBits = $clog2(InDepth);
   localparam int unsigned InCountBits = $clog2(InDepth + 1);
   localparam int unsigned RetPtrBits = $clog2(RetireDepth);
@@ -35,12 +64,6 @@ module ksv_out_check
 
   typedef logic [InPtrBits-1:0] in_ptr_t;
   typedef logic [RetPtrBits-1:0] ret_ptr_t;
-  typedef logic [Width-1:0] value_t;
-
-  typedef struct packed {
-    row_t   row;
-    value_t expect_value;  // Cz in the Montgomery domain, 0 in the standard domain
-  } retire_t;
 
   function automatic in_ptr_t next_in_ptr(in_ptr_t ptr);
     return (ptr == in_ptr_t'(InDepth - 1)) ? '0 : ptr + 1'b1;
@@ -57,29 +80,35 @@ module ksv_out_check
   assign mont_domain = job_i.desc.mont_domain;
 
   // INPUT RAM
-  in_ptr_t                         in_wr_ptr_q;
-  in_ptr_t                         in_rd_ptr_q;
-  logic         [ InCountBits-1:0] in_count_q;
-  logic         [RetCountBits-1:0] outstanding_q;  // rows read and not yet compared
-  ksv_row_out_t                    in_row;
-  logic                            issue;
-  logic                            stage1_q;
-  logic                            stage2_q;
-  logic                            compare_q;
+  in_ptr_t                    in_wr_ptr_q;
+  in_ptr_t                    in_rd_ptr_q;
+  logic    [ InCountBits-1:0] in_count_q;
+  logic    [RetCountBits-1:0] outstanding_q;  // rows read and not yet compared
+  in_row_t                    in_entry;
+  in_row_t                    in_row;
+  logic                       issue;
+  logic                       stage1_q;
+  logic                       stage2_q;
+  logic                       compare_q;
 
   // One read per two cycles. The RAM output holds the row for both stages,
   // so the next read waits until the second stage has taken it.
   assign issue = (in_count_q != '0) && !stage1_q && (outstanding_q != RetCountBits'(RetireDepth));
 
+  assign in_entry.row = row_i.row;
+  assign in_entry.az = row_i.az[Width-1:0];
+  assign in_entry.bz = row_i.bz[Width-1:0];
+  assign in_entry.cz = row_i.cz[Width-1:0];
+
   ksv_ram_1r1w #(
     .Depth(InDepth),
-    .Width($bits(ksv_row_out_t))
+    .Width($bits(in_row_t))
   ) u_in_ram (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .wr_en_i  (push_i),
     .wr_addr_i(in_wr_ptr_q),
-    .wr_data_i(row_i),
+    .wr_data_i(in_entry),
     .rd_en_i  (issue),
     .rd_addr_i(in_rd_ptr_q),
     .rd_data_o(in_row)
@@ -121,7 +150,7 @@ module ksv_out_check
   logic   [  NumPieces:0] borrow;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cz = in_row.cz[Width-1:0];
+  assign cz = in_row.cz;
 
   for (genvar k = 0; k < NumPieces; k++) begin : gen_piece
     localparam int unsigned Lo = k * PieceWidth;
@@ -175,8 +204,8 @@ module ksv_out_check
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .in_valid_i (stage2_q),
-    .a_i        (in_row.az[Width-1:0]),
-    .b_i        (in_row.bz[Width-1:0]),
+    .a_i        (in_row.az),
+    .b_i        (in_row.bz),
     .addend_i   (mont_addend),
     .meta_i     (ret_wr_ptr_q),
     .modulus_i  (modulus),

@@ -3,18 +3,19 @@ module ksv_out_stream
   import ksv_pkg::*;
 #(
   parameter int unsigned Depth      = 32,
+  parameter int unsigned ElemWidth  = ElemBits,
   parameter type         axis_req_t = ksv_pkg::axis_req_t,
   parameter type         axis_rsp_t = ksv_pkg::axis_rsp_t
 ) (
   input logic clk_i,
   input logic rst_ni,
 
-  input  logic  push_i,
-  input  elem_t data_i,
-  input  row_t  user_i,
-  input  logic  last_i,
-  output logic  room_o,
-  output logic  empty_o,
+  input  logic                 push_i,
+  input  logic [ElemWidth-1:0] data_i,
+  input  row_t                 user_i,
+  input  logic                 last_i,
+  output logic                 room_o,
+  output logic                 empty_o,
 
   output axis_req_t axis_req_o,
   input  axis_rsp_t axis_rsp_i,
@@ -26,8 +27,13 @@ module ksv_out_stream
   localparam int unsigned HeldBits = 2;
   localparam logic [HeldBits-1:0] SliceSlots = 2'd2;
 
+  if (ElemWidth > AxisDataBits) begin : gen_width_check
+    $error("ksv_out_stream: ElemWidth must not exceed the TDATA width");
+  end
+
+  // Only the element's own bits are buffered. TDATA above them is driven to zero.
   typedef struct packed {
-    logic [AxisDataBits-1:0] data;
+    logic [ElemWidth-1:0]    data;
     logic [AxisUserBits-1:0] user;
     logic                    last;
   } beat_t;
@@ -53,7 +59,7 @@ module ksv_out_stream
   logic                  slice_ready;
 
   // BUFFER
-  assign wr_beat.data = AxisDataBits'(data_i);
+  assign wr_beat.data = data_i;
   assign wr_beat.user = AxisUserBits'(user_i);
   assign wr_beat.last = last_i;
 
@@ -116,7 +122,7 @@ module ksv_out_stream
   // The slice data has no reset, so tlast is gated by tvalid to be known from reset on
   always_comb begin
     axis_req_o        = '0;
-    axis_req_o.tdata  = out_beat.data;
+    axis_req_o.tdata  = AxisDataBits'(out_beat.data);
     axis_req_o.tuser  = out_beat.user;
     axis_req_o.tlast  = out_valid && out_beat.last;
     axis_req_o.tvalid = out_valid;

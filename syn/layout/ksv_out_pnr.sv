@@ -24,7 +24,9 @@ module ksv_out_pnr
 
   function automatic ksv_cfg_t layout_cfg(ksv_cfg_t build_cfg);
     ksv_cfg_t cfg = build_cfg;
-    cfg.OutDepth = 16;
+    // A buffered row is 65 bits at ElemWidth 32, so 64 rows is the least depth at which the
+    // stream buffers stay in macros. That is twice the full depth.
+    cfg.OutDepth = 64;
     cfg.ElemWidth = 32;
     return cfg;
   endfunction

@@ -12,7 +12,7 @@ module tb_ksv_out;
   function automatic ksv_cfg_t tb_cfg(ksv_cfg_t build_cfg);
     ksv_cfg_t cfg = build_cfg;
 `ifdef TB_LAYOUT
-    cfg.OutDepth  = 16;
+    cfg.OutDepth  = 64;
     cfg.ElemWidth = 32;
 `endif
     return cfg;
@@ -32,6 +32,8 @@ module tb_ksv_out;
   localparam elem_t MainModulus  = (ElemWidth == ElemBits) ? Bls12Order :
                                    (elem_t'(1) << (ElemWidth - 1)) - 1;
   localparam elem_t SmallModulus = (ElemWidth == ElemBits) ? Prime64 : elem_t'(32'h0001_0001);
+  // The element bits that the unit keeps. TDATA above them must be zero.
+  localparam elem_t ElemMask = (ElemWidth == ElemBits) ? '1 : (elem_t'(1) << ElemWidth) - 1;
 
   // CLOCK, RESET, DUT
   logic clk = 1'b0;
@@ -236,6 +238,7 @@ module tb_ksv_out;
           elem_t want;
           expect_true(got[s] < sent + 1, $sformatf("stream %0d sends an extra row", s));
           want = (s == 0) ? rows[got[s]].az : (s == 1) ? rows[got[s]].bz : rows[got[s]].cz;
+          want &= ElemMask;
           expect_true(axis_req[s].tuser == AxisUserBits'(got[s]),
                       $sformatf("stream %0d TUSER %0d, expected %0d", s, axis_req[s].tuser,
                                 got[s]));
@@ -322,8 +325,8 @@ module tb_ksv_out;
     ready_percent = '{60, 80, 40};
     run_job(300, 300, MainModulus, 1'b1, 1'b1, 0);
     run_job(300, 300, MainModulus, 1'b0, 1'b1, 0);
-    // The stream buffers keep 256 bits at a reduced ElemWidth, so a job without the check
-    // fills every bit
+    // At a reduced ElemWidth every bit of the rows is random above the element, which the
+    // streams must send as zero and the checker must ignore
     if (ElemWidth < ElemBits) begin
       make_rows(300, MainModulus, 1'b0, 0);
       foreach (rows[r]) begin
@@ -334,6 +337,17 @@ module tb_ksv_out;
       start_job(300, MainModulus, 1'b0, 1'b0);
       wait_done(20 * 300 + 400);
       expect_check(1'b0);
+      for (int k = 0; k < 2; k++) begin
+        make_rows(300, MainModulus, k[0], 5);
+        foreach (rows[r]) begin
+          rows[r].az |= random_below('1) & ~ElemMask;
+          rows[r].bz |= random_below('1) & ~ElemMask;
+          rows[r].cz |= random_below('1) & ~ElemMask;
+        end
+        start_job(300, MainModulus, k[0], 1'b1);
+        wait_done(20 * 300 + 400);
+        expect_check(1'b1);
+      end
     end
     expect_true(stall_pulses == stall_cycles,
                 $sformatf("perf_out_stall_o pulsed %0d times in %0d stall cycles", stall_pulses,
@@ -341,10 +355,13 @@ module tb_ksv_out;
     expect_true(stall_cycles > 0, "no stall cycle under backpressure");
   endtask
 
+  // Enough rows for stream A to run OutDepth ahead of B after filling its own buffer
+  localparam int unsigned HoldRows = 3 * OutDepth + 4;
+
   task automatic test_hold();
     hold = '{1'b1, 1'b0, 1'b0};
-    make_rows(100, MainModulus, 1'b1, 0);
-    start_job(100, MainModulus, 1'b1, 1'b1);
+    make_rows(HoldRows, MainModulus, 1'b1, 0);
+    start_job(HoldRows, MainModulus, 1'b1, 1'b1);
     repeat (400) @(negedge clk);
     expect_true(got[0] == 0 && sent == OutDepth && got[1] == OutDepth && got[2] == OutDepth,
                 $sformatf("with stream A held: sent %0d, got %0d %0d %0d", sent, got[0], got[1],
@@ -445,8 +462,8 @@ module tb_ksv_out;
   // OutDepth rows have been taken, and they all leave.
   task automatic test_abort();
     hold = '{1'b1, 1'b1, 1'b1};
-    make_rows(100, MainModulus, 1'b1, 5);
-    start_job(100, MainModulus, 1'b1, 1'b1);
+    make_rows(HoldRows, MainModulus, 1'b1, 5);
+    start_job(HoldRows, MainModulus, 1'b1, 1'b1);
     repeat (400) @(negedge clk);
     expect_true(sent == OutDepth && got[0] == 0 && got[1] == 0 && got[2] == 0 && !row_ready,
                 $sformatf("with every stream held: sent %0d, got %0d %0d %0d, ready %b", sent,
@@ -457,11 +474,11 @@ module tb_ksv_out;
     hold      = '{1'b0, 1'b0, 1'b0};
     wait_done(2000);
     expect_check(1'b1);
-    // Every row taken before the source stops, so row 39 carries TLAST
+    // Every row taken before the source stops, so the last row carries TLAST
     valid_percent = 80;
     hold = '{1'b1, 1'b0, 1'b0};
-    make_rows(40, MainModulus, 1'b0, 5);
-    start_job(40, MainModulus, 1'b0, 1'b1);
+    make_rows(OutDepth + 8, MainModulus, 1'b0, 5);
+    start_job(OutDepth + 8, MainModulus, 1'b0, 1'b1);
     repeat (200) @(negedge clk);
     expect_true(sent == OutDepth, $sformatf("with stream A held: sent %0d", sent));
     hold = '{1'b0, 1'b0, 1'b0};
