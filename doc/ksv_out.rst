@@ -41,8 +41,9 @@ needed for that rule.
 Streams
 -------
 
-Each stream keeps its rows (256-bit data, 32-bit row, TLAST, 289 bits) in a
-``ksv_ram_1r1w`` of ``Cfg.OutDepth`` entries. A read is issued when the RAM
+Each stream keeps its rows (``Cfg.ElemWidth`` bits of data, the 32-bit row
+and TLAST, 289 bits in the full and lite builds) in a ``ksv_ram_1r1w`` of
+``Cfg.OutDepth`` entries. A read is issued when the RAM
 is not empty and the two-entry ``ksv_reg_slice`` behind it will have room,
 counting the row that leaves in this cycle. TDATA, TUSER, TLAST and TVALID
 come straight from the slice flops, so TVALID never depends on TREADY in
@@ -50,6 +51,12 @@ the same cycle and the outputs hold while TREADY is low. The row count of
 a stream covers the RAM, the read in flight and the slice. A stream can
 therefore run exactly ``Cfg.OutDepth`` rows ahead of another, and a stream
 that is held stops admission once it holds that many rows.
+
+The ports are 256 bits wide in every build, as the specification gives
+them. At a reduced ``Cfg.ElemWidth`` only the low ``Cfg.ElemWidth`` bits of
+Az, Bz and Cz are taken from ``row_i`` and buffered, the bits above them are
+ignored, and TDATA above them is driven to zero. The checker likewise takes
+only the low bits.
 
 A row reaches TVALID three cycles after its admission, and each stream
 sends one row per cycle while TREADY is high. ``perf_out_stall_o`` is high
@@ -70,9 +77,9 @@ The checker is generated only when ``Cfg.SatChecker`` is set. Otherwise
    * - stage
      - action
    * - input RAM
-     - 16 rows (800 bits each), written at admission. A read is issued at
-       most every second cycle, and only while fewer than 40 rows are
-       between the read and the compare.
+     - 16 rows of row number and three elements (800 bits each), written at
+       admission. A read is issued at most every second cycle, and only
+       while fewer than 40 rows are between the read and the compare.
    * - stage 1
      - the RAM output is held. ``p - Cz`` is computed in 64-bit pieces,
        for both values of the incoming borrow
@@ -81,8 +88,8 @@ The checker is generated only when ``Cfg.SatChecker`` is set. Otherwise
        the addend, and the row and its expected value are written to the
        retire RAM
    * - retire RAM
-     - 40 entries of row and expected value, read when the product leaves
-       the multiplier
+     - 40 entries of row and expected value (288 bits), read when the
+       product leaves the multiplier
    * - compare
      - the product is compared with the expected value. The first failure
        of the job is kept in ``check_o``
@@ -117,6 +124,15 @@ The retire depth covers the 64-cycle latency limit of ``ksv_mont`` at one
 row per two cycles. The current multiplier has a latency of 36 cycles, so
 about 20 rows are in flight at the full rate.
 
+Every element register, the input RAM and the retire RAM are
+``Cfg.ElemWidth`` bits wide per element. At a reduced width the two RAMs
+would shrink to 4,096 bits or less, where ``ksv_ram_1r1w`` builds them from
+flops, so their depth is doubled until they are larger and stay in macros
+as in the full build. At ``ElemWidth`` 32 the input RAM is 64 rows of 128
+bits and the retire RAM 80 entries of 64 bits. The deeper input RAM only
+lets more rows wait for the checker, and the retire RAM already holds more
+entries than rows can be in flight, so neither changes a result.
+
 Verification
 ------------
 
@@ -124,11 +140,14 @@ Verification
 values come from wide-integer arithmetic in the testbench: the rows are
 built from random a and b below p, with Cz = a * b mod p (or its Montgomery
 form) and chosen rows given a wrong Cz. Built with ``TB_LAYOUT`` it places
-``ksv_out_pnr`` (``OutDepth`` 16, ``ElemWidth`` 32) and runs the cases below
-with 16 in place of 32 and moduli below 2^31 (the ``out_layout_`` tests). There
-``random`` adds a job without the check whose rows fill all 256 bits, and
-``check_moduli`` runs the check cases on six random odd moduli of 2 to 31
-bits.
+``ksv_out_pnr`` (``OutDepth`` 64, ``ElemWidth`` 32) and runs the cases below
+with 64 in place of 32, moduli below 2^31 and R = 2^32 (the ``out_layout_``
+tests). There the expected TDATA is the low 32 bits of each element with
+zeros above. ``random`` adds a job without the check whose rows are random
+in all 256 bits, and a checked job in each domain whose rows are random
+above bit 31 and hold 5% failing rows, so that the upper bits must be
+dropped by the streams and ignored by the checker. ``check_moduli`` runs
+the check cases on six random odd moduli of 2 to 31 bits.
 
 .. list-table::
    :header-rows: 1
@@ -141,7 +160,7 @@ bits.
        event count, both domains
    * - ``hold``
      - one stream held stops all three after 32 rows, a stream runs exactly
-       32 rows ahead
+       32 rows ahead (a job of 100 rows, three times the depth plus 4)
    * - ``check_mont``, ``check_std``, ``check_small``
      - passing and failing rows, failure on the first and on the last row,
        checker off, a 255-bit and a 64-bit modulus
@@ -151,8 +170,8 @@ bits.
    * - ``abort``
      - every stream held: exactly 32 rows taken, ready low, then the source
        stops as an aborted ``ksv_acc`` does and rows 0 to 31 leave with no
-       TLAST and are checked. Then all 40 rows of a job taken with the
-       streams held part of the time, so TLAST is on row 39
+       TLAST and are checked. Then all 40 rows (the depth plus 8) of a job
+       taken with the streams held part of the time, so TLAST is on row 39
    * - ``rate``, ``rate_check``
      - one row per cycle without the checker, one per two cycles with it
 

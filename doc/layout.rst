@@ -115,13 +115,14 @@ every configuration below elaborates there with no latch.
        144 is the next multiple of 16. The adder keeps three 64-bit pieces.
    * - ``ksv_out``
      - ``ksv_out_pnr``
-     - ``OutDepth`` 16 (32), ``ElemWidth`` 32 (256)
-     - 1 / 39 (0 / 44)
-     - The stream buffers stay in macros at 16 entries and go to flops at 8.
-       Their width and that of the checker's input RAM do not follow
-       ``ElemWidth``. The checker's multiplier is ``ksv_mont`` at 32 bits
-       as above, and its retire RAM, whose width follows ``ElemWidth``,
-       goes to flops (it does so at 64 bits as well).
+     - ``OutDepth`` 64 (32), ``ElemWidth`` 32 (256)
+     - 0 / 9 (0 / 44)
+     - The checker's multiplier is ``ksv_mont`` at 32 bits as above. Every
+       RAM holds ``ElemWidth`` bits per element, so a stream row is 65
+       bits, and 64 rows is the least depth that keeps the stream buffers in
+       macros. The checker deepens its input and retire RAMs at a reduced
+       width until they are above 4,096 bits (64 x 128 and 80 x 64), so all
+       three kinds of RAM stay in macros, as in the full build.
    * - ``ksv_struct``
      - ``ksv_struct_pnr``
      - ``StructBursts`` 8 (16)
@@ -189,14 +190,14 @@ and for the galois tests also from vectors that galois computes.
        that need both Barrett subtractions, reset with the pipeline full,
        and galois vectors over three primes
    * - ``ksv_out``
-     - ``OutDepth`` 16, ``ElemWidth`` 32, full build
+     - ``OutDepth`` 64, ``ElemWidth`` 32, full build
      - ``out_layout_random``, ``_hold``, ``_check_mont``, ``_check_std``,
        ``_check_small``, ``_check_moduli``, ``_killed``, ``_abort``,
        ``_rate_check``
-     - random and held backpressure on 16-entry buffers, the checker at 32
+     - random and held backpressure on 64-entry buffers, the checker at 32
        bits in both domains on 2^31 - 1, 2^16 + 1 and six random odd moduli
-       of 2 to 31 bits, and a job without the check whose rows fill all 256
-       bits of the streams
+       of 2 to 31 bits, and jobs with and without the check whose rows are
+       random above bit 31, where TDATA must carry zeros
    * - ``ksv_out``
      - the same, lite build
      - ``out_layout_lite_random``, ``_hold``, ``_abort``, ``_check``,
@@ -329,11 +330,11 @@ the reset pins are timed. They are not sign-off figures.
      - last finished step
      - setup / hold
      - state
-   * - ``ksv_out``
+   * - ``ksv_out``, earlier configuration
      - 42,183 / 27
      - global routing (``5_1_grt``)
      - +508.43 / +10.07
-     - in detailed routing, 8,406 violations after the first pass
+     - stopped in detailed routing, 8,406 violations after the first pass
    * - ``ksv_gather``
      - 71,050 / 49
      - clock tree (``4_1_cts``)
@@ -383,10 +384,41 @@ memory ran out, at 10% of the first pass. Its hold repair had reached
 +0.18 ps before global routing, and the reroute of its 295 buffers took
 hold back to -8.85 ps at 8 endpoints, which led to the 20 ps margin.
 
-The synthesis step of the ``ksv_out`` layout configuration gives 38,814
-cells with 27 ``fakeregfile_32x46`` macros. The 39 macros of the table of
-reduced configurations are counted before optimization, and which 12 tiles
-synthesis removes has not been examined.
+The ``ksv_out`` row above is the earlier layout configuration (``OutDepth``
+16, ``ElemWidth`` 32), whose stream buffers and checker input RAM kept
+256-bit elements. Its synthesis step gave 38,814 cells with 27
+``fakeregfile_32x46`` macros. Its logs do not show congestion from the
+configuration:
+
+- Global routing (``5_1_grt.log``) ended with no overflow after 9 of its 30
+  extra iterations, at 29.5% of the M2 tracks, 27.7% of M3, 7 to 14% of M4
+  to M7 and 18.3% in all. The overflow at its fifth iteration was 9
+  gcells in one row beside two stream buffer macros on the bottom edge,
+  each one track over.
+- Global placement ran at the 0.60 target against a least feasible density
+  of 0.41, and its routability estimate overflowed 0.6% of the tiles.
+- Of the 8,406 violations after the router's first pass
+  (``5_2_route.tmp.log``), 5,977 are on M2 (3,309 of them line-end
+  keep-out and 1,396 rechecks) and 1,403 on M3, so they are local line-end
+  and spacing conflicts at pin access, not a shortage of tracks. That is
+  0.20 per instance, against 0.23 for ``ksv_regs`` (7,131 of 30,662), which
+  reached zero in five passes at the same 40% utilization and 0.60 density.
+  The run was stopped early in the second pass and did not fail.
+
+We therefore keep the core utilization and placement density of
+``syn/config.mk`` for ``ksv_out``, and ``syn/layout/ksv_out.mk`` holds only
+the hold margin. What made that run long and large was its size (66 minutes
+and 12.8 GB for the first pass on three threads).
+
+The present configuration (``OutDepth`` 64, ``ElemWidth`` 32) gives 18,630
+cells with 9 macros (8 ``fakeregfile_64x64`` and 1 ``fakeregfile_128x64``)
+in the synthesis step of the layout flow (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=syn/layout/config.mk UNIT=ksv_out BUILD=full synth``). It has
+not been laid out. At 40% its die will be about 111 um on a side instead of
+143 um, scaled by the square root of the synthesized area (4,489 against
+7,418 um2), with the same 2,693 port bits, so the pin placer will fill
+about 59% of its slots instead of 46%. That is an estimate from the earlier
+run's 5,896 slots, not a measurement.
 
 The ``ksv_regs`` hold slack at the BC corner is the smallest margin of the
 passing units. Its worst hold path ends at a job RAM macro (50 ps of library

@@ -156,7 +156,7 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 The other units have not passed layout (see known issues). Their layout
 configurations change these fields of the full build's configuration:
 `ksv_gather` `NumTags` 16 and `WitnessCacheLines` 512, `ksv_acc` `NumOpenRows` 32 and
-`ElemWidth` 144, `ksv_out` `OutDepth` 16 and `ElemWidth` 32, `ksv_struct`
+`ElemWidth` 144, `ksv_out` `OutDepth` 64 and `ElemWidth` 32, `ksv_struct`
 `StructBursts` 8 and `ksv_coef` `CoefLines` 128.
 
 
@@ -216,10 +216,12 @@ is reported and does not fail `make test`.
   only (`doc/layout.rst`). The detailed router needs about 0.3 MB per
   instance, so `ksv_gather`, `ksv_acc` and `ksv_struct` (60,000 to 71,000
   instances) each need about 18 to 22 GB of the machine's 24 GB, and
-  `ksv_coef` (91,000) about 27 GB, more than the machine has. `ksv_out` (42,183 instances)
+  `ksv_coef` (91,000) about 27 GB, more than the machine has. `ksv_out` in
+  its earlier layout configuration (`OutDepth` 16, 42,183 instances)
   reached global routing at +508 ps setup and +10 ps hold, and its detailed
   router had left 8,406 violations after its first pass and was still
-  running at 13.6 GB when these figures were taken. `ksv_gather` and `ksv_acc` were stopped in global routing, after the
+  running at 13.6 GB when it was stopped. Its present configuration
+  synthesizes to 18,630 cells and has not been laid out. `ksv_gather` and `ksv_acc` were stopped in global routing, after the
   clock tree at +568 and +39 ps setup and +20 ps hold, and `ksv_struct` and
   `ksv_coef` in global placement, to leave memory for the routers. An
   earlier `ksv_gather` router was stopped by the kernel at 13.7 GB. No
