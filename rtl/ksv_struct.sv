@@ -47,6 +47,34 @@ module ksv_struct
            MinSlots, MaxSlots);
   end
 
+  // BEAT
+  localparam int unsigned BeatBits = $bits(axi_rsp_i.r.data);
+  localparam int unsigned BeatShift = beat_shift(BeatBits);
+  localparam int unsigned LaneBits = lane_bits(BeatBits);
+
+  if (!beat_legal(BeatBits)) begin : gen_bad_beat
+    $fatal(1, "R data is %0d bits, legal widths are %0d to %0d in powers of two", BeatBits,
+           MinBeatBits, MaxBeatBits);
+  end
+
+  typedef logic [LaneBits-1:0] lane_t;
+
+  typedef struct packed {
+    logic [1:0]          resp;
+    logic [BeatBits-1:0] data;
+  } land_beat_t;
+
+  typedef struct packed {
+    logic [AxiIdBits-1:0] id;
+    logic [BeatBits-1:0]  data;
+    logic [1:0]           resp;
+    logic                 last;
+  } land_r_t;
+
+  // ROW QUEUES
+  localparam int unsigned OpenDepth = open_queue_depth(Cfg.NumOpenRows);
+  localparam int unsigned RowDepth = row_queue_depth(Cfg.NumOpenRows);
+
   // JOB STATE
   addr_t [NumMatrices-1:0] ptr_base;
   addr_t [NumMatrices-1:0] entry_base;
@@ -131,7 +159,8 @@ module ksv_struct
   logic                        ar_valid;
 
   ksv_struct_fetch #(
-      .NumSlots(NumSlots)
+      .NumSlots(NumSlots),
+      .BeatBits(BeatBits)
   ) u_fetch (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -177,9 +206,18 @@ module ksv_struct
   logic       [NumStreams-1:0] beat_valid;
   logic       [NumStreams-1:0] beat_pop;
   logic                        land_busy;
+  land_r_t                     land_r;
+
+  assign land_r.id   = axi_rsp_i.r.id;
+  assign land_r.data = axi_rsp_i.r.data;
+  assign land_r.resp = axi_rsp_i.r.resp;
+  assign land_r.last = axi_rsp_i.r.last;
 
   ksv_struct_land #(
-      .NumSlots(NumSlots)
+      .NumSlots   (NumSlots),
+      .BeatBits   (BeatBits),
+      .land_beat_t(land_beat_t),
+      .r_t        (land_r_t)
   ) u_land (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -194,7 +232,7 @@ module ksv_struct
       .issue_i       (issue),
       .issue_stream_i(issue_stream),
       .issue_len_i   (issue_len),
-      .r_i           (axi_rsp_i.r),
+      .r_i           (land_r),
       .r_valid_i     (axi_rsp_i.r_valid),
       .beat_o        (beat),
       .beat_valid_o  (beat_valid),
@@ -216,7 +254,10 @@ module ksv_struct
   logic                        open_err_taken;
 
   ksv_struct_open #(
-      .NumSlots(NumSlots)
+      .NumSlots   (NumSlots),
+      .BeatBits   (BeatBits),
+      .land_beat_t(land_beat_t),
+      .OpenDepth  (OpenDepth)
   ) u_open (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -261,7 +302,7 @@ module ksv_struct
 
   ksv_struct_rowq #(
       .T      (row_desc_t),
-      .Depth  (RowQueueDepth),
+      .Depth  (RowDepth),
       .Reserve(4),
       .Slack  (QueueSlack)
   ) u_rowq (
@@ -297,7 +338,10 @@ module ksv_struct
   logic     emit_done;
   logic     emit_busy;
 
-  ksv_struct_emit u_emit (
+  ksv_struct_emit #(
+      .BeatBits   (BeatBits),
+      .land_beat_t(land_beat_t)
+  ) u_emit (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (job_start_i),
@@ -362,6 +406,10 @@ module ksv_struct
   initial
     assert (slots_legal(NumSlots))
     else $fatal(1, "StructBursts is %0d, which is not legal", NumSlots);
+
+  initial
+    assert (beat_legal(BeatBits))
+    else $fatal(1, "R data of %0d bits is not legal", BeatBits);
 
   property p_row_queue_room;
     @(posedge clk_i) disable iff (!rst_ni) open_desc_valid |-> open_desc_ready;

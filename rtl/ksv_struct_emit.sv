@@ -2,7 +2,11 @@
 module ksv_struct_emit
   import ksv_pkg::*;
   import ksv_struct_pkg::*;
-(
+#(
+    parameter  int unsigned BeatBits    = AxiDataBits,
+    parameter  type         land_beat_t = port_beat_t,
+    localparam int unsigned LaneBits    = lane_bits(BeatBits)
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
@@ -15,8 +19,8 @@ module ksv_struct_emit
     input  logic      queue_empty_i,  // nothing queued or in flight
     input  row_t      opened_i,       // rows opened so far
 
-    input logic                    lane_valid_i,
-    input lane_t [NumMatrices-1:0] lane_i,
+    input logic                                 lane_valid_i,
+    input logic [NumMatrices-1:0][LaneBits-1:0] lane_i,
 
     input  land_beat_t [NumMatrices-1:0] beat_i,
     input  logic       [NumMatrices-1:0] beat_valid_i,
@@ -37,6 +41,7 @@ module ksv_struct_emit
   localparam int unsigned HalfBits = WordBits / 2;
 
   typedef logic [HalfBits-1:0] half_t;
+  typedef logic [LaneBits-1:0] lane_t;
 
   // ACTIVE ROW
   logic                         act_valid_q;

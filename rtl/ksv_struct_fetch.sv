@@ -4,6 +4,7 @@ module ksv_struct_fetch
   import ksv_struct_pkg::*;
 #(
     parameter  int unsigned NumSlots = 16,
+    parameter  int unsigned BeatBits = AxiDataBits,
     localparam int unsigned SlotBits = $clog2(NumSlots)
 ) (
     input logic clk_i,
@@ -44,6 +45,9 @@ module ksv_struct_fetch
     input  logic    ar_ready_i
 );
 
+  localparam int unsigned BeatShift = beat_shift(BeatBits);
+  localparam int unsigned BlockShift = BeatShift + BeatIdxBits;
+  localparam logic [2:0] ArSizeBeat = 3'(BeatShift);
   localparam int unsigned HalfBits = AddrBits / 2;
   localparam int unsigned PosHighBits = PosBits - HalfBits;
 
@@ -163,7 +167,9 @@ module ksv_struct_fetch
       assign limit      = e2_limit_q[s-EntryStream0];
     end
 
-    ksv_struct_stream u_stream (
+    ksv_struct_stream #(
+        .BeatBits(BeatBits)
+    ) u_stream (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .clear_i     (clear_i),

@@ -4,6 +4,9 @@ module ksv_struct_land
   import ksv_struct_pkg::*;
 #(
     parameter  int unsigned NumSlots     = 16,
+    parameter  int unsigned BeatBits     = AxiDataBits,
+    parameter  type         land_beat_t  = port_beat_t,
+    parameter  type         r_t          = axi_r_t,
     localparam int unsigned SlotBits     = $clog2(NumSlots),
     localparam int unsigned LandAddrBits = SlotBits + BeatIdxBits
 ) (
@@ -24,8 +27,8 @@ module ksv_struct_land
     input  beat_idx_t                  issue_len_i,
 
     // R channel
-    input axi_r_t r_i,
-    input logic   r_valid_i,
+    input r_t   r_i,
+    input logic r_valid_i,
 
     // Beats in stream order
     output land_beat_t [NumStreams-1:0] beat_o,
@@ -39,6 +42,7 @@ module ksv_struct_land
   localparam int unsigned RecvBits = BeatIdxBits + 1;
   localparam int unsigned PtrStreamCap = ptr_stream_cap(NumSlots);
   localparam int unsigned PtrBaseCap = ptr_base_cap(NumSlots);
+  localparam int unsigned LandBanks = BeatBits / WordBits;  // one bank per word lane
 
   typedef logic [RecvBits-1:0] recv_t;
   typedef logic [SlotBits-1:0] slot_t;
@@ -72,8 +76,8 @@ module ksv_struct_land
   assign take_mask    = issue_i ? (NumSlots'(1) << free_slot_o) : '0;
 
   // R beats are registered before they reach the slot counters and the RAM
-  axi_r_t r_q;
-  logic   r_valid_q;
+  r_t   r_q;
+  logic r_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,16 +135,16 @@ module ksv_struct_land
   for (genvar b = 0; b < LandBanks; b++) begin : gen_bank
     ksv_ram_1r1w #(
         .Depth(NumSlots * BeatsPerSlot),
-        .Width(LandBankBits)
+        .Width(WordBits)
     ) u_bank (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .wr_en_i  (r_write),
         .wr_addr_i(wr_addr),
-        .wr_data_i(r_q.data[b*LandBankBits+:LandBankBits]),
+        .wr_data_i(r_q.data[b*WordBits+:WordBits]),
         .rd_en_i  (rd_en),
         .rd_addr_i(rd_addr),
-        .rd_data_o(rd_beat.data[b*LandBankBits+:LandBankBits])
+        .rd_data_o(rd_beat.data[b*WordBits+:WordBits])
     );
   end
 

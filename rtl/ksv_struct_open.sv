@@ -3,8 +3,12 @@ module ksv_struct_open
   import ksv_pkg::*;
   import ksv_struct_pkg::*;
 #(
-    parameter  int unsigned NumSlots = 16,
-    localparam int unsigned SlotBits = $clog2(NumSlots)
+    parameter  int unsigned NumSlots    = 16,
+    parameter  int unsigned BeatBits    = AxiDataBits,
+    parameter  type         land_beat_t = port_beat_t,
+    parameter  int unsigned OpenDepth   = 256,
+    localparam int unsigned SlotBits    = $clog2(NumSlots),
+    localparam int unsigned LaneBits    = lane_bits(BeatBits)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -12,8 +16,8 @@ module ksv_struct_open
     input logic enable_i,
     input row_t rows_i,
 
-    input lane_t [NumMatrices-1:0] ptr_lane_i,   // lane of pointer 0
-    input lane_t [NumMatrices-1:0] entry_lane_i, // lane of entry 0
+    input logic [NumMatrices-1:0][LaneBits-1:0] ptr_lane_i,   // lane of pointer 0
+    input logic [NumMatrices-1:0][LaneBits-1:0] entry_lane_i, // lane of entry 0
 
     input  land_beat_t [NumMatrices-1:0] beat_i,
     input  logic       [NumMatrices-1:0] beat_valid_i,
@@ -35,8 +39,9 @@ module ksv_struct_open
     input  logic  [NumMatrices-1:0] entry_live_i,   // entry stream holds a slot or a reserve
     input  logic  [     SlotBits:0] slot_spare_i,
     output logic  [     SlotBits:0] admit_wait_o,
-    output logic                    lane_valid_o,
-    output lane_t [NumMatrices-1:0] lane_o,
+
+    output logic                                 lane_valid_o,
+    output logic [NumMatrices-1:0][LaneBits-1:0] lane_o,
 
     output logic    busy_o,
     output logic    slack_o,  // both queues have slack, so more pointers are useful
@@ -51,6 +56,7 @@ module ksv_struct_open
   localparam int unsigned BusyCycles = 4;
 
   typedef logic [HalfBits-1:0] half_t;
+  typedef logic [LaneBits-1:0] lane_t;
 
   // TAKE
   logic                      prime_done_q;
@@ -306,7 +312,7 @@ module ksv_struct_open
 
   ksv_struct_rowq #(
       .T      (ksv_row_open_t),
-      .Depth  (OpenQueueDepth),
+      .Depth  (OpenDepth),
       .Reserve(4),
       .Slack  (QueueSlack)
   ) u_open_queue (

@@ -11,24 +11,19 @@ package ksv_struct_pkg;
   localparam int unsigned NeedSettleCycles = 5;  // from a limit move to its candidate
 
   // LANDING BUFFER
-  // One slot per burst in flight, StructBursts of the configuration
+  // One slot per burst in flight, StructBursts of the configuration. A slot holds
+  // 16 beats, which is 1 KiB at the 512-bit beat of the block's port 0.
   localparam int unsigned MinSlots = 8;
   localparam int unsigned MaxSlots = 16;  // coefficient fills own ARID 16 and up
   localparam int unsigned BeatsPerSlot = 16;
   localparam int unsigned BeatIdxBits = 4;
-  localparam int unsigned BeatShift = 6;  // 64-byte beats
-  localparam int unsigned BlockShift = 10;  // 1 KiB bursts
   localparam int unsigned WordShift = 3;  // 8-byte pointers and entries
-  localparam int unsigned LaneBits = 3;
   localparam int unsigned WordBits = 64;
-  localparam int unsigned LandBanks = 8;
-  localparam int unsigned LandBankBits = AxiDataBits / LandBanks;
-  localparam logic [2:0] ArSizeBeat = 3'd6;
+  localparam int unsigned MinBeatBits = 128;
+  localparam int unsigned MaxBeatBits = 512;
   localparam logic [3:0] ArCache = 4'b0000;
 
   // ROW DESCRIPTORS
-  localparam int unsigned RowQueueDepth = 512;  // latency plus one block of one-entry rows
-  localparam int unsigned OpenQueueDepth = 256;
   localparam int unsigned QueueSlack = 32;  // free places that let pointer streams run deep
 
   // Stream positions hold base + 8 * index without wrapping, so an array that
@@ -39,13 +34,12 @@ package ksv_struct_pkg;
   typedef logic [PosBits-1:0] pos_t;
   typedef logic [StreamBits-1:0] stream_t;
   typedef logic [BeatIdxBits-1:0] beat_idx_t;
-  typedef logic [LaneBits-1:0] lane_t;
 
-  // Beat handed from the landing buffer to a consumer
+  // Beat handed from the landing buffer to a consumer, at the width of port 0
   typedef struct packed {
     logic [1:0]             resp;
     logic [AxiDataBits-1:0] data;
-  } land_beat_t;
+  } port_beat_t;
 
   // Row with at least one entry, as queued for the emitter
   typedef struct packed {
@@ -72,6 +66,33 @@ package ksv_struct_pkg;
   // A pointer stream goes beyond this only while the opener has queue slack
   function automatic int unsigned ptr_base_cap(int unsigned slots);
     return (ptr_stream_cap(slots) > 1) ? ptr_stream_cap(slots) - 1 : 1;
+  endfunction
+
+  // BEAT WIDTH
+  // The beat follows the R data of the unit's AXI type. Every beat holds two or
+  // more words, so a lane index has at least one bit.
+  function automatic int unsigned beat_shift(int unsigned beat_bits);
+    return $clog2(beat_bits / 8);
+  endfunction
+
+  function automatic int unsigned lane_bits(int unsigned beat_bits);
+    return $clog2(beat_bits / WordBits);
+  endfunction
+
+  function automatic bit beat_legal(int unsigned beat_bits);
+    return beat_bits >= MinBeatBits && beat_bits <= MaxBeatBits
+        && (beat_bits & (beat_bits - 1)) == 0;
+  endfunction
+
+  // QUEUE DEPTHS
+  // The open queue holds as many rows as the ring of ksv_acc, and the emitter
+  // queue twice as many, so that entry reads run a ring ahead of the opens.
+  function automatic int unsigned open_queue_depth(int unsigned open_rows);
+    return open_rows;
+  endfunction
+
+  function automatic int unsigned row_queue_depth(int unsigned open_rows);
+    return 2 * open_rows;
   endfunction
 
   function automatic bit slots_legal(int unsigned slots);

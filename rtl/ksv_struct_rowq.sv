@@ -3,9 +3,9 @@ module ksv_struct_rowq
   import ksv_struct_pkg::*;
 #(
     parameter type         T       = row_desc_t,
-    parameter int unsigned Depth   = RowQueueDepth,
-    parameter int unsigned Reserve = 4,              // room_o needs this many free places
-    parameter int unsigned Slack   = 32              // slack_o needs this many more
+    parameter int unsigned Depth   = 512,
+    parameter int unsigned Reserve = 4,           // room_o needs this many free places
+    parameter int unsigned Slack   = 32           // slack_o needs this many more
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -2,7 +2,9 @@
 module ksv_struct_stream
   import ksv_pkg::*;
   import ksv_struct_pkg::*;
-(
+#(
+    parameter int unsigned BeatBits = AxiDataBits
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
@@ -18,7 +20,10 @@ module ksv_struct_stream
     output beat_idx_t cand_len_o
 );
 
-  // The 58-bit block compare is split at bit 37 over two stages.
+  localparam int unsigned BeatShift = beat_shift(BeatBits);
+  localparam int unsigned BlockShift = BeatShift + BeatIdxBits;
+
+  // The block compare is split at bit 37 over two stages.
   localparam int unsigned SplitBit = 37;
   localparam int unsigned HighBits = PosBits - SplitBit;
   localparam int unsigned MidBits = SplitBit - BlockShift;
