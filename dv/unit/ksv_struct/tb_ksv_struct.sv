@@ -7,22 +7,55 @@ module tb_ksv_struct;
   localparam int unsigned NumMat = 3;
   localparam int unsigned StructIds = 16;
   localparam int unsigned AllIds = 32;
-  localparam longint JobTimeout = 400000;
   localparam longint KillFetchWindow = 6;
   localparam logic [63:0] TableBase = 64'h0000_0070_0000_0000;
-  localparam logic [63:0] BeatMask = 64'h03FF_FFFF_FFFF_FFFF;  // beat numbers of 64-bit addresses
 
   // CONFIGURATION
-  // TB_STRUCT_BURSTS builds the unit with fewer landing slots
+  // TB_LAYOUT places the layout wrapper, and Cfg and BeatBits repeat what it reduces.
+  // TB_BEAT narrows port 0 of the unit alone.
   function automatic ksv_cfg_t tb_cfg();
     ksv_cfg_t cfg = KsvFullCfg;
-`ifdef TB_STRUCT_BURSTS
-    cfg.StructBursts = `TB_STRUCT_BURSTS;
+`ifdef TB_LAYOUT
+    cfg.StructBursts = 8;
+    cfg.NumOpenRows  = 128;
 `endif
     return cfg;
   endfunction
 
   localparam ksv_cfg_t Cfg = tb_cfg();
+`ifdef TB_LAYOUT
+  localparam int unsigned BeatBits = 128;
+`elsif TB_BEAT
+  localparam int unsigned BeatBits = `TB_BEAT;
+`else
+  localparam int unsigned BeatBits = AxiDataBits;
+`endif
+
+  // BEAT AND BLOCK
+  localparam int unsigned BeatBytes = BeatBits / 8;
+  localparam int unsigned BeatShift = $clog2(BeatBytes);
+  localparam int unsigned BeatWords = BeatBits / 64;
+  localparam int unsigned BlockBeats = 16;
+  localparam int unsigned BlockWords = BlockBeats * BeatWords;  // rows of one pointer block
+  localparam logic [63:0] BeatMask = {64{1'b1}} >> BeatShift;  // beat numbers of 64-bit addresses
+  localparam logic [63:0] BeatLow = 64'(BeatBytes - 1);
+  localparam logic [2:0] FillSize = (BeatShift < 5) ? 3'(BeatShift) : 3'd5;
+  // A narrower beat keeps 16 beats a slot, so less data is in flight and jobs run longer
+  localparam longint JobTimeout = 400000 * longint'(AxiDataBits / BeatBits);
+
+  // Port 0 at the beat width
+  typedef struct packed {
+    logic [AxiIdBits-1:0] id;
+    logic [BeatBits-1:0]  data;
+    logic [1:0]           resp;
+    logic                 last;
+  } tb_r_t;
+
+  typedef struct packed {
+    logic  ar_ready;
+    tb_r_t r;
+    logic  r_valid;
+  } tb_rsp_t;
 
   // CLOCK AND RESET
   logic   clk;
@@ -41,11 +74,11 @@ module tb_ksv_struct;
   logic          job_start;
   row_t          kill_row;
   axi_rd_req_t   struct_req;
-  axi_rd_rsp_t   struct_rsp;
+  tb_rsp_t       struct_rsp;
   axi_rd_req_t   coef_req;
-  axi_rd_rsp_t   coef_rsp;
+  tb_rsp_t       coef_rsp;
   axi_rd_req_t   port_req;
-  axi_rd_rsp_t   port_rsp;
+  tb_rsp_t       port_rsp;
   ksv_row_open_t row_open;
   logic          row_open_valid;
   logic          row_open_ready;
@@ -58,8 +91,28 @@ module tb_ksv_struct;
   logic          idle;
   logic          perf_nonzero;
 
+`ifdef TB_LAYOUT
+  `define TB_UNIT u_dut.u_unit
+
+  ksv_struct_pnr u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .job_i           (job),
+      .job_start_i     (job_start),
+      .kill_row_i      (kill_row),
+      .axi_req_o       (struct_req),
+      .axi_ar_ready_i  (struct_rsp.ar_ready),
+      .axi_r_id_i      (struct_rsp.r.id),
+      .axi_r_data_i    (struct_rsp.r.data),
+      .axi_r_resp_i    (struct_rsp.r.resp),
+      .axi_r_last_i    (struct_rsp.r.last),
+      .axi_r_valid_i   (struct_rsp.r_valid),
+`else
+  `define TB_UNIT u_dut
+
   ksv_struct #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .axi_rsp_t(tb_rsp_t)
   ) u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -68,6 +121,7 @@ module tb_ksv_struct;
       .kill_row_i      (kill_row),
       .axi_req_o       (struct_req),
       .axi_rsp_i       (struct_rsp),
+`endif
       .row_open_o      (row_open),
       .row_open_valid_o(row_open_valid),
       .row_open_ready_i(row_open_ready),
@@ -81,7 +135,9 @@ module tb_ksv_struct;
       .perf_nonzero_o  (perf_nonzero)
   );
 
-  ksv_axi_rd_mux u_mux (
+  ksv_axi_rd_mux #(
+      .axi_rsp_t(tb_rsp_t)
+  ) u_mux (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .struct_req_i(struct_req),
@@ -219,8 +275,8 @@ module tb_ksv_struct;
       // EMITTER STARVATION
       if (got_entries > 0 && got_entries < exp_entries.size() && entry_ready
           && !(entry_valid && entry_ready)) begin
-        if (!u_dut.emit_desc_valid) starve_no_row++;
-        else if (!u_dut.open_desc_room) starve_beat_full++;
+        if (!`TB_UNIT.emit_desc_valid) starve_no_row++;
+        else if (!`TB_UNIT.open_desc_room) starve_beat_full++;
         else starve_beat++;
       end
 
@@ -317,7 +373,7 @@ module tb_ksv_struct;
   bit          id_busy            [AllIds];
   int unsigned struct_outstanding;
   bit          ar_ready_q;
-  axi_r_t      r_q;
+  tb_r_t       r_q;
   bit          r_valid_q;
 
   // Regions are compared as offsets from their first beat, so that a region
@@ -337,8 +393,8 @@ module tb_ksv_struct;
     int          m;
     logic [63:0] beat;
     logic [63:0] last_beat;
-    if (ar.size != 3'd6 || ar.burst != AxiBurstIncr || ar.addr[5:0] != 0 || ar.cache != 0
-        || ar.prot != 0) begin
+    if (ar.size != 3'(BeatShift) || ar.burst != AxiBurstIncr || (ar.addr & BeatLow) != 0
+        || ar.cache != 0 || ar.prot != 0) begin
       fail($sformatf(
            "AR shape: size %0d burst %0d addr %h cache %0d prot %0d",
            ar.size,
@@ -348,10 +404,11 @@ module tb_ksv_struct;
            ar.prot
            ));
     end
-    if (32'(ar.addr[9:6]) + 32'(ar.len) > 15) begin
-      fail($sformatf("AR crosses 1 KiB: addr %h len %0d", ar.addr, ar.len));
+    if (32'((ar.addr >> BeatShift) % BlockBeats) + 32'(ar.len) > BlockBeats - 1) begin
+      fail($sformatf("AR crosses a %0d-byte block: addr %h len %0d", BlockBeats * BeatBytes,
+                     ar.addr, ar.len));
     end
-    beat = ar.addr >> 6;
+    beat = ar.addr >> BeatShift;
     last_beat = beat + 64'(ar.len);
     k = region_of(beat);
     if (k < 0 || region_of(last_beat) != k) begin
@@ -360,7 +417,7 @@ module tb_ksv_struct;
     end
     for (logic [63:0] b = beat; b <= last_beat; b++) begin
       if (beat_reads.exists(b)) begin
-        fail($sformatf("beat %h read twice", b << 6));
+        fail($sformatf("beat %h read twice", b << BeatShift));
       end
       beat_reads[b] = 1;
     end
@@ -372,7 +429,7 @@ module tb_ksv_struct;
       m = k - NumMat;
       first_killed = ptr[m][forced_kill];
       if (first_killed == ptr[m][0] || ((beat - region_lo[k]) & BeatMask)
-          > ((((entry_base[m] + ((first_killed - 1) << 3)) >> 6) - region_lo[k]) & BeatMask)) begin
+          > ((((entry_base[m] + ((first_killed - 1) << 3)) >> BeatShift) - region_lo[k]) & BeatMask)) begin
         fail($sformatf(
              "entry read of matrix %0d at %h after the kill serves only rows at or above %0d",
              m,
@@ -387,10 +444,12 @@ module tb_ksv_struct;
       logic [63:0] first_byte;
       m = k - NumMat;
       first_byte = entry_base[m] + (ptr[m][0] << 3);
-      if (!ptr_seen_any[m] || (last_beat << 6) - (first_byte & ~64'h3f)
-          >= (first_byte & 64'h3f) + ((max_ptr_seen[m] - ptr[m][0]) << 3)) begin
+      if (!ptr_seen_any[m] || (last_beat << BeatShift) - (first_byte & ~BeatLow)
+          >= (first_byte & BeatLow) + ((max_ptr_seen[m] - ptr[m][0]) << 3)) begin
         fail($sformatf(
-             "entry read of matrix %0d at %h not justified by a returned pointer", m, last_beat << 6
+             "entry read of matrix %0d at %h not justified by a returned pointer",
+             m,
+             last_beat << BeatShift
              ));
       end
     end
@@ -399,7 +458,7 @@ module tb_ksv_struct;
   task automatic note_ptr_beat(logic [63:0] beat_addr);
     for (int m = 0; m < NumMat; m++) begin
       if (num_rows == 0) continue;
-      for (int w = 0; w < 8; w++) begin
+      for (int w = 0; w < BeatWords; w++) begin
         logic   [63:0] a;
         longint        idx;
         a = beat_addr + 64'(8 * w);
@@ -471,16 +530,16 @@ module tb_ksv_struct;
         if (ready.size() > 0) begin
           int            pick;
           logic   [63:0] beat_addr;
-          axi_r_t        r;
+          tb_r_t         r;
           pick      = ready[in_order_r?0 : $urandom_range(ready.size()-1)];
-          beat_addr = ((bursts[pick].addr >> 6) + 64'(bursts[pick].sent)) << 6;
+          beat_addr = ((bursts[pick].addr >> BeatShift) + 64'(bursts[pick].sent)) << BeatShift;
           r.id      = AxiIdBits'(bursts[pick].id);
-          for (int w = 0; w < 8; w++) begin
+          for (int w = 0; w < BeatWords; w++) begin
             r.data[64*w+:64] = read_word(beat_addr + 64'(8 * w));
           end
           r.resp = AxiRespOkay;
-          if (bursts[pick].is_struct && bad_beat.exists(beat_addr >> 6)) begin
-            r.resp = bad_beat[beat_addr>>6];
+          if (bursts[pick].is_struct && bad_beat.exists(beat_addr >> BeatShift)) begin
+            r.resp = bad_beat[beat_addr>>BeatShift];
           end
           if (bursts[pick].is_struct && r.resp == AxiRespOkay) begin
             note_ptr_beat(beat_addr);
@@ -542,8 +601,8 @@ module tb_ksv_struct;
         if (f < 0 || f >= NumCoefFills || !fills[f].busy) begin
           fail($sformatf("fill return on unexpected ID %0d", coef_rsp.r.id));
         end else begin
-          beat_addr = {fills[f].addr[63:6], 6'd0};
-          for (int w = 0; w < 8; w++) begin
+          beat_addr = fills[f].addr & ~BeatLow;
+          for (int w = 0; w < BeatWords; w++) begin
             if (coef_rsp.r.data[64*w+:64] != read_word(beat_addr + 64'(8 * w))) begin
               fail($sformatf("fill data on ID %0d is wrong", coef_rsp.r.id));
               break;
@@ -565,13 +624,13 @@ module tb_ksv_struct;
         f = $urandom_range(NumCoefFills - 1);
         if (!fills[f].busy) begin
           fills[f].busy = 1;
-          fills[f].addr = TableBase + 64'(32 * $urandom_range(4095));
+          fills[f].addr = TableBase + 64'((1 << FillSize) * $urandom_range(4095));
           coef_req.ar_valid <= 1'b1;
           coef_req.ar       <= '0;
           coef_req.ar.id    <= AxiIdBits'(CoefIdBase + f);
           coef_req.ar.addr  <= fills[f].addr;
           coef_req.ar.len   <= 8'd0;
-          coef_req.ar.size  <= 3'd5;
+          coef_req.ar.size  <= FillSize;
           coef_req.ar.burst <= AxiBurstIncr;
         end
       end
@@ -708,11 +767,11 @@ module tb_ksv_struct;
 
   // REFERENCE MODEL
   function automatic bit beat_is_bad(logic [63:0] addr);
-    return bad_beat.exists(addr >> 6);
+    return bad_beat.exists(addr >> BeatShift);
   endfunction
 
   function automatic status_e beat_code(logic [63:0] addr);
-    return (bad_beat[addr>>6] == AxiRespDecerr) ? StatusStructDecerr : StatusStructSlverr;
+    return (bad_beat[addr>>BeatShift] == AxiRespDecerr) ? StatusStructDecerr : StatusStructSlverr;
   endfunction
 
   task automatic build_expected();
@@ -792,15 +851,15 @@ module tb_ksv_struct;
     for (int m = 0; m < NumMat; m++) begin
       logic [63:0] top;
       region_used[m] = (num_rows > 0);
-      region_lo[m] = ptr_base[m] >> 6;
-      region_hi[m] = (ptr_base[m] + 8 * (num_rows + 1) - 1) >> 6;
+      region_lo[m] = ptr_base[m] >> BeatShift;
+      region_hi[m] = (ptr_base[m] + 8 * (num_rows + 1) - 1) >> BeatShift;
       top = ptr[m][0];
       for (longint i = 0; i <= longint'(num_rows); i++) begin
         if (ptr[m][i] > top) top = ptr[m][i];
       end
       region_used[NumMat+m] = (num_rows > 0) && (top > ptr[m][0]);
-      region_lo[NumMat+m]   = (entry_base[m] + (ptr[m][0] << 3)) >> 6;
-      region_hi[NumMat+m]   = (entry_base[m] + (top << 3) - 1) >> 6;
+      region_lo[NumMat+m]   = (entry_base[m] + (ptr[m][0] << 3)) >> BeatShift;
+      region_hi[NumMat+m]   = (entry_base[m] + (top << 3) - 1) >> BeatShift;
     end
   endtask
 
@@ -960,7 +1019,7 @@ module tb_ksv_struct;
           logic [63:0] b;
           b = (region_lo[k] + n) & BeatMask;
           if (!beat_reads.exists(b)) begin
-            fail($sformatf("%s: needed beat %h never read", name, b << 6));
+            fail($sformatf("%s: needed beat %h never read", name, b << BeatShift));
             break;
           end
         end
@@ -975,16 +1034,16 @@ module tb_ksv_struct;
 
   // ERROR PLACEMENT
   task automatic mark_bad(logic [63:0] addr);
-    bad_beat[addr>>6] = $urandom_range(1) ? AxiRespDecerr : AxiRespSlverr;
+    bad_beat[addr>>BeatShift] = $urandom_range(1) ? AxiRespDecerr : AxiRespSlverr;
   endtask
 
-  // Marks the last beat of a 1 KiB block inside a row whose entries continue past it
+  // Marks the last beat of a block inside a row whose entries continue past it
   task automatic mark_entry_block_end(int m);
     for (longint r = 0; r < longint'(num_rows); r++) begin
       for (logic [63:0] j = ptr[m][r]; j + 1 < ptr[m][r+1]; j++) begin
         logic [63:0] a;
         a = entry_base[m] + (j << 3);
-        if (a[9:3] == 7'h7f && j > ptr[m][r]) begin
+        if (((a >> 3) % BlockWords) == BlockWords - 1 && j > ptr[m][r]) begin
           mark_bad(a);
           return;
         end
@@ -1078,6 +1137,13 @@ module tb_ksv_struct;
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
     if (!idle) fail("not idle out of reset");
+`ifdef TB_LAYOUT
+    if (u_dut.Cfg != Cfg || $bits(u_dut.axi_r_data_i) != BeatBits) begin
+      fail("the layout wrapper binds another configuration than the testbench");
+    end
+`endif
+    $display("StructBursts %0d, NumOpenRows %0d, beat %0d bits", Cfg.StructBursts, Cfg.NumOpenRows,
+             BeatBits);
 
     case (mode)
       "smoke": begin
@@ -1301,7 +1367,7 @@ module tb_ksv_struct;
         // before the first full entry block of every matrix is justified, one
         // more block while the pointer streams hold their first slots, the
         // entry read, and 64 cycles of pipeline.
-        startup_bound = 2 * longint'(lat_min) + 3 * 128 + 64;
+        startup_bound = 2 * longint'(lat_min) + 3 * BlockWords + 64;
         span          = entry_cycle_mark[$] - job_start_cycle + 1;
         rate          = real'(got_entries) / real'(span);
         floor_rate    = real'(got_entries) / real'(longint'(got_entries) + startup_bound);
