@@ -11,7 +11,10 @@ unit and the table fills of ``ksv_coef`` on one port.
 
 The slot count is ``StructBursts`` of the configuration, 16 in the full and
 lite builds, and these notes describe 16 slots. The rule for other counts is
-in ``microarchitecture.rst``.
+in ``microarchitecture.rst``. The notes also describe the 512-bit beat of
+port 0. The unit takes its beat width from the R data of its ``axi_rsp_t``
+type, and a narrower beat is used only by the layout configuration (see
+Narrow beats).
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +35,8 @@ in ``microarchitecture.rst``.
      - pointer walk, pointer checks, slot admission, open queue, ``row_open``
    * - ``ksv_struct_rowq``
      - RAM-backed row queue with a flop head, used for the open queue
-       (256 rows) and the emitter queue (512 rows)
+       (``NumOpenRows`` rows, 256 in both builds) and the emitter queue
+       (twice as many)
    * - ``ksv_struct_emit``
      - entry emitter, counts, entry errors, kill point, output register slice
    * - ``ksv_axi_rd_mux``
@@ -172,8 +176,9 @@ Landing buffer
 --------------
 
 RREADY is tied high. Each R beat is registered, then written at
-``{RID, beats received}`` into eight ``ksv_ram_1r1w`` banks of 256 x 64 bits
-and one of 256 x 2 bits for RRESP. Beats of different IDs may interleave in
+``{RID, beats received}`` into one ``ksv_ram_1r1w`` bank of 64 bits for each
+word of the beat (eight banks of 256 x 64 bits) and one of 256 x 2 bits for
+RRESP. Beats of different IDs may interleave in
 any order. Each stream reads its slots in issue order into a 2-beat FIFO,
 one read per cycle across the streams (round-robin), and only beats that have
 landed are read. In drain the FIFOs drop every beat as it arrives.
@@ -202,7 +207,9 @@ at most 12 slots and every entry slot holds data of rows already in the queue,
 which the emitter drains. Because P moves when a row is checked rather than
 when it is opened, entry reads run up to 512 rows ahead of the emitter while
 opens are accepted, and up to 256 rows ahead while the accumulator ring is
-full.
+full. Both queues follow ``NumOpenRows``. The open queue holds as many rows
+as the ring and the emitter queue twice as many, so a lookahead of one ring
+beyond the opens is kept at any ring size.
 
 The emitter queue sets how far P runs ahead when every row is short. An entry
 burst goes out only once P passes its block end, and its data arrives one
@@ -210,7 +217,8 @@ latency later, so the queue must hold the latency plus one block of rows. With
 one entry per row in a single matrix that is about 128 + 300 + 25 rows at 300
 cycles, and the queue was seen to hold up to 447 rows. That leaves the 36
 free places that keep ``slack_o`` high, so the pointer streams keep their
-fourth slot. The queue is a ``ksv_ram_1r1w`` of 512 x 227 bits.
+fourth slot. The queue is a ``ksv_ram_1r1w`` of 512 x 227 bits, and the open
+queue one of 256 x 35 bits.
 
 The head of the open queue is offered on ``row_open``. Once offered, a row
 stays offered until it is accepted, even if ``kill_row`` falls below it. A row
@@ -288,6 +296,43 @@ last beat), the AR slice is empty and no entry is held. It is high out of
 reset and between jobs, and low from the cycle of ``job_start``. The first
 AR of a job goes out 6 cycles after ``job_start`` at the earliest, once the
 limit pipelines have settled.
+
+Narrow beats
+------------
+
+The beat width B is the width of ``axi_rsp_i.r.data``, a power of two from
+128 to 512 bits. Every part of the unit that holds or slices a beat follows
+it, and a slot keeps its 16 beats, so the block that a burst may not cross
+is 16 beats long. At B = 512 this is the unit described above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - 512 bits
+     - B bits
+   * - ARSIZE
+     - 6 (64 bytes)
+     - log2(B / 8)
+   * - burst block and slot
+     - 1 KiB
+     - 2 x B bytes
+   * - words (lanes) per beat
+     - 8
+     - B / 64
+   * - landing banks of 64 bits
+     - 8
+     - B / 64
+   * - rows of one pointer block, entries of one entry block
+     - 128
+     - B / 4
+
+ARADDR is aligned to the beat, ARLEN is still at most 15 and ARID is still
+the slot. An error response is reported for the lowest row that needs a word
+of its beat, so a narrower beat covers fewer rows. The slot budget above is
+counted in blocks, and a block holds 512 / B times fewer words, so at
+B = 128 the unit keeps a quarter of the data in flight and runs well below
+one entry per cycle (see Verification). No shipped build uses a narrow beat.
 
 Port 0 mux
 ----------
@@ -408,6 +453,30 @@ by a pointer already returned without error.
    * - ``struct_wrap``
      - pointers and entries running across 2^64 to address 0, and entry
        indices running across 2^61, where 8 times the index passes 2^64
+
+The build ``struct_layout`` (``TB_LAYOUT``) places the layout wrapper
+``ksv_struct_pnr`` instead of the unit, at ``StructBursts`` 8,
+``NumOpenRows`` 128 and a 128-bit beat, and checks at time 0 that the wrapper
+binds the configuration and beat width that the testbench expects. The
+memory model, the fill traffic and the read checks then work on 16-byte
+beats and 256-byte blocks, and the reference model marks error beats at that
+width. It runs the functional tests as ``struct_layout_smoke``, ``_edges``,
+``_random``, ``_heavy``, ``_ptr_order``, ``_ptr_err``, ``_entry_err``,
+``_kill``, ``_reset``, ``_stall``, ``_kill_fetch``, ``_top_end`` and
+``_wrap``. Its job time-out is four times that of the full build, because
+less data is in flight. The rate tests are not part of it. Run by hand on
+that build at 200 cycles (the ``rate`` and ``rate_short`` modes), the unit
+streamed 0.194 entries per cycle with 4 entries per row in each matrix,
+0.264 with 4 per row in A only, 0.049 with one entry per row in A only and
+0.069 opens per cycle with every row empty. Each pointer stream holds one
+slot of 32 pointers there, which bounds the row rate. One block of rows per
+latency and consumption time would allow about 0.13 opens per cycle, and
+why the measured rate is half of that has not been examined.
+
+The build ``struct_beat256`` (``TB_BEAT=256``) runs the unit itself at 16
+slots with a 256-bit beat, in the tests ``struct_beat256_smoke``,
+``_edges``, ``_random``, ``_ptr_err``, ``_entry_err``, ``_kill_fetch``,
+``_top_end`` and ``_wrap``.
 
 The rate tests use fixed latency and 4,096 rows, and measure between the
 10th and the 90th percentile of the events. They fail below 0.95, except the

@@ -124,12 +124,17 @@ every configuration below elaborates there with no latch.
        goes to flops (it does so at 64 bits as well).
    * - ``ksv_struct``
      - ``ksv_struct_pnr``
-     - ``StructBursts`` 8 (16)
-     - 1 / 26 (1 / 34)
-     - The eight landing banks (128 x 64 bits each) stay in macros, and 8 is
-       the smallest legal count. The pointer streams hold one slot each
-       instead of four, so their slot FIFOs are one deep. The row queues
-       do not follow the configuration and keep their 18 macros.
+     - ``StructBursts`` 8 (16), ``NumOpenRows`` 128 (256), port 0 beat
+       128 bits (512)
+     - 1 / 11 (1 / 34)
+     - At 8 slots of 16 beats of 128 bits the two landing banks (128 x 64
+       bits each) stay in macros. 8 is the smallest legal slot count and 128
+       bits the narrowest legal beat, which still has two lanes to select
+       from. The pointer streams hold one slot each instead of four, so their
+       slot FIFOs are one deep. The row queues follow ``NumOpenRows``. The
+       open queue (128 x 35) stays in a macro and goes to flops at 64 rows,
+       and the emitter queue (256 x 227) takes eight. The wrapper gives
+       port 0's R channel as flat ports at the narrow width.
    * - ``ksv_coef``
      - ``ksv_coef_pnr``
      - ``CoefLines`` 128 (1,024)
@@ -139,19 +144,33 @@ every configuration below elaborates there with no latch.
        sets it would go to flops. The tag RAMs are flops in both.
        ``syn/layout/ksv_coef.mk`` adds the macro to the flow.
 
-These two reductions stay far above 40,000 cells. The synthesis step of
-``make pnr UNIT=ksv_struct`` gives 67,279 cells (71,078 at full size) and
-that of ``make pnr UNIT=ksv_coef`` 88,708 (161,640). Most of what remains
-has no configuration field. Of the 12,884 flops of ``ksv_struct``, 6,192
-are the six 2-beat FIFOs of the stream readers, and of the 13,247 flops of
-``ksv_coef``, 6,657 are in the fill registers.
+The ``ksv_coef`` reduction stays far above 40,000 cells. The synthesis step
+of ``make pnr UNIT=ksv_coef`` gives 88,708 cells (161,640 at full size).
+Most of what remains has no configuration field. Of its 13,247 flops, 6,657
+are in the fill registers.
+
+The synthesis step of the ``ksv_struct`` layout, run alone as
+``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/layout/config.mk
+UNIT=ksv_struct BUILD=full synth``, gives 39,816 cells with 11
+``fakeregfile_128x64`` macros (``synth_stat.txt``). At ``StructBursts`` 8
+alone and the 512-bit beat it gave 67,279, and 71,078 at full size. The
+margin below 40,000 is only 184 cells. Most of the saving is in the six
+2-beat FIFOs of the stream readers, which held 6,192 of the 12,884 flops at
+the 512-bit beat. The same run with ``KSV_HIERARCHICAL=1`` counts 41,467
+cells, split as follows, with the earlier configuration in parentheses:
+``ksv_struct_fetch`` 12,679 with its six ``ksv_struct_stream`` of 1,142
+(12,641), ``ksv_struct_land`` 11,020 (31,993), ``ksv_struct_open`` 8,071
+with its open queue (10,704), the emitter's ``ksv_struct_rowq`` 5,322
+(6,745), ``ksv_struct_emit`` 3,676 (5,499) and 699 in ``ksv_struct``
+itself (699). The fetch logic, whose 68-bit stream positions do not depend
+on any field, is now the largest part.
 
 Simulated configurations
 ------------------------
 
 A configuration that is laid out must also be one that works, so each
-layout configuration has unit tests in ``make test``. The ``ksv_out`` and
-``ksv_regs`` testbenches are built with ``TB_LAYOUT`` and then place the
+layout configuration has unit tests in ``make test``. The ``ksv_out``,
+``ksv_regs`` and ``ksv_struct`` testbenches are built with ``TB_LAYOUT`` and then place the
 layout wrapper itself, and at the start they check that the wrapper binds
 the configuration the testbench expects. ``ksv_mont`` and ``ksv_small`` are
 laid out without a wrapper, so their testbenches are built at the layout
@@ -202,6 +221,15 @@ and for the galois tests also from vectors that galois computes.
      - ``out_layout_lite_random``, ``_hold``, ``_abort``, ``_check``,
        ``_rate``
      - the streams alone, with a job's check enable ignored
+   * - ``ksv_struct``
+     - ``StructBursts`` 8, ``NumOpenRows`` 128, 128-bit beat, full build
+     - ``struct_layout_smoke``, ``_edges``, ``_random``, ``_heavy``,
+       ``_ptr_order``, ``_ptr_err``, ``_entry_err``, ``_kill``, ``_reset``,
+       ``_stall``, ``_kill_fetch``, ``_top_end``, ``_wrap``
+     - the functional cases of the full build, with the memory model, the
+       read checks and the error beats at 16 bytes. The rate cases are not
+       run, because at this size the unit streams well below their limits
+       (``ksv_struct.rst``)
    * - ``ksv_regs``
      - ``NumContexts`` 2, full build
      - ``regs_layout_sweep``, ``_access``, ``_push_full``, ``_context``,
@@ -212,9 +240,8 @@ and for the galois tests also from vectors that galois computes.
        and the registers of contexts 2 and 3 to answer as holes
 
 The other units are simulated in their layout configurations by builds of
-their own testbenches: ``struct_bursts8`` (``StructBursts`` 8),
-``ksv_coef_lines128`` (``CoefLines`` 128), ``gather_layout`` and
-``acc_layout``.
+their own testbenches: ``ksv_coef_lines128`` (``CoefLines`` 128),
+``gather_layout`` and ``acc_layout``.
 
 Not simulated:
 
@@ -344,7 +371,7 @@ the reset pins are timed. They are not sign-off figures.
      - clock tree (``4_1_cts``)
      - +39.28 / +20.01
      - stopped in global routing
-   * - ``ksv_struct``
+   * - ``ksv_struct``, ``StructBursts`` 8 only
      - 70,234 / 26
      - floorplan (``2_1_floorplan``)
      - +1042.91 / -1.98

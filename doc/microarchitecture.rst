@@ -248,7 +248,7 @@ flops are S deep. At 256 sets this is the fold and the 12-bit tag of
 ``ksv_coef.rst``.
 
 The unit tests simulate 16 and 8 slots and 256 and 32 sets (builds
-``struct_bursts8`` and ``ksv_coef_lines128``). The reduced builds run the
+``struct_layout`` and ``ksv_coef_lines128``). The reduced builds run the
 functional cases only, because the rate and hit-rate limits of the other
 cases are set for the full sizes.
 

@@ -157,7 +157,8 @@ The other units have not passed layout (see known issues). Their layout
 configurations change these fields of the full build's configuration:
 `ksv_gather` `NumTags` 16 and `WitnessCacheLines` 512, `ksv_acc` `NumOpenRows` 32 and
 `ElemWidth` 144, `ksv_out` `OutDepth` 16 and `ElemWidth` 32, `ksv_struct`
-`StructBursts` 8 and `ksv_coef` `CoefLines` 128.
+`StructBursts` 8, `NumOpenRows` 128 and a 128-bit port 0 beat, and `ksv_coef`
+`CoefLines` 128.
 
 
 ## Known issues
@@ -234,9 +235,12 @@ is reported and does not fail `make test`.
   at 80 bits and is simulated at 96 bits (`mont_w96_edges` and others).
 - The layout configurations are simulated only at the sizes they use.
   `ksv_struct` is tested at 8 and 16 burst slots and `ksv_coef` at 32 and 256
-  sets, and the time-0 checks of an illegal size never fire in a test. At 8
-  slots each pointer stream of `ksv_struct` holds one slot, and its rate
-  there is not measured. The `ksv_gather` layout configuration puts the
+  sets, and the time-0 checks of an illegal size never fire in a test. In
+  its layout configuration (8 slots, 128-bit beat) each pointer stream of
+  `ksv_struct` holds one slot of 32 pointers, and by hand it ran at 0.069
+  opens and at most 0.264 entries per cycle, so its rate tests are not run
+  there. The 256-bit beat is simulated only in the unit testbench
+  (`struct_beat256_` tests) and is in no layout. The `ksv_gather` layout configuration puts the
   small-path context RAM (16 x 66) in flops where the full build has macros.
   The layout configurations of `ksv_mont` (`ElemWidth` 32), `ksv_small`
   (`ElemWidth` 48), `ksv_out` (full and lite) and `ksv_regs` run only in
