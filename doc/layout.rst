@@ -157,7 +157,8 @@ alone and the 512-bit beat it gave 67,279, and 71,078 at full size. The
 margin below 40,000 is only 184 cells. Most of the saving is in the six
 2-beat FIFOs of the stream readers, which held 6,192 of the 12,884 flops at
 the 512-bit beat. The same run with ``KSV_HIERARCHICAL=1`` counts 41,467
-cells, split as follows, with the earlier configuration in parentheses:
+cells, against 68,279 for the earlier configuration, split as follows with
+the earlier figures in parentheses:
 ``ksv_struct_fetch`` 12,679 with its six ``ksv_struct_stream`` of 1,142
 (12,641), ``ksv_struct_land`` 11,020 (31,993), ``ksv_struct_open`` 8,071
 with its open queue (10,704), the emitter's ``ksv_struct_rowq`` 5,322
@@ -391,7 +392,8 @@ two routers fit the machine's 24 GB at a time. We therefore stopped
 ``ksv_gather`` in global routing, where both were removing overflow (9 and
 6 of 30 extra iterations), to leave memory for the two routers and the
 whole-block synthesis. At about 0.3 MB per instance, ``ksv_acc``,
-``ksv_gather`` and ``ksv_struct`` need 18 to 22 GB each, so each needs the
+``ksv_gather`` and ``ksv_struct`` (in its earlier configuration) need 18 to
+22 GB each, so each needs the
 machine to itself, and ``ksv_coef`` about 27 GB, more than the machine has. ``make pnr-resume UNIT=<unit>`` continues a stopped run
 from its last finished step.
 

@@ -224,10 +224,11 @@ is reported and does not fail `make test`.
   clock tree at +568 and +39 ps setup and +20 ps hold, and `ksv_struct` and
   `ksv_coef` in global placement, to leave memory for the routers. An
   earlier `ksv_gather` router was stopped by the kernel at 13.7 GB. No
-  configuration field takes `ksv_gather`, `ksv_acc`, `ksv_struct` or
-  `ksv_coef` below about 48,000 cells after synthesis (51,177, 48,570,
-  67,279 and 88,708), because their beat and element datapaths have fixed
-  widths. The +39 ps setup margin of `ksv_acc` after the clock tree is thin
+  configuration field takes `ksv_gather`, `ksv_acc` or `ksv_coef` below
+  about 48,000 cells after synthesis (51,177, 48,570 and 88,708), because
+  their beat and element datapaths have fixed widths. The `ksv_struct`
+  layout configuration with its 128-bit beat synthesizes to 39,816 cells,
+  184 below the limit, and has not been laid out. The +39 ps setup margin of `ksv_acc` after the clock tree is thin
   and its worst path has not been examined.
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
