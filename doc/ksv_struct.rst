@@ -470,7 +470,7 @@ by a pointer already returned without error.
 
 The build ``struct_layout`` (``TB_LAYOUT``) places the layout wrapper
 ``ksv_struct_pnr`` instead of the unit, at ``StructBursts`` 8,
-``NumOpenRows`` 128 and a 128-bit beat, and checks at time 0 that the wrapper
+``NumOpenRows`` 64 and a 128-bit beat, and checks at time 0 that the wrapper
 binds the configuration and beat width that the testbench expects. The
 memory model, the fill traffic and the read checks then work on 16-byte
 beats and 256-byte blocks, and the reference model marks error beats at that

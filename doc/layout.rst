@@ -125,16 +125,16 @@ every configuration below elaborates there with no latch.
        three kinds of RAM stay in macros, as in the full build.
    * - ``ksv_struct``
      - ``ksv_struct_pnr``
-     - ``StructBursts`` 8 (16), ``NumOpenRows`` 128 (256), port 0 beat
+     - ``StructBursts`` 8 (16), ``NumOpenRows`` 64 (256), port 0 beat
        128 bits (512)
-     - 1 / 11 (1 / 36)
+     - 7 macros (1 / 36)
      - At 8 slots of 16 beats of 128 bits the two landing banks (128 x 64
        bits each) stay in macros. 8 is the smallest legal slot count and 128
        bits the narrowest legal beat, which still has two lanes to select
        from. The pointer streams hold one slot each instead of four, so their
-       slot FIFOs are one deep. The row queues follow ``NumOpenRows``. The
-       open queue (256 x 35) and the emitter queue (256 x 227) stay in
-       macros. The wrapper gives
+       slot FIFOs are one deep. The row queues follow ``NumOpenRows`` and hold
+       twice as many rows, so the open queue (128 x 35) and the emitter
+       queue (128 x 227) stay in macros. The wrapper gives
        port 0's R channel as flat ports at the narrow width.
    * - ``ksv_coef``
      - ``ksv_coef_pnr``
@@ -152,14 +152,16 @@ are in the fill registers.
 
 The synthesis step of the ``ksv_struct`` layout, run alone as
 ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/layout/config.mk
-UNIT=ksv_struct BUILD=full synth``, gives 39,816 cells with 11
-``fakeregfile_128x64`` macros (``synth_stat.txt``). At ``StructBursts`` 8
+UNIT=ksv_struct BUILD=full synth``, gives 39,276 cells with 7
+``fakeregfile_128x64`` macros (``synth_stat.txt``). With 128 open rows, and
+the open queue at twice the ring, it gave 40,056, and with an open queue of
+one ring 39,816 with 11 macros. At ``StructBursts`` 8
 alone and the 512-bit beat it gave 67,279, and 71,078 at full size. The
-margin below 40,000 is only 184 cells. Most of the saving is in the six
+margin below 40,000 is 724 cells. Most of the saving is in the six
 2-beat FIFOs of the stream readers, which held 6,192 of the 12,884 flops at
-the 512-bit beat. The same run with ``KSV_HIERARCHICAL=1`` counts 41,467
-cells, against 68,279 for the earlier configuration, split as follows with
-the earlier figures in parentheses:
+the 512-bit beat. At 128 open rows with an open queue of one ring, the same run with
+``KSV_HIERARCHICAL=1`` counted 41,467 cells, against 68,279 for the earlier
+configuration, split as follows with the earlier figures in parentheses:
 ``ksv_struct_fetch`` 12,679 with its six ``ksv_struct_stream`` of 1,142
 (12,641), ``ksv_struct_land`` 11,020 (31,993), ``ksv_struct_open`` 8,071
 with its open queue (10,704), the emitter's ``ksv_struct_rowq`` 5,322
@@ -224,7 +226,7 @@ and for the galois tests also from vectors that galois computes.
        ``_rate``
      - the streams alone, with a job's check enable ignored
    * - ``ksv_struct``
-     - ``StructBursts`` 8, ``NumOpenRows`` 128, 128-bit beat, full build
+     - ``StructBursts`` 8, ``NumOpenRows`` 64, 128-bit beat, full build
      - ``struct_layout_smoke``, ``_edges``, ``_random``, ``_heavy``,
        ``_ptr_order``, ``_ptr_err``, ``_entry_err``, ``_kill``, ``_reset``,
        ``_stall``, ``_kill_fetch``, ``_top_end``, ``_wrap``

@@ -33,7 +33,7 @@ module ksv_struct_pnr
   function automatic ksv_cfg_t layout_cfg(ksv_cfg_t build_cfg);
     ksv_cfg_t cfg = build_cfg;
     cfg.StructBursts = 8;
-    cfg.NumOpenRows  = 128;
+    cfg.NumOpenRows  = 64;
     return cfg;
   endfunction
 

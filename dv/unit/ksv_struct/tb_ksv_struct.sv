@@ -17,7 +17,7 @@ module tb_ksv_struct;
     ksv_cfg_t cfg = KsvFullCfg;
 `ifdef TB_LAYOUT
     cfg.StructBursts = 8;
-    cfg.NumOpenRows  = 128;
+    cfg.NumOpenRows  = 64;
 `endif
     return cfg;
   endfunction

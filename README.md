@@ -157,7 +157,7 @@ The other units have not passed layout (see known issues). Their layout
 configurations change these fields of the full build's configuration:
 `ksv_gather` `NumTags` 16 and `WitnessCacheLines` 512, `ksv_acc` `NumOpenRows` 32 and
 `ElemWidth` 144, `ksv_out` `OutDepth` 64 and `ElemWidth` 32, `ksv_struct`
-`StructBursts` 8, `NumOpenRows` 128 and a 128-bit port 0 beat, and `ksv_coef`
+`StructBursts` 8, `NumOpenRows` 64 and a 128-bit port 0 beat, and `ksv_coef`
 `CoefLines` 128.
 
 
@@ -227,8 +227,8 @@ is reported and does not fail `make test`.
   configuration field takes `ksv_gather`, `ksv_acc` or `ksv_coef` below
   about 48,000 cells after synthesis (51,177, 48,570 and 88,708), because
   their beat and element datapaths have fixed widths. The `ksv_struct`
-  layout configuration with its 128-bit beat synthesizes to 39,816 cells,
-  184 below the limit, and has not been laid out. The +39 ps setup margin of `ksv_acc` after the clock tree is thin
+  layout configuration with its 128-bit beat synthesizes to 39,276 cells,
+  724 below the limit, and has not been laid out. The +39 ps setup margin of `ksv_acc` after the clock tree is thin
   and its worst path has not been examined.
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
