@@ -17,6 +17,9 @@ sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
 CELLS = "platforms/asap7/verilog/stdcell"
+CELL_MODELS = ("asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
+               "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SEQ_RVT_TT_220101.v",
+               "asap7sc7p5t_SIMPLE_RVT_TT_201020.v")
 LIBS = pathlib.Path(os.environ.get("FLOW_HOME", "/")) / "platforms/asap7/lib/NLDM"
 FAMILIES = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
 CLOCK_NS = 2.5  # clock period of the top-level testbench
@@ -31,9 +34,15 @@ VERILATOR_FLAGS = run_tests.VERILATOR_FLAGS + [
 # carry zero delay, so losing them changes nothing.
 ICARUS_HARMLESS = re.compile(r"sorry: ifnone with an edge-sensitive path is not supported")
 ICARUS_PORT_WIDTH = re.compile(r"warning: Port .* expects \d+ bit")
+ATTRIBUTE = re.compile(r"^\s*\(\*.*\*\)\s*$")
+INSTANCE = re.compile(r"^\s+\\?(\S+)\s+\S+\s*\(")
 
 
 MEMORY_LIMIT = None  # bytes of address space for each step, or None
+
+# Peak memory per elaborated cell, measured on unit netlists with the copies of the cell models
+COMPILE_KB_PER_CELL = 10.0
+SIM_KB_PER_CELL = 4.0
 
 # A few rows with small and table coefficients, answered after 16 cycles. Each cycle of the
 # whole block takes about 0.7 s in Icarus, so the cases are kept this small. The full build's
@@ -45,6 +54,14 @@ CASES = {
     "lite": f"file --file dv/tests/cases/tiny_montgomery.txt {CASE_KNOBS}",
     "full": f"file --file dv/tests/cases/tiny_check_standard.txt {CASE_KNOBS}",
 }
+
+
+def available_gb():
+    with open("/proc/meminfo") as f:
+        for line in f:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) / 2**20
+    return 0.0
 
 
 def limit_memory():
@@ -94,19 +111,55 @@ def tail(log, lines=15):
         print(f"    {line}")
 
 
-def icarus_compile(check, top, testbench, args, env, out, defines=()):
-    vvp = out / f"{check}.vvp"
-    log = out / f"{check}_compile.log"
-    cmd = ["iverilog", "-g2012", *[f"-D{name}" for name in defines], "-o", vvp, "-s", top, "-c",
-           "dv/gl/netlist.f", testbench]
+def prepare_netlist(netlist, copy):
+    """Count the cells, macros and children of every module of the netlist, and write a copy
+    without its attribute lines for Icarus."""
+    modules = {}
+    name = None
+    removed = 0
+    with open(netlist, errors="replace") as src, open(copy, "w") as dst:
+        for line in src:
+            # Yosys gives every attribute a line of its own. Icarus copies each one into every
+            # elaborated instance of its module, and acts on none but its own ivl_ attributes.
+            if ATTRIBUTE.match(line) and "ivl_" not in line:
+                removed += 1
+                continue
+            dst.write(line)
+            if name is None:
+                match = re.match(r"module\s+(\\\S+|\w+)", line)
+                if match:
+                    name = match.group(1).lstrip("\\")
+                    modules[name] = [0, 0, []]
+                continue
+            if line.startswith("endmodule"):
+                name = None
+                continue
+            match = INSTANCE.match(line)
+            if match:
+                kind = match.group(1)
+                entry = modules[name]
+                if kind.endswith("_ASAP7_75t_R"):
+                    entry[0] += 1
+                elif re.match(r"fake(?:ram|regfile)", kind):
+                    entry[1] += 1
+                entry[2].append(kind)
+    return modules, removed
+
+
+def icarus_compile(args, env, out):
+    vvp = out / "gl.vvp"
+    log = out / "gl_compile.log"
+    vvp.unlink(missing_ok=True)
+    cmd = ["iverilog", "-g2012", "-DKSV_GATE_LEVEL", "-o", vvp, "-s", "ksv_gl_tb", "-c", "dv/gl/netlist.f",
+           "dv/gl/ksv_gl_tb.sv"]
     code, wall, cpu, mb = run(cmd, log, env=env)
     text = log.read_text(errors="replace").splitlines()[1:]
     widths = [line for line in text if ICARUS_PORT_WIDTH.search(line)]
     others = [line for line in text if line.strip() and not ICARUS_HARMLESS.search(line)]
-    print(f"gl {check} {args.build}: Icarus compile ({figures(wall, cpu, mb)})", flush=True)
-    if code != 0 or widths:
-        print(f"FAIL gl {check} {args.build}: Icarus compile "
-              f"{'exit ' + str(code) if code != 0 else 'found port width mismatches'}, see {log}")
+    print(f"gl {args.build}: Icarus compile of both checks ({figures(wall, cpu, mb)})", flush=True)
+    if code != 0 or widths or not vvp.is_file():
+        why = f"exit {code}" if code != 0 else "found port width mismatches" if widths else "wrote no image"
+        print(f"FAIL gl {args.build}: Icarus compile {why}, see {log}")
         for line in (widths or others)[:15]:
             print(f"    {line}")
         return None
@@ -115,60 +168,62 @@ def icarus_compile(check, top, testbench, args, env, out, defines=()):
     return vvp
 
 
-def xreset(args, env, out):
-    vvp = icarus_compile("xreset", "ksv_gl_xreset", "dv/gl/ksv_gl_xreset.sv", args, env, out)
+def simulate(check, args, out, vvp, plusargs, summary_pattern, why_missing):
+    log = out / f"{check}.log"
     if vvp is None:
+        print(f"FAIL gl {check} {args.build}: not run, because the Icarus compile failed")
         return False
-
-    log = out / "xreset.log"
-    code, wall, cpu, mb = run(["vvp", "-n", vvp, f"+cycles={args.cycles}"], log, timeout=args.timeout)
+    code, wall, cpu, mb = run(["vvp", "-n", vvp, *plusargs], log, timeout=args.timeout)
     text = log.read_text(errors="replace")
-    summary = re.search(r"^(\d+ control outputs checked .*)$", text, re.M)
+    summary = re.search(summary_pattern, text, re.M)
     ok = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text and summary
-    why = "time-out" if code is None else f"exit {code}" if code else "no summary line in the log"
-    result = "PASS" if ok else "FAIL"
-    print(f"{result} gl xreset {args.build}: {summary.group(1) if summary else why} "
+    why = "time-out" if code is None else f"exit {code}" if code else why_missing
+    print(f"{'PASS' if ok else 'FAIL'} gl {check} {args.build}: {summary.group(1) if summary else why} "
           f"({figures(wall, cpu, mb)}, see {log})", flush=True)
     if not ok:
         tail(log)
     return bool(ok)
 
 
-def case(args, env, out):
-    case_dir = out / "case"
+def xreset(args, out, vvp):
+    return simulate("xreset", args, out, vvp, ["+xreset", f"+cycles={args.cycles}"],
+                    r"^(\d+ control outputs checked .*)$", "no summary line in the log")
+
+
+def case_files(args, out):
+    """Write the files of the case test, or return None."""
+    case_dir = pathlib.Path(args.case_dir).resolve() if args.case_dir else out / "case"
     files = out / "case_gl"
-    shutil.rmtree(case_dir, ignore_errors=True)
     shutil.rmtree(files, ignore_errors=True)
-    gen = [sys.executable, "dv/gen/build_case.py", *shlex.split(args.case), "--out", case_dir]
-    code, _, _, _ = run(gen, out / "case_gen.log")
-    if code != 0 or not (case_dir / "expect.txt").is_file():
-        print(f"FAIL gl case {args.build}: case generation failed or wrote no expect.txt, see {out / 'case_gen.log'}")
-        return False
+    if args.case_dir:
+        print(f"gl case {args.build}: case folder {case_dir}", flush=True)
+    else:
+        shutil.rmtree(case_dir, ignore_errors=True)
+        gen = [sys.executable, "dv/gen/build_case.py", *shlex.split(args.case), "--out", case_dir]
+        code, _, _, _ = run(gen, out / "case_gen.log")
+        if code != 0:
+            print(f"FAIL gl case {args.build}: case generation failed, see {out / 'case_gen.log'}")
+            return None
+        print(f"gl case {args.build}: build_case.py {args.case}", flush=True)
+    if not (case_dir / "expect.txt").is_file():
+        print(f"FAIL gl case {args.build}: {case_dir} holds no expect.txt")
+        return None
     conv = [sys.executable, "dv/gl/case_to_gl.py", case_dir, "--out", files, "--build", args.build]
     code, _, _, _ = run(conv, out / "case_conv.log")
     if code != 0:
         print(f"FAIL gl case {args.build}: case conversion failed, see {out / 'case_conv.log'}")
         tail(out / "case_conv.log")
-        return False
-    print(f"gl case {args.build}: build_case.py {args.case}", flush=True)
+        return None
     tail(out / "case_conv.log", 1)
+    return files
 
-    vvp = icarus_compile("case", "ksv_gl_case", "dv/gl/ksv_gl_case.sv", args, env, out,
-                         defines=["KSV_GATE_LEVEL"])
-    if vvp is None:
+
+def case(args, out, vvp, files):
+    if files is None:
         return False
-
-    log = out / "case.log"
-    code, wall, cpu, mb = run(["vvp", "-n", vvp, f"+case_dir={files}"], log, timeout=args.timeout)
-    text = log.read_text(errors="replace")
-    summary = re.search(r"^(\d+ of \d+ APB operations, .* cycles after reset, 0 errors)$", text, re.M)
-    ok = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text and summary
-    why = "time-out" if code is None else f"exit {code}" if code else "no summary line with 0 errors in the log"
-    print(f"{'PASS' if ok else 'FAIL'} gl case {args.build}: {summary.group(1) if summary else why} "
-          f"({figures(wall, cpu, mb)}, see {log})", flush=True)
-    if not ok:
-        tail(log)
-    return bool(ok)
+    return simulate("case", args, out, vvp, [f"+case_dir={files}"],
+                    r"^(\d+ of \d+ APB operations, .* cycles after reset, 0 errors)$",
+                    "no summary line with 0 errors in the log")
 
 
 def top(args, env, out):
@@ -248,6 +303,7 @@ def main():
     parser.add_argument("--verilator", action="store_true",
                         help="run the Verilator top-level test after the two Icarus checks")
     parser.add_argument("--case", help="build_case.py arguments of the Icarus case test, by default those of the build's case")
+    parser.add_argument("--case-dir", help="folder written by build_case.py to run instead of generating the case")
     parser.add_argument("--timeout", type=int, default=4 * 3600, help="seconds per simulation")
     parser.add_argument("--flat", action="store_true", help="build the netlist in Verilator without hierarchical blocks")
     parser.add_argument("--memory-limit", type=float, metavar="GB",
@@ -270,7 +326,8 @@ def main():
         print(f"FAIL gl {args.build}: netlist {args.netlist} not found")
         return 1
     flow = os.environ.get("FLOW_HOME", "")
-    if not flow or not (pathlib.Path(flow) / CELLS / "empty.v").is_file():
+    stdcell = pathlib.Path(flow) / CELLS
+    if not flow or not all((stdcell / name).is_file() for name in (*CELL_MODELS, "empty.v")):
         print(f"FAIL gl {args.build}: FLOW_HOME does not hold the ASAP7 cell models")
         return 1
     tools = ["iverilog", "vvp"] if {"xreset", "case"} & set(names) else []
@@ -280,24 +337,22 @@ def main():
             print(f"FAIL gl {args.build}: {tool} not on PATH")
             return 1
 
+    out = ROOT / "build" / "gl" / args.build
+    out.mkdir(parents=True, exist_ok=True)
+    copy = out / "netlist.v"
+    modules, attributes = prepare_netlist(netlist, copy)
+
     # The shim takes the name ksv_top, so the netlist must not hold a module of that name.
-    text = netlist.read_text(errors="replace")
-    if not re.search(r"^module\s+ksv_top_syn(?![\w$])", text, re.M):
+    if "ksv_top_syn" not in modules:
         print(f"FAIL gl {args.build}: {netlist} holds no module ksv_top_syn")
         return 1
-    if re.search(r"^module\s+ksv_top(?![\w$])", text, re.M):
+    if "ksv_top" in modules:
         print(f"FAIL gl {args.build}: {netlist} holds a module ksv_top, which the shim replaces")
         return 1
+
     # Verilator elaborates every instance of a netlist module on its own, at 20 kB or more
     # per cell, and needs far more for the whole block at once than the machine has.
     # Every module under ksv_top_syn is therefore built once, alone, as a hierarchical block.
-    modules = {}
-    for match in re.finditer(r"^module\s+(\\\S+|\w+)(.*?)^endmodule", text, re.M | re.S):
-        body = match.group(2)
-        modules[match.group(1).lstrip("\\")] = (
-            len(re.findall(r"^\s+[A-Za-z0-9_]+_ASAP7_75t_R\s", body, re.M)),
-            len(re.findall(r"^\s+fake(?:ram|regfile)\w*\s", body, re.M)),
-            re.findall(r"^\s+\\?(\S+)\s+\S+\s*\(", body, re.M))
     placed = {name: 0 for name in modules}
     for _, _, children in modules.values():
         for child in children:
@@ -318,7 +373,15 @@ def main():
     print(f"gl {args.build}: {netlist}, {sum(m[0] for m in modules.values())} cells and "
           f"{sum(m[1] for m in modules.values())} macros in {len(modules)} modules, {cells} cells and "
           f"{macros} macros elaborated, {len(repeated)} modules placed more than once", flush=True)
-    del text
+    icarus = {"xreset", "case"} & set(names)
+    if icarus:
+        need = cells * COMPILE_KB_PER_CELL / 2**20
+        free = available_gb()
+        print(f"gl {args.build}: {attributes} attribute lines left out of {copy}. The Icarus compile "
+              f"should take about {need:.1f} GB and each simulation {cells * SIM_KB_PER_CELL / 2**20:.1f} GB, "
+              f"with {free:.1f} GB available now", flush=True)
+        if free < need:
+            print(f"WARNING gl {args.build}: the Icarus compile may not fit in the memory available")
 
     # The Verilator build of the lite block ran out of memory on the 24 GB machine, so the
     # default leaves the top-level test out and says so at the start and at the end.
@@ -329,11 +392,26 @@ def main():
                    f"--verilator (GL_ARGS=--verilator) runs it")
         print(skipped, flush=True)
 
-    out = ROOT / "build" / "gl" / args.build
-    out.mkdir(parents=True, exist_ok=True)
-    env = dict(os.environ, KSV_GL_NETLIST=str(netlist))
-    checks = {"xreset": xreset, "case": case, "top": top}
-    results = {name: checks[name](args, env, out) for name in names}
+    # The two Icarus checks share one image, compiled after the case files are written.
+    results = {}
+    if icarus:
+        files = case_files(args, out) if "case" in names else None
+        models = ROOT / "build" / "gl" / "cells"
+        strip = [sys.executable, "dv/gl/strip_timing.py", models, *(stdcell / name for name in CELL_MODELS)]
+        code, _, _, _ = run(strip, out / "cells_strip.log")
+        vvp = None
+        if code != 0:
+            print(f"FAIL gl {args.build}: the copies of the cell models were not written, see {out / 'cells_strip.log'}")
+            tail(out / "cells_strip.log", 3)
+        else:
+            env = dict(os.environ, KSV_GL_NETLIST=str(copy), KSV_GL_MODELS=str(models))
+            vvp = icarus_compile(args, env, out)
+        if "xreset" in names:
+            results["xreset"] = xreset(args, out, vvp)
+        if "case" in names:
+            results["case"] = case(args, out, vvp, files)
+    if "top" in names:
+        results["top"] = top(args, dict(os.environ, KSV_GL_NETLIST=str(netlist)), out)
 
     failed = [name for name, ok in results.items() if not ok]
     print(f"{'FAIL ' if failed else ''}gl {args.build}: {len(results) - len(failed)} of {len(results)} "

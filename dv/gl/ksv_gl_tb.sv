@@ -1,7 +1,7 @@
-// Top-level case test of ksv_top_syn in plain Verilog, for the gate-level netlist in Icarus.
+// Reset test from X and top-level case test of ksv_top_syn, for the gate-level netlist in Icarus.
 `timescale 1ns / 1ps
 
-module ksv_gl_case #(
+module ksv_gl_tb #(
   parameter bit Lite = 1'b1  // RTL runs only, the netlist has lost its parameter
 );
 
@@ -22,6 +22,7 @@ module ksv_gl_case #(
   localparam int QueueDepth = 1024;     // bursts in flight per port
   localparam int DrainCycles = 200;     // idle cycles after the last operation, for extra beats
   localparam int ErrorLimit = 20;
+  localparam int NumControl = 13;
 
   // CASE FILES
   string case_dir;
@@ -48,8 +49,10 @@ module ksv_gl_case #(
   endtask
 
   // CLOCK AND RESET
+  // In the reset test the reset starts unknown like every flop, so it is left without an
+  // initial value.
   logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  logic rst_n;
 
   always #1.25 clk = ~clk;
 
@@ -383,11 +386,73 @@ module ksv_gl_case #(
     end
   endtask
 
-  // MAIN
+  // RESET TEST FROM X
+  wire [NumControl-1:0] control = {
+    pready_w, pslverr_w, irq_w,
+    arvalid_w[0], rready_w[0], arvalid_w[1], rready_w[1],
+    tvalid_w[0], tlast_w[0], tvalid_w[1], tlast_w[1], tvalid_w[2], tlast_w[2]
+  };
+
+  string control_name[NumControl] = '{
+    "pready_o", "pslverr_o", "irq_o",
+    "m0_arvalid_o", "m0_rready_o", "m1_arvalid_o", "m1_rready_o",
+    "sa_tvalid_o", "sa_tlast_o", "sb_tvalid_o", "sb_tlast_o", "sc_tvalid_o", "sc_tlast_o"
+  };
+
+  int unsigned unknown[NumControl];
+  int unsigned first_unknown[NumControl];
+
+  task automatic check_control(input int unsigned after);
+    for (int i = 0; i < NumControl; i++) begin
+      if (control[NumControl-1-i] !== 1'b0 && control[NumControl-1-i] !== 1'b1) begin
+        if (unknown[i] == 0) begin
+          first_unknown[i] = after;
+          $display("ERROR: %s is %b in cycle %0d after reset", control_name[i], control[NumControl-1-i], after);
+        end
+        unknown[i]++;
+      end
+    end
+  endtask
+
+  // Every input stays idle and the reset stays unknown until it steps to 0. Outputs are
+  // sampled on the falling clock edge, half a cycle away from every flop update.
+  task automatic run_xreset();
+    int unsigned check_cycles;
+    int failed;
+    check_cycles = 500;
+    void'($value$plusargs("cycles=%d", check_cycles));
+    for (int i = 0; i < NumControl; i++) unknown[i] = 0;
+
+    #1 rst_n = 1'b0;
+    repeat (ResetCycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int unsigned after = 0; after < check_cycles; after++) begin
+      @(negedge clk);
+      check_control(after);
+    end
+
+    failed = 0;
+    for (int i = 0; i < NumControl; i++) begin
+      if (unknown[i] != 0) begin
+        failed++;
+        $display("ERROR: %s unknown in %0d of %0d cycles, first in cycle %0d", control_name[i], unknown[i],
+                 check_cycles, first_unknown[i]);
+      end
+    end
+    $display("%0d control outputs checked over %0d cycles after %0d cycles of reset, %0d unknown",
+             NumControl, check_cycles, ResetCycles, failed);
+    if (failed != 0) $fatal(1, "TEST FAILED (%0d control outputs unknown)", failed);
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
+  // CASE TEST
   // The netlist runs with zero delay, so the testbench never samples on the rising edge.
   // Outputs are sampled a quarter cycle before it, when the handshakes of that edge are
   // settled, and the models and inputs are updated a quarter cycle after it.
-  initial begin
+  task automatic run_case();
     if (!$value$plusargs("case_dir=%s", case_dir)) case_dir = ".";
     $readmemh({case_dir, "/sizes.hex"}, sizes);
     num_ops = sizes[0];
@@ -417,22 +482,8 @@ module ksv_gl_case #(
              case_dir, num_ops, num_lines, num_beats[0], num_beats[1], num_beats[2], latency[0],
              latency[1], max_cycles);
 
-    for (int p = 0; p < 2; p++) begin
-      arready[p] = 1'b0;
-      rid[p] = '0;
-      rdata[p] = '0;
-      rresp[p] = 2'b00;
-      rlast[p] = 1'b0;
-      rvalid[p] = 1'b0;
-      q_head[p] = 0;
-      q_tail[p] = 0;
-      q_beat[p] = 0;
-      reads[p] = 0;
-      beats_read[p] = 0;
-    end
-    for (int s = 0; s < 3; s++) beats_seen[s] = 0;
-
     // The step to 0 after time 0 is the falling edge that the asynchronous resets act on.
+    rst_n = 1'b1;
     #1 rst_n = 1'b0;
     repeat (ResetCycles) @(posedge clk);
     @(negedge clk);
@@ -477,6 +528,28 @@ module ksv_gl_case #(
     if (errors != 0) $fatal(1, "TEST FAILED (%0d errors)", errors);
     $display("TEST PASSED");
     $finish;
+  endtask
+
+  // MAIN
+  // One image holds both checks, so that the netlist is compiled once. +xreset selects the
+  // reset test and +case_dir the case.
+  initial begin
+    for (int p = 0; p < 2; p++) begin
+      arready[p] = 1'b0;
+      rid[p] = '0;
+      rdata[p] = '0;
+      rresp[p] = 2'b00;
+      rlast[p] = 1'b0;
+      rvalid[p] = 1'b0;
+      q_head[p] = 0;
+      q_tail[p] = 0;
+      q_beat[p] = 0;
+      reads[p] = 0;
+      beats_read[p] = 0;
+    end
+    for (int s = 0; s < 3; s++) beats_seen[s] = 0;
+    if ($test$plusargs("xreset")) run_xreset();
+    else run_case();
   end
 
 endmodule
