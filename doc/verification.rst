@@ -652,7 +652,7 @@ Gate-level test
 
 ``make gl BUILD=lite`` and ``make gl BUILD=full`` check the yosys netlist of
 the whole block, whose top is ``ksv_top_syn``. By default the netlist is the
-one that ``make synth UNIT=ksv_top_syn`` writes, and ``NETLIST=<file>`` names
+one that ``make synth BUILD=<build>`` writes, and ``NETLIST=<file>`` names
 another. Like ``make synth`` the target runs outside CI. The release
 requirement is that the netlist passes one top-level test and that, started
 from X in Icarus, it leaves reset with every control output known. The two
@@ -666,50 +666,62 @@ with this reason before the first check and again after the summary.
 
 ``dv/gl/run_gl.py`` runs the checks in turn and prints the wall time, CPU
 time and peak memory of every step, then a summary line. It fails on a
-missing netlist, cell model or tool, on a build error, on a failed check
-and on a simulation log without its result line. When the Verilator check
-is asked for, it fails the same way when that build or run fails. We tried
-these paths on a stand-in netlist of two cells with the ports of
-``ksv_top_syn``. A missing ``iverilog`` or ``verilator``, a simulation log
-without its summary line, a failed case and a Verilator syntax error each
-failed the run, and the default printed the ``NOT RUN`` lines.
-``GL_ARGS`` passes options to it: ``--only xreset``, ``--only case`` or
-``--only top`` runs one check, ``--test NAME`` another top-level test of the
-same build, and ``--memory-limit GB`` limits the address space of each
-process, so that a step too large for a shared machine fails alone.
+missing netlist, cell model or tool, on a compile error, on a failed check,
+on a time-out and on a simulation log without its result line. When the
+Verilator check is asked for, it fails the same way when that build or run
+fails. ``GL_ARGS`` passes options to it: ``--only xreset``, ``--only case``
+or ``--only top`` runs one check, ``--case-dir DIR`` runs a case folder
+written by ``build_case.py`` instead of generating the default case,
+``--test NAME`` another top-level test of the same build, ``--timeout S``
+bounds each simulation (4 hours by default) and ``--memory-limit GB``
+limits the address space of each process, so that a step too large for a
+shared machine fails alone. Before the first step the runner prints the
+memory that the Icarus compile and each simulation should take, from the
+elaborated cell count and the figures below, with the memory available at
+that moment, and a warning when the compile may not fit.
 
-- The reset test (``dv/gl/ksv_gl_xreset.sv``) runs in Icarus with the
-  platform's ASAP7 cell models (the ``*RVT*.v`` files and ``empty.v``) and our
-  own macro models from ``rtl/macros``. Every flop, every macro word and the
-  reset input start at X. The clock runs, every input is idle (valids, readies
-  and data at 0), and reset is held low for 16 cycles and released. For the
-  next 500 cycles every control output is sampled on the falling clock edge:
-  ``pready_o``, ``pslverr_o``, ``irq_o``, ``m0_arvalid_o``, ``m0_rready_o``,
+Icarus checks
+~~~~~~~~~~~~~
+
+Both Icarus checks are in one testbench, ``dv/gl/ksv_gl_tb.sv``, which the
+runner compiles once into ``build/gl/<build>/gl.vvp`` and runs twice, as two
+``vvp`` processes. Each run starts from X, so the two checks stay
+independent. ``+xreset`` selects the reset test and ``+case_dir=<dir>`` the
+case test. If the compile fails, both checks fail.
+
+- The reset test runs with the platform's ASAP7 cell models (the
+  ``*RVT*.v`` files and ``empty.v``) and our own macro models from
+  ``rtl/macros``. Every flop, every macro word and the reset input start at
+  X. The clock runs, every input is idle (valids, readies and data at 0),
+  and reset is held low for 16 cycles and released. For the next 500 cycles
+  every control output is sampled on the falling clock edge: ``pready_o``,
+  ``pslverr_o``, ``irq_o``, ``m0_arvalid_o``, ``m0_rready_o``,
   ``m1_arvalid_o``, ``m1_rready_o`` and ``tvalid`` and ``tlast`` of the three
   streams. An X or Z on any of them fails the test, which prints each such
   output with its first unknown cycle and its number of unknown cycles.
   Icarus cannot read ``ksv_pkg``, so the testbench repeats the port widths,
   and the runner fails on any port width warning.
-- The case test (``dv/gl/ksv_gl_case.sv``) runs one generated case on the
-  netlist in Icarus, with the same cell and macro models. By default the case
-  is built with ``--seed 12``, for the lite build from
-  ``dv/tests/cases/tiny_montgomery.txt`` (three rows, small and table
-  coefficients, one job on context 0) and for the full build from
-  ``dv/tests/cases/tiny_check_standard.txt`` (five rows, small and table
-  coefficients, the check on in the standard domain). In the full case rows
-  2 and 3 fail the check, so ``CMP_CHECK_ROW`` must read 2 rather than the 0
-  of a record without a failure, and in row 1 ``p - Cz`` borrows across the
-  lowest 64-bit piece. ``--case "ARGS"`` gives other ``build_case.py``
-  arguments.
+- The case test runs one generated case on the netlist, with the same cell
+  and macro models. By default the case is built with ``--seed 12``, for
+  the lite build from ``dv/tests/cases/tiny_montgomery.txt`` (three rows,
+  small and table coefficients, one job on context 0) and for the full
+  build from ``dv/tests/cases/tiny_check_standard.txt`` (five rows, table
+  coefficients 3 and -1 beside small ones, the check on in the standard
+  domain). In the full case rows 2 and 3 fail the check, so
+  ``CMP_CHECK_ROW`` must read 2 rather than the 0 of a record without a
+  failure, and in row 1 ``p - Cz`` borrows across the lowest 64-bit piece.
+  ``--case "ARGS"`` gives other ``build_case.py`` arguments.
   ``dv/gl/case_to_gl.py`` turns the case into files for ``$readmemh``: the
   APB operations, the memory image as sorted pairs of line address and
   512-bit data, the expected beats of each stream (``tdata``, ``tuser``,
   ``tlast``) and a list of counts. The expected beats and the completion
-  record come from the builder's ``expect.txt``. The APB operations write the
-  contexts, enable the DONE interrupt and the engine, write the descriptor
-  and push it as ``dv/top/ksv_tb_top.sv`` does, wait for ``irq_o``, read
-  ``CMP_INFO``, ``CMP_ROW`` and ``CMP_CHECK_ROW`` and compare each exactly,
-  pop the record, clear DONE and check that ``irq_o`` falls.
+  record come from the builder's ``expect.txt``, which its galois model of
+  the field computes from the case, never from a run of the design. The APB
+  operations write the contexts, enable the DONE interrupt and the engine,
+  write the descriptor and push it as ``dv/top/ksv_tb_top.sv`` does, wait
+  for ``irq_o``, read ``CMP_INFO``, ``CMP_ROW`` and ``CMP_CHECK_ROW`` and
+  compare each exactly, pop the record, clear DONE and check that ``irq_o``
+  falls.
 - In the case test both read ports keep ``arready`` high and answer their
   bursts in order, one beat per cycle, after the case's ``lat_min`` knob
   (16 cycles by default). ARLEN and ARSIZE set the beats and their
@@ -732,23 +744,159 @@ process, so that a step too large for a shared machine fails alone.
          --knob lat_min0=16 --knob lat_max0=16 --knob lat_min1=16 --knob lat_max1=16 \
          --knob reorder=0 --knob interleave=0 --out build/glcase/case
      python3 dv/gl/case_to_gl.py build/glcase/case --out build/glcase/files --build lite
-     verilator --binary --timing --timescale 1ns/1ps --top-module ksv_gl_case -GLite=1 \
-         -Mdir build/glcase/obj -o sim -f rtl/ksv_lite.f dv/gl/ksv_gl_case.sv
+     verilator --binary --timing --timescale 1ns/1ps --top-module ksv_gl_tb -GLite=1 \
+         -Mdir build/glcase/obj -o sim -f rtl/ksv_lite.f dv/gl/ksv_gl_tb.sv
      build/glcase/obj/sim +case_dir=build/glcase/files
 
   For the full build the same commands take ``tiny_check_standard.txt``,
   ``--build full``, ``-GLite=0`` and ``rtl/ksv_full.f``.
 
-- The top-level test runs ``top_lite_basic`` or ``top_full_basic`` of
-  ``dv/top/tests.txt`` in Verilator on the netlist, with the case that its
-  manifest line builds, its seed and the flags of ``make test``.
-  ``dv/gl/ksv_gl_top.sv`` is a module named ``ksv_top`` with the RTL's
-  ``Cfg`` parameter and struct ports, which places the netlist's
-  ``ksv_top_syn`` and connects the fields as ``rtl/ksv_top_syn.sv`` does. Its
-  file list ``dv/gl/top.f`` leaves out the formal checkers, which
-  ``dv/top/full.f`` and ``lite.f`` bind into RTL hierarchy that the netlist
-  does not have, and the build defines ``KSV_GATE_LEVEL``. The netlist has
-  lost the ``Lite`` parameter, so ``BUILD`` must be the netlist's own build.
+Icarus memory
+~~~~~~~~~~~~~
+
+Icarus elaborates every instance on its own, and most of its memory goes
+into the netlist's instances and nets rather than into the cell models. We
+measured this with a small testbench of our own that resets a unit
+netlist and clocks it with idle inputs, outside ``make gl``, on the
+``ksv_struct`` netlist (71,921 cells) and the full ``ksv_gather`` netlist
+(222,664 cells) of ``make synth UNIT=<unit> BUILD=full``. On
+``ksv_struct``, reading the netlist alone took 20% of the compile's peak,
+and cell models cut down to their ports, a measurement only, saved 28%.
+Compiling to no target (``-t null``) took as much as compiling to ``vvp``,
+so the peak is in parsing and elaboration. The runner takes these steps,
+none of which changes what is simulated:
+
+- The Liberate models of the flops with asynchronous reset and set
+  (``DFFASRHQNx1``, the only one of these cells in the unit netlists we
+  read), of the scan flops and of the clock gates build the conditions of their timing checks from 5
+  to 17 extra gates under the label ``Additional timing gates``. Icarus
+  ignores specify blocks without ``-gspecify``, but places and evaluates
+  those gates in every instance, five of them on every clock edge of a
+  ``DFFASRHQNx1``. ``dv/gl/strip_timing.py`` copies the five ``*RVT*.v``
+  files into ``build/gl/cells/`` without those gate lines, and leaves every
+  other line of the platform's model, its specify block included. It fails
+  if an output of a removed gate appears anywhere outside its declaration,
+  the removed gates and the specify block, and we checked that it does so
+  on a copy where the function read one of them. Over 600 cycles of random
+  inputs and a random reset, the ``ksv_struct`` netlist gave the same
+  outputs, X included, with both sets of models.
+- ``build/gl/<build>/netlist.v`` is a copy of the netlist without the lines
+  that hold only an attribute. Icarus copies an attribute into every
+  elaborated instance of its module and acts on none but its own ``ivl_``
+  attributes, which are kept.
+- Both checks share one compile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - option
+     - ``ksv_struct``, 71,921 cells
+     - ``ksv_gather`` full, 222,664 cells
+   * - platform models, as before (compile peak, simulation peak, CPU per idle cycle)
+     - 750 MiB, 265 MiB, 39 ms
+     - 2,481 MiB, 917 MiB, 189 ms
+   * - models without the timing-only gates
+     - 733 MiB, 258 MiB, 31 ms
+     - 2,282 MiB, 815 MiB (CPU not measured)
+   * - netlist without attribute lines, platform models
+     - 720 MiB (wall-clock run, CPU not measured)
+     - 2,416 MiB
+   * - both, as ``make gl`` runs them
+     - 703 MiB, 257 MiB, 33 ms
+     - 2,218 MiB, 815 MiB, 89 ms
+   * - image load by ``vvp``, CPU time, before and with both
+     - 8.4 s, 8.4 s
+     - 34.9 s, 28.8 s
+   * - ``-g2005-sv``, ``-g2009`` instead of ``-g2012``, ``-gno-xtypes`` with ``-gno-assertions``, ``-gno-io-range-error``
+     - no change, within 1 MiB of ``-g2012``
+     - not measured
+   * - jemalloc through ``LD_PRELOAD``, not applied
+     - 717 MiB, 259 MiB
+     - not measured
+   * - reading only the cell families that the netlist places, not applied
+     - the five cell files take 14 MiB to parse, and Icarus elaborates only the cells placed
+     - not measured
+
+The compile figures are the peak resident memory of ``ivl`` and the
+simulation figures that of ``vvp``, both from ``/usr/bin/time``. CPU per
+idle cycle is the CPU time of a 1,000-cycle run less that of a run of no
+cycles, over the 1,016 cycles of the longer run. The ``ksv_gather`` netlist
+has 13,854 ``DFFASRHQNx1`` among 35,421 flops and ``ksv_struct`` 1,187
+among 13,412, which is why the models save far more time on the first.
+The machine was shared and loaded to about 20 runnable processes on 8
+cores, so wall times were two to five times the CPU times and are not
+given. Sharing one compile saves a whole compile and its time (163 s and
+176 s for the two lite compiles in the results below), but not its peak.
+Each of the two ``vvp`` runs loads the image, which took about 0.13 ms of
+CPU time per cell with both steps.
+
+With both steps the compile took 10.0 kB per elaborated cell on
+``ksv_struct`` and 10.2 kB on ``ksv_gather``, and the simulation 3.7 kB on
+both. The earlier lite runs in the results below took about 10 kB and 4 kB
+per cell (11.4 GB and 4.6 GB for 1,176,279 cells). Scaling those runs by the
+savings measured here (6% to 11% for the compile, 3% to 11% for the
+simulation) gives the estimates below. The runner's warning uses 10 kB and
+4 kB per cell, which gives 11.2 GB and 17.4 GB for the two compiles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 24 22 22
+
+   * - build
+     - elaborated cells
+     - Icarus compile, once
+     - each ``vvp`` run
+     - CPU time of ``make gl``
+   * - lite
+     - 1,176,279
+     - 10.2 to 10.7 GB, about 3 minutes
+     - 4.1 to 4.5 GB
+     - about 12 minutes
+   * - full
+     - 1,828,134
+     - 15.8 to 16.6 GB, about 4.5 minutes
+     - 6.3 to 6.9 GB
+     - about 20 minutes
+
+The earlier lite reset test took 351 s for its 516 cycles. A load at the
+0.157 ms per cell of the ``ksv_gather`` platform models would take 185 s of
+it and leave about 0.32 s per cycle, which the models without the
+timing-only gates should cut by 20% to 53% as on the two units. The times
+above follow from that and from a load of 0.13 ms per cell, and assume a
+machine with nothing else on it. All of these are estimates, because
+neither whole-block netlist existed on the machine while this was
+measured.
+
+The two builds can run one after the other on the 24 GB machine with
+nothing else on it, because only one step runs at a time and the largest
+is the full compile.
+They cannot run beside the two whole-block synthesis runs (up to 14 GB
+together). The commands are:
+
+.. code-block:: sh
+
+   make gl BUILD=lite GL_ARGS="--memory-limit 14"
+   make gl BUILD=full GL_ARGS="--memory-limit 20"
+
+With ``--memory-limit`` the address space of ``ivl`` and ``vvp`` is bounded,
+so a compile that outgrows it fails with its own error rather than through
+the kernel's out-of-memory killer, which may end another process.
+
+Verilator check
+~~~~~~~~~~~~~~~
+
+The top-level test runs ``top_lite_basic`` or ``top_full_basic`` of
+``dv/top/tests.txt`` in Verilator on the netlist, with the case that its
+manifest line builds, its seed and the flags of ``make test``.
+``dv/gl/ksv_gl_top.sv`` is a module named ``ksv_top`` with the RTL's ``Cfg``
+parameter and struct ports, which places the netlist's ``ksv_top_syn`` and
+connects the fields as ``rtl/ksv_top_syn.sv`` does. Its file list
+``dv/gl/top.f`` leaves out the formal checkers, which ``dv/top/full.f`` and
+``lite.f`` bind into RTL hierarchy that the netlist does not have, and the
+build defines ``KSV_GATE_LEVEL``. The netlist has lost the ``Lite``
+parameter, so ``BUILD`` must be the netlist's own build. This check reads the
+original netlist, not the copy of the Icarus checks.
 
 The Verilator build does not read the platform's Verilog cell models. On
 the ``ksv_out`` netlist their UDP tables and specify blocks made Verilator
@@ -770,22 +918,43 @@ block is far larger elaborated than in the netlist (the 16 digit stages of
 (``--hierarchical``, listed in ``build/gl/<build>/hier_blocks.vlt``), and
 ``--flat`` turns that off.
 
-We checked that the reset test can fail. ``dv/gl/plant_fault.py`` writes a
-copy of a netlist in which one named flop loses its reset (the ASAP7 flop
-with reset and set is replaced by the plain flop with the same D, CLK and
-QN). We placed the ``ksv_out`` lite netlist in a stand-in ``ksv_top_syn``
-that ties the other outputs, and removed the reset of the stream A slice's
-valid flop. The test then reported ``sa_tvalid_o`` unknown in all 500
-cycles and failed. In the hierarchical netlist of the whole block the flop
-is named within its module, which the three streams share:
+Failing runs
+~~~~~~~~~~~~
+
+We tried the failure paths of the runner on a stand-in netlist of three
+cells with the ports of ``ksv_top_syn``, in which a ``DFFASRHQNx1`` holds
+its own value and drives ``sa_tvalid_o`` and every other output is tied to
+0. Both checks compiled once and the reset test passed. Each of these then
+failed the run with a nonzero exit code:
+
+- a netlist path that does not exist
+- a netlist with a syntax error, where the compile failed and both checks
+  reported that they were not run
+- the same netlist with the flop's reset removed by ``plant_fault.py``,
+  where the reset test reported ``sa_tvalid_o`` unknown in all 500 cycles
+- the reset test with ``--cycles 100000000 --timeout 5``, which ended on
+  the time-out
+- the default lite case, which the stand-in cannot answer
+
+Stopping the runner with SIGTERM during a compile also ended the compile.
+
+We checked that the reset test can fail on a real netlist.
+``dv/gl/plant_fault.py`` writes a copy of a netlist in which one named flop
+loses its reset (the ASAP7 flop with reset and set is replaced by the plain
+flop with the same D, CLK and QN). We placed the ``ksv_out`` lite netlist in
+a stand-in ``ksv_top_syn`` that ties the other outputs, and removed the
+reset of the stream A slice's valid flop. The test then reported
+``sa_tvalid_o`` unknown in all 500 cycles and failed. That run used the
+separate reset testbench that ``ksv_gl_tb.sv`` has replaced, with the same
+check. In the hierarchical netlist of the whole block the flop is named
+within its module, which the three streams share:
 
 .. code-block:: sh
 
    python3 dv/gl/plant_fault.py NETLIST build/gl/planted.v 'u_slice\.out_valid_o' --module ksv_out_stream
    make gl BUILD=lite NETLIST=build/gl/planted.v GL_ARGS="--only xreset"
 
-That run on the whole block has not been made, because each Icarus compile
-of it takes 11.4 GB.
+That run on the whole block has not been made.
 
 We checked that the case test can fail, on the RTL in Verilator with copies
 of the files that ``case_to_gl.py`` writes for the default case. One copy
@@ -794,11 +963,29 @@ the last expected beat of stream C removed and its count lowered, and one
 expected ``CMP_INFO`` to read 01000002 instead of 01000001. Each run failed
 on exactly that beat, extra beat or register, with a nonzero exit code, and
 the unchanged files passed. With ``+max_cycles=250`` the test failed on the
-time-out before the completion record.
-The first copy also ran on the lite netlist of the present RTL, with the
-simulation that ``make gl`` had compiled (``vvp -n build/gl/lite/case.vvp
-+case_dir=<copy>``). It failed on the same beat in cycle 286 with exit code
-1, in 367 s at 4.7 GB.
+time-out before the completion record. The first copy also ran on the lite
+netlist of the present RTL, with the image that ``make gl`` had compiled
+then. It failed on the same beat in cycle 286 with exit code 1, in 367 s at
+4.7 GB. These runs used the case testbench before the reset test joined
+it, and its case code is unchanged.
+
+With ``ksv_gl_tb.sv`` we ran the full build's case on the RTL in Verilator
+with the commands above. It passed in 523 cycles after reset, and the
+reset test (``+xreset``) passed there too, which on two-state values shows
+only that it runs. A copy of the case folder whose ``expect.txt`` had
+``Cz`` of row 4 changed from 0 to 1 failed on that beat of stream C, in
+cycle 262, with exit code 1. On a whole-block netlist such a copy runs
+against the image that ``make gl`` compiled, without a second compile:
+
+.. code-block:: sh
+
+   cp -r build/gl/full/case build/gl/planted_case
+   sed -i 's/^row 4 0 0 0$/row 4 0 0 1/' build/gl/planted_case/expect.txt
+   python3 dv/gl/case_to_gl.py build/gl/planted_case --out build/gl/planted_files --build full
+   vvp -n build/gl/full/gl.vvp +case_dir=build/gl/planted_files
+
+``GL_ARGS="--only case --case-dir build/gl/planted_case"`` runs the same
+through the runner, but compiles the netlist again.
 
 Results
 ~~~~~~~
@@ -806,9 +993,11 @@ Results
 The lite netlist of the present RTL was written by ``make synth
 BUILD=lite``. It holds 538,634 cells and 82 macros in 51 modules, which
 elaborate to 1,176,279 cells and 165 macros. We ran ``make gl BUILD=lite
-NETLIST=<copy>`` on the shared machine, one check at a time. The default of
-``make gl`` runs the same two Icarus checks one after the other, and has not
-been run on the whole block as a single command.
+NETLIST=<copy>`` on the shared machine, one check at a time, with the runner
+as it was before the steps of the memory section: a separate testbench and
+compile for each check, the platform's cell models unchanged and the
+netlist as written. The present runner has not been run on a whole-block
+netlist, because none existed on the machine when it was written.
 
 .. list-table::
    :header-rows: 1
@@ -836,15 +1025,17 @@ been run on the whole block as a single command.
    * - every check, full
      - not run
      - the full netlist holds 649,787 cells in 60 modules, 1,828,134
-       elaborated, by the runner's count, and the lite compile in Icarus
-       already takes 11.4 GB of the machine's 23 GB
+       elaborated, by the runner's count. Its compile was estimated at
+       17.7 GB with the old runner, which left too little of the shared
+       machine, and at 15.8 to 16.6 GB with the present one
 
 The same case passes on the RTL in Verilator in the same 508 cycles.
 
 The full build's case has run only on the RTL in Verilator, with the
-commands above. It passes in 527 cycles after reset. With copies of its
-files that expect ``CMP_CHECK_ROW`` to read 3, or ``CMP_INFO`` to read
-without ``CHECK_FAIL``, it fails on that register.
+commands above. It passed in 527 cycles after reset on the RTL of that time
+and in 523 on the present RTL. With copies of its files that expect
+``CMP_CHECK_ROW`` to read 3, or ``CMP_INFO`` to read without
+``CHECK_FAIL``, it failed on that register.
 
 An earlier lite netlist, synthesized before ``tlast`` was gated with
 ``tvalid``, failed the reset test with ``sa_tlast_o``, ``sb_tlast_o`` and
@@ -857,7 +1048,8 @@ Not checked by ``make gl``:
   given, and that check has not passed on a whole-block netlist
 - timing, because the netlist runs with zero delay and both simulators
   ignore the cells' specify blocks and timing checks (``make synth`` and
-  ``make pnr`` check timing)
+  ``make pnr`` check timing). The gates that ``strip_timing.py`` removes
+  feed only those checks
 - the data outputs (``prdata_o``, the AR fields, ``tdata`` and ``tuser``),
   which may stay unknown while their valid is low
 - the routed netlist of ``make pnr``

@@ -44,8 +44,8 @@ MEMORY_LIMIT = None  # bytes of address space for each step, or None
 COMPILE_KB_PER_CELL = 10.0
 SIM_KB_PER_CELL = 4.0
 
-# A few rows with small and table coefficients, answered after 16 cycles. Each cycle of the
-# whole block takes about 0.7 s in Icarus, so the cases are kept this small. The full build's
+# A few rows with small and table coefficients, answered after 16 cycles. A run of the whole
+# block in Icarus took about 0.7 s per cycle with its image load, so the cases are kept this small. The full build's
 # case runs the checker in the standard domain and fails it first on row 2, so that the check
 # row it reports is not the 0 of a record without a failure.
 CASE_KNOBS = ("--seed 12 --knob lat_min0=16 --knob lat_max0=16 --knob lat_min1=16 --knob lat_max1=16 "
