@@ -938,6 +938,19 @@ failed the run with a nonzero exit code:
 
 Stopping the runner with SIGTERM during a compile also ended the compile.
 
+We also ran the present runner on a second stand-in, the ``ksv_struct``
+netlist of ``make synth UNIT=ksv_struct BUILD=full`` (71,887 cells and 34
+macros) placed in a ``ksv_top_syn`` whose three ``tvalid`` outputs are its
+row, count and entry valids and whose ``irq_o`` is its idle output, with
+every input idle and every other output tied to 0 (``make gl BUILD=full
+NETLIST=<stand-in> GL_ARGS="--only xreset --memory-limit 2"``). The runner
+estimated 0.7 GB for the compile and 0.3 GB for the simulation, and
+measured 704 MB and 259 MB. The reset test passed in 24 s. With the reset
+of the entry slice's valid flop (``u_emit.u_slice.out_valid_o``) removed by
+``plant_fault.py`` it reported ``sc_tvalid_o`` unknown in all 500 cycles and
+failed, and with ``--memory-limit 0.5`` the compile ended on a failed
+allocation and the run failed.
+
 We checked that the reset test can fail on a real netlist.
 ``dv/gl/plant_fault.py`` writes a copy of a netlist in which one named flop
 loses its reset (the ASAP7 flop with reset and set is replaced by the plain
