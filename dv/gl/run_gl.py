@@ -171,7 +171,7 @@ def icarus_compile(args, env, out):
 def simulate(check, args, out, vvp, plusargs, summary_pattern, why_missing):
     log = out / f"{check}.log"
     if vvp is None:
-        print(f"FAIL gl {check} {args.build}: not run, because the Icarus compile failed")
+        print(f"FAIL gl {check} {args.build}: not run, because the Icarus image was not built")
         return False
     code, wall, cpu, mb = run(["vvp", "-n", vvp, *plusargs], log, timeout=args.timeout)
     text = log.read_text(errors="replace")
@@ -398,12 +398,12 @@ def main():
         files = case_files(args, out) if "case" in names else None
         models = ROOT / "build" / "gl" / "cells"
         strip = [sys.executable, "dv/gl/strip_timing.py", models, *(stdcell / name for name in CELL_MODELS)]
-        code, _, _, _ = run(strip, out / "cells_strip.log")
         vvp = None
-        if code != 0:
+        wanted = "xreset" in names or files is not None
+        if wanted and run(strip, out / "cells_strip.log")[0] != 0:
             print(f"FAIL gl {args.build}: the copies of the cell models were not written, see {out / 'cells_strip.log'}")
             tail(out / "cells_strip.log", 3)
-        else:
+        elif wanted:
             env = dict(os.environ, KSV_GL_NETLIST=str(copy), KSV_GL_MODELS=str(models))
             vvp = icarus_compile(args, env, out)
         if "xreset" in names:
