@@ -935,6 +935,11 @@ failed the run with a nonzero exit code:
 - the reset test with ``--cycles 100000000 --timeout 5``, which ended on
   the time-out
 - the default lite case, which the stand-in cannot answer
+- ``--case-dir`` naming a folder without ``expect.txt``, which failed the
+  case before any compile
+- ``FLOW_HOME`` pointing at a copy of the cell models in which a gate of a
+  ``DFFASRHQNx1`` function reads a timing-only net, where
+  ``strip_timing.py`` stopped the run before the compile
 
 Stopping the runner with SIGTERM during a compile also ended the compile.
 
