@@ -833,11 +833,21 @@ CPU time per cell with both steps.
 
 With both steps the compile took 10.0 kB per elaborated cell on
 ``ksv_struct`` and 10.2 kB on ``ksv_gather``, and the simulation 3.7 kB on
-both. The earlier lite runs in the results below took about 10 kB and 4 kB
-per cell (11.4 GB and 4.6 GB for 1,176,279 cells). Scaling those runs by the
-savings measured here (6% to 11% for the compile, 3% to 11% for the
-simulation) gives the estimates below. The runner's warning uses 10 kB and
-4 kB per cell, which gives 11.2 GB and 17.4 GB for the two compiles.
+both. A larger stand-in through the runner itself, a ``ksv_top_syn`` that
+places the ``ksv_gather`` and ``ksv_coef`` netlists, whose outputs are left
+open, beside the ``ksv_struct`` stand-in of the failing runs below and a
+second ``ksv_struct`` (509,102 elaborated cells, 190 macros, one module
+placed twice), compiled in 94 s of CPU time at 4,787 MiB (9.6 kB per cell)
+and passed the reset test in 176 s at 1,789 MiB (3.6 kB per cell). That
+leaves about 0.21 s per cycle after a load of 0.13 ms per cell. The earlier
+lite runs in the results below took about 10 kB and 4 kB per cell with the
+platform models (11.4 GB and 4.6 GB for 1,176,279 cells), and their reset
+test 351 s for 516 cycles. The table gives two estimates for each figure.
+The lower one scales those lite runs by the savings measured here (6% to
+11% for the compile, 3% to 11% for the simulation, 20% to 53% for the time
+per cycle), and the higher one takes the per-cell figures of the 509,102-cell
+stand-in. The runner's warning uses 10 kB and 4 kB per cell, which gives
+11.2 GB and 17.4 GB for the two compiles.
 
 .. list-table::
    :header-rows: 1
@@ -847,26 +857,21 @@ simulation) gives the estimates below. The runner's warning uses 10 kB and
      - elaborated cells
      - Icarus compile, once
      - each ``vvp`` run
-     - CPU time of ``make gl``
+     - time of ``make gl``
    * - lite
      - 1,176,279
-     - 10.2 to 10.7 GB, about 3 minutes
-     - 4.1 to 4.5 GB
-     - about 12 minutes
+     - 10.2 to 10.8 GB, 3 to 4 minutes
+     - 4.1 to 4.5 GB, 4 to 7 minutes
+     - 11 to 18 minutes
    * - full
      - 1,828,134
-     - 15.8 to 16.6 GB, about 4.5 minutes
-     - 6.3 to 6.9 GB
-     - about 20 minutes
+     - 15.8 to 16.7 GB, 4.5 to 6 minutes
+     - 6.3 to 6.9 GB, 6 to 11 minutes
+     - 16 to 28 minutes
 
-The earlier lite reset test took 351 s for its 516 cycles. A load at the
-0.157 ms per cell of the ``ksv_gather`` platform models would take 185 s of
-it and leave about 0.32 s per cycle, which the models without the
-timing-only gates should cut by 20% to 53% as on the two units. The times
-above follow from that and from a load of 0.13 ms per cell, and assume a
-machine with nothing else on it. All of these are estimates, because
-neither whole-block netlist existed on the machine while this was
-measured.
+The times assume a machine with nothing else on it, where wall time is
+close to CPU time. All of these are estimates, because neither whole-block
+netlist existed on the machine while this was measured.
 
 The two builds can run one after the other on the 24 GB machine with
 nothing else on it, because only one step runs at a time and the largest
