@@ -690,8 +690,8 @@ independent. ``+xreset`` selects the reset test and ``+case_dir=<dir>`` the
 case test. If the compile fails, both checks fail.
 
 - The reset test runs with the platform's ASAP7 cell models (the
-  ``*RVT*.v`` files and ``empty.v``) and our own macro models from
-  ``rtl/macros``. Every flop, every macro word and the reset input start at
+  ``*RVT*.v`` files, copied without their timing-only gates as described
+  below, and ``empty.v``) and our own macro models from ``rtl/macros``. Every flop, every macro word and the reset input start at
   X. The clock runs, every input is idle (valids, readies and data at 0),
   and reset is held low for 16 cycles and released. For the next 500 cycles
   every control output is sampled on the falling clock edge: ``pready_o``,
@@ -1050,7 +1050,7 @@ netlist, because none existed on the machine when it was written.
      - the full netlist holds 649,787 cells in 60 modules, 1,828,134
        elaborated, by the runner's count. Its compile was estimated at
        17.7 GB with the old runner, which left too little of the shared
-       machine, and at 15.8 to 16.6 GB with the present one
+       machine, and at 15.8 to 16.7 GB with the present one
 
 The same case passes on the RTL in Verilator in the same 508 cycles.
 
