@@ -779,7 +779,11 @@ none of which changes what is simulated:
   the removed gates and the specify block, and we checked that it does so
   on a copy where the function read one of them. Over 600 cycles of random
   inputs and a random reset, the ``ksv_struct`` netlist gave the same
-  outputs, X included, with both sets of models.
+  outputs, X included, with both sets of models. In a one-off testbench the
+  platform's ``DFFASRHQNx1`` and its copy, side by side, took 200,000 random
+  changes of D, CLK, RESETN and SETN, with X and Z among the values, and
+  their outputs never differed (``!==``). The same testbench found 38,388
+  differences when the copy's SETN was tied off.
 - ``build/gl/<build>/netlist.v`` is a copy of the netlist without the lines
   that hold only an attribute. Icarus copies an attribute into every
   elaborated instance of its module and acts on none but its own ``ivl_``
