@@ -783,7 +783,7 @@ none of which changes what is simulated:
   platform's ``DFFASRHQNx1`` and its copy, side by side, took 200,000 random
   changes of D, CLK, RESETN and SETN, with X and Z among the values, and
   their outputs never differed (``!==``). The same testbench found 38,388
-  differences when the copy's SETN was tied off.
+  differences when the copy ignored SETN.
 - ``build/gl/<build>/netlist.v`` is a copy of the netlist without the lines
   that hold only an attribute. Icarus copies an attribute into every
   elaborated instance of its module and acts on none but its own ``ivl_``
