@@ -16,7 +16,10 @@ module ksv_gather
   input logic     job_start_i,
   input row_t     kill_row_i,
 
+  // verilator lint_off UNUSEDSIGNAL
+  // Coefficient bits above ElemWidth are zero in a reduced build.
   input  ksv_centry_t centry_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic        centry_valid_i,
   output logic        centry_ready_o,
 
@@ -54,21 +57,60 @@ module ksv_gather
   localparam int unsigned LineBits = $clog2(NumLines);
   localparam int unsigned SelectLow = 1 << (LineBits / 2);
   localparam int unsigned SelectHigh = 1 << (LineBits - LineBits / 2);
-  localparam int unsigned WitBits = Cache ? AxiDataBits : ElemBits;
   localparam int unsigned SmallPath = 0;
   localparam int unsigned MontPath = 1;
 
+  // ELEMENT AND BEAT WIDTHS
+  // An element takes ElemWidth/8 bytes rounded up to a power of two, at that
+  // offset from the witness base, and a cache line is two elements. The beat
+  // width comes from the bus type, so a narrower bus can be bound.
+  localparam int unsigned ElemWidth = Cfg.ElemWidth;
+  localparam int unsigned CoefWidth = (ElemWidth > SmallBits) ? ElemWidth : SmallBits;
+  localparam int unsigned ElemOffBits = $clog2((ElemWidth + 7) / 8);
+  localparam int unsigned SlotWidth = 8 << ElemOffBits;
+  localparam int unsigned BeatBits = $bits(axi_rsp_i.r.data);
+  localparam int unsigned SlotBits = $clog2(BeatBits / SlotWidth);
+  localparam int unsigned LineWidth = 2 * ElemWidth;
+  localparam int unsigned WitBits = Cache ? LineWidth : ElemWidth;
+
+  if (BeatBits < 2 * SlotWidth || BeatBits != (SlotWidth << SlotBits)) begin : gen_bad_beat
+    $fatal(1, "a beat of %0d bits does not hold two elements of %0d bits", BeatBits, ElemWidth);
+  end
+
+  typedef struct packed {
+    row_t                 row;
+    matrix_e              matrix;
+    col_t                 column;
+    logic                 is_table;
+    logic                 pending;
+    fill_idx_t            fill;
+    logic                 fill_gen;
+    logic [CoefWidth-1:0] coef;
+  } entry_t;
+
   // INPUT SLICE
-  ksv_centry_t entry;
-  logic        entry_valid;
-  logic        entry_ready;
+  entry_t entry_in;
+  entry_t entry;
+  logic   entry_valid;
+  logic   entry_ready;
+
+  assign entry_in = '{
+      row: centry_i.row,
+      matrix: centry_i.matrix,
+      column: centry_i.column,
+      is_table: centry_i.is_table,
+      pending: centry_i.pending,
+      fill: centry_i.fill,
+      fill_gen: centry_i.fill_gen,
+      coef: centry_i.coef[CoefWidth-1:0]
+    };
 
   ksv_reg_slice #(
-    .T(ksv_centry_t)
+    .T(entry_t)
   ) u_in_slice (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_i       (centry_i),
+    .in_i       (entry_in),
     .in_valid_i (centry_valid_i),
     .in_ready_o (centry_ready_o),
     .out_o      (entry),
@@ -77,44 +119,47 @@ module ksv_gather
   );
 
   // LOOKUP
-  logic                          range_err;
-  row_t                          range_row;
-  logic                          lookup_release;
-  fill_idx_t                     lookup_release_fill;
-  logic                          cand_valid;
-  logic        [ TagIdxBits-1:0] cand_tag;
-  logic                          alloc;
-  logic                          alloc_primary;
-  logic        [   LineBits-1:0] alloc_line;
-  ksv_centry_t                   alloc_entry;
-  logic                          count;
-  logic        [ TagIdxBits-1:0] count_tag;
-  logic                          merge;
-  logic        [ TagIdxBits-1:0] merge_primary;
-  logic                          issue;
-  logic                          issue_ready;
-  addr_t                         issue_addr;
-  logic        [            2:0] issue_size;
-  logic        [            1:0] hit_valid;
-  logic        [            1:0] hit_ready;
-  ksv_centry_t                   hit_entry;
-  elem_t                         hit_elem;
-  logic                          line_ret;
-  logic                          line_ret_ok;
-  logic        [   LineBits-1:0] line_ret_line;
-  logic        [ SelectHigh-1:0] line_ret_ok_high;
-  logic        [ SelectHigh-1:0] line_ret_fail_high;
-  logic        [  SelectLow-1:0] line_ret_low;
-  logic        [AxiDataBits-1:0] line_ret_data;
-  logic                          lookup_busy;
-  logic                          perf_lookup;
-  logic                          perf_hit;
-  logic                          perf_merge;
+  logic                       range_err;
+  row_t                       range_row;
+  logic                       lookup_release;
+  fill_idx_t                  lookup_release_fill;
+  logic                       cand_valid;
+  logic      [TagIdxBits-1:0] cand_tag;
+  logic                       alloc;
+  logic                       alloc_primary;
+  logic      [  LineBits-1:0] alloc_line;
+  entry_t                     alloc_entry;
+  logic                       count;
+  logic      [TagIdxBits-1:0] count_tag;
+  logic                       merge;
+  logic      [TagIdxBits-1:0] merge_primary;
+  logic                       issue;
+  logic                       issue_ready;
+  addr_t                      issue_addr;
+  logic      [           2:0] issue_size;
+  logic      [           1:0] hit_valid;
+  logic      [           1:0] hit_ready;
+  entry_t                     hit_entry;
+  logic      [ ElemWidth-1:0] hit_elem;
+  logic                       line_ret;
+  logic                       line_ret_ok;
+  logic      [  LineBits-1:0] line_ret_line;
+  logic      [SelectHigh-1:0] line_ret_ok_high;
+  logic      [SelectHigh-1:0] line_ret_fail_high;
+  logic      [ SelectLow-1:0] line_ret_low;
+  logic      [ LineWidth-1:0] line_ret_data;
+  logic                       lookup_busy;
+  logic                       perf_lookup;
+  logic                       perf_hit;
+  logic                       perf_merge;
 
   ksv_gather_lookup #(
-    .Cache   (Cache),
-    .NumTags (NumTags),
-    .NumLines(NumLines)
+    .Cache      (Cache),
+    .NumTags    (NumTags),
+    .NumLines   (NumLines),
+    .ElemWidth  (ElemWidth),
+    .ElemOffBits(ElemOffBits),
+    .entry_t    (entry_t)
   ) u_lookup (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
@@ -164,7 +209,7 @@ module ksv_gather
   logic                                       beat_valid;
   logic      [TagIdxBits-1:0]                 beat_tag;
   logic                                       beat_table;
-  logic                                       beat_half;
+  logic      [  SlotBits-1:0]                 beat_slot;
   logic                                       beat_primary;
   logic      [  LineBits-1:0]                 beat_line;
   logic                                       beat_pending;
@@ -191,7 +236,8 @@ module ksv_gather
 
   ksv_gather_tags #(
     .NumTags (NumTags),
-    .LineBits(LineBits)
+    .LineBits(LineBits),
+    .SlotBits(SlotBits)
   ) u_tags (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -199,7 +245,7 @@ module ksv_gather
     .cand_tag_o     (cand_tag),
     .alloc_i        (alloc),
     .alloc_table_i  (alloc_entry.is_table),
-    .alloc_half_i   (alloc_entry.column[0]),
+    .alloc_slot_i   (alloc_entry.column[SlotBits-1:0]),
     .alloc_primary_i(alloc_primary),
     .alloc_line_i   (alloc_line),
     .alloc_pending_i(alloc_entry.is_table && alloc_entry.pending),
@@ -210,7 +256,7 @@ module ksv_gather
     .beat_valid_i   (beat_valid),
     .beat_tag_i     (beat_tag),
     .beat_table_o   (beat_table),
-    .beat_half_o    (beat_half),
+    .beat_slot_o    (beat_slot),
     .beat_primary_o (beat_primary),
     .beat_line_o    (beat_line),
     .beat_pending_o (beat_pending),
@@ -270,18 +316,24 @@ module ksv_gather
   logic               return_idle;
 
   ksv_gather_return #(
-    .Cache   (Cache),
-    .NumTags (NumTags),
-    .LineBits(LineBits)
+    .Cache    (Cache),
+    .NumTags  (NumTags),
+    .LineBits (LineBits),
+    .ElemWidth(ElemWidth),
+    .SlotWidth(SlotWidth),
+    .BeatBits (BeatBits)
   ) u_return (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
-    .r_i                 (axi_rsp_i.r),
+    .r_id_i              (axi_rsp_i.r.id),
+    .r_data_i            (axi_rsp_i.r.data),
+    .r_resp_i            (axi_rsp_i.r.resp),
+    .r_last_i            (axi_rsp_i.r.last),
     .r_valid_i           (axi_rsp_i.r_valid),
     .beat_valid_o        (beat_valid),
     .beat_tag_o          (beat_tag),
     .beat_table_i        (beat_table),
-    .beat_half_i         (beat_half),
+    .beat_slot_i         (beat_slot),
     .beat_primary_i      (beat_primary),
     .beat_line_i         (beat_line),
     .beat_pending_i      (beat_pending),
@@ -309,21 +361,22 @@ module ksv_gather
   // FILL BUFFER
   // A pending tag whose read failed goes to the ready queue at once, to be
   // reported without waiting for its fill.
-  logic                     fill_check;
-  logic                     fill_ready;
-  logic                     woken_valid;
-  logic  [  TagIdxBits-1:0] woken_tag;
-  logic                     woken_pop;
-  logic  [NumCoefFills-1:0] buf_valid;
-  logic  [NumCoefFills-1:0] buf_gen;
-  logic  [NumCoefFills-1:0] buf_failed;
-  elem_t [NumCoefFills-1:0] buf_value;
-  logic                     fill_idle;
+  logic                                   fill_check;
+  logic                                   fill_ready;
+  logic                                   woken_valid;
+  logic [  TagIdxBits-1:0]                woken_tag;
+  logic                                   woken_pop;
+  logic [NumCoefFills-1:0]                buf_valid;
+  logic [NumCoefFills-1:0]                buf_gen;
+  logic [NumCoefFills-1:0]                buf_failed;
+  logic [NumCoefFills-1:0][ElemWidth-1:0] buf_value;
+  logic                                   fill_idle;
 
   assign fill_check = ret && ret_pending && !ret_failed;
 
   ksv_gather_fill #(
-    .NumTags(NumTags)
+    .NumTags  (NumTags),
+    .ElemWidth(ElemWidth)
   ) u_fill (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
@@ -360,6 +413,9 @@ module ksv_gather
   logic                      small_idle;
   logic                      mont_idle;
   logic      [SmallBits-1:0] small_coef;
+  logic      [ElemWidth-1:0] small_elem;
+  logic      [ElemWidth-1:0] mont_coef;
+  logic      [ElemWidth-1:0] mont_elem;
   logic                      small_woken_pop;
   logic                      small_release;
   fill_idx_t                 small_release_fill;
@@ -367,11 +423,13 @@ module ksv_gather
   fill_idx_t                 mont_release_fill;
 
   ksv_gather_dispatch #(
-    .Cache   (Cache),
-    .NumTags (NumTags),
-    .CoefBits(SmallBits),
-    .Credits (SmallIntakeDepth),
-    .Interval(1)
+    .Cache    (Cache),
+    .NumTags  (NumTags),
+    .ElemWidth(ElemWidth),
+    .CoefBits (SmallBits),
+    .Credits  (SmallIntakeDepth),
+    .Interval (1),
+    .entry_t  (entry_t)
   ) u_small_dispatch (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -415,21 +473,24 @@ module ksv_gather
     .err_code_o     (small_err_code),
     .mul_valid_o    (small_valid_o),
     .mul_coef_o     (small_coef),
-    .mul_elem_o     (small_elem_o),
+    .mul_elem_o     (small_elem),
     .mul_meta_o     (small_meta_o),
     .credit_i       (small_credit_i),
     .idle_o         (small_idle)
   );
 
   assign small_coef_o = small_coef_t'(small_coef);
+  assign small_elem_o = elem_t'(small_elem);
 
   ksv_gather_dispatch #(
-    .Cache   (Cache),
-    .NumTags (NumTags),
-    .CoefBits(ElemBits),
-    .Credits (MontIntakeDepth),
-    .Interval(2),
-    .Fills   (1'b1)
+    .Cache    (Cache),
+    .NumTags  (NumTags),
+    .ElemWidth(ElemWidth),
+    .CoefBits (ElemWidth),
+    .Credits  (MontIntakeDepth),
+    .Interval (2),
+    .Fills    (1'b1),
+    .entry_t  (entry_t)
   ) u_mont_dispatch (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -472,12 +533,15 @@ module ksv_gather
     .err_row_o      (mont_err_row),
     .err_code_o     (mont_err_code),
     .mul_valid_o    (mont_valid_o),
-    .mul_coef_o     (mont_coef_o),
-    .mul_elem_o     (mont_elem_o),
+    .mul_coef_o     (mont_coef),
+    .mul_elem_o     (mont_elem),
     .mul_meta_o     (mont_meta_o),
     .credit_i       (mont_credit_i),
     .idle_o         (mont_idle)
   );
+
+  assign mont_coef_o = elem_t'(mont_coef);
+  assign mont_elem_o = elem_t'(mont_elem);
 
   // FILL RELEASES
   // Only the lookup and the ksv_mont dispatcher hold pending entries, so
@@ -555,6 +619,13 @@ module ksv_gather
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // An elaboration $fatal is only a warning in a Verilator build with -Wno-fatal,
+  // so the beat check is repeated at time 0.
+  initial
+    assert (BeatBits >= 2 * SlotWidth && BeatBits == (SlotWidth << SlotBits))
+    else
+      $fatal(1, "a beat of %0d bits does not hold two elements of %0d bits", BeatBits, ElemWidth);
+
   // verilator lint_off SYNCASYNCNET
   // The reset disables the checks below, which are not flops of the design.
   logic [NumTags-1:0] in_flight_q;

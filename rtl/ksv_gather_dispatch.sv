@@ -4,13 +4,15 @@ module ksv_gather_dispatch
 #(
   parameter  bit          Cache      = 1'b1,
   parameter  int unsigned NumTags    = 256,
+  parameter  int unsigned ElemWidth  = ElemBits,
   parameter  int unsigned CoefBits   = ElemBits,
   parameter  int unsigned Credits    = 32,
   parameter  int unsigned Interval   = 1,                              // cycles between dispatches
   parameter  int unsigned HitDepth   = 4,
   parameter  bit          Fills      = 1'b0,                           // takes pending coefficients
+  parameter  type         entry_t    = ksv_centry_t,
   localparam int unsigned TagIdxBits = $clog2(NumTags),
-  localparam int unsigned WitBits    = Cache ? AxiDataBits : ElemBits
+  localparam int unsigned WitBits    = Cache ? 2 * ElemWidth : ElemWidth
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -18,11 +20,11 @@ module ksv_gather_dispatch
   input row_t kill_row_i,
 
   // Context write of a tag of this path
-  input logic                         ctx_wr_i,
-  input logic        [TagIdxBits-1:0] ctx_tag_i,
+  input logic                    ctx_wr_i,
+  input logic   [TagIdxBits-1:0] ctx_tag_i,
   // verilator lint_off UNUSEDSIGNAL
   // The context keeps column bit 0 and the coefficient bits of this path.
-  input ksv_centry_t                  ctx_entry_i,
+  input entry_t                  ctx_entry_i,
   // verilator lint_on UNUSEDSIGNAL
 
   // Witness write of every return
@@ -45,13 +47,13 @@ module ksv_gather_dispatch
   input logic [TagIdxBits-1:0] merge_primary_i,
 
   // Hits with their element
-  input  logic        hit_push_i,
-  output logic        hit_ready_o,
+  input  logic                 hit_push_i,
+  output logic                 hit_ready_o,
   // verilator lint_off UNUSEDSIGNAL
   // A hit carries its element, so only row, matrix and coefficient are kept.
-  input  ksv_centry_t hit_entry_i,
+  input  entry_t               hit_entry_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  elem_t       hit_elem_i,
+  input  logic   [ElemWidth-1:0] hit_elem_i,
 
   // Data state of every tag
   input logic [NumTags-1:0] data_valid_i,
@@ -67,7 +69,7 @@ module ksv_gather_dispatch
   input logic      [NumCoefFills-1:0] buf_valid_i,
   input logic      [NumCoefFills-1:0] buf_gen_i,
   input logic      [NumCoefFills-1:0] buf_failed_i,
-  input elem_t     [NumCoefFills-1:0] buf_value_i,
+  input logic      [NumCoefFills-1:0][ElemWidth-1:0] buf_value_i,
   // verilator lint_on UNUSEDSIGNAL
 
   // Tag done
@@ -88,7 +90,7 @@ module ksv_gather_dispatch
   // Multiplier
   output logic                         mul_valid_o,
   output logic          [CoefBits-1:0] mul_coef_o,
-  output elem_t                        mul_elem_o,
+  output logic          [ElemWidth-1:0] mul_elem_o,
   output ksv_mul_meta_t                mul_meta_o,
   input  logic                         credit_i,
 
@@ -117,10 +119,10 @@ module ksv_gather_dispatch
   } merge_t;
 
   typedef struct packed {
-    row_t                row;
-    matrix_e             matrix;
-    logic [CoefBits-1:0] coef;
-    elem_t               elem;
+    row_t                 row;
+    matrix_e              matrix;
+    logic [CoefBits-1:0]  coef;
+    logic [ElemWidth-1:0] elem;
   } hit_t;
 
   // QUEUES
@@ -369,7 +371,7 @@ module ksv_gather_dispatch
   row_t    d1_row;
   matrix_e d1_matrix;
   logic [CoefBits-1:0] d1_coef;
-  elem_t   d1_elem;
+  logic [ElemWidth-1:0] d1_elem;
   logic    d1_killed;
   logic    d1_from_tag;
   logic    d1_fill_failed;
@@ -378,14 +380,14 @@ module ksv_gather_dispatch
   assign d1_from_tag    = (d1_source_q != SourceHit);
   assign d1_row         = d1_from_tag ? ctx_rd.row : d1_hit_q.row;
   assign d1_matrix      = d1_from_tag ? ctx_rd.matrix : d1_hit_q.matrix;
-  assign d1_tag_coef    = d1_pending_q ? buf_value_i[d1_fill_q][CoefBits-1:0] : ctx_rd.coef;
+  assign d1_tag_coef    = d1_pending_q ? CoefBits'(buf_value_i[d1_fill_q]) : ctx_rd.coef;
   assign d1_coef        = d1_from_tag ? d1_tag_coef : d1_hit_q.coef;
   assign d1_fill_failed = d1_pending_q && buf_failed_i[d1_fill_q];
   assign d1_killed      = d1_row >= kill_row_i;
 
   if (Cache) begin : gen_half
     assign d1_elem = !d1_from_tag ? d1_hit_q.elem :
-                     ctx_rd.half  ? wit_rd[WitBits-1:ElemBits] : wit_rd[ElemBits-1:0];
+                     ctx_rd.half  ? wit_rd[WitBits-1:ElemWidth] : wit_rd[ElemWidth-1:0];
   end else begin : gen_whole
     assign d1_elem = d1_from_tag ? wit_rd : d1_hit_q.elem;
 

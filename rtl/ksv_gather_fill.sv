@@ -3,6 +3,7 @@ module ksv_gather_fill
   import ksv_pkg::*;
 #(
   parameter  int unsigned NumTags    = 256,
+  parameter  int unsigned ElemWidth  = ElemBits,
   localparam int unsigned TagIdxBits = $clog2(NumTags)
 ) (
   input logic clk_i,
@@ -11,7 +12,10 @@ module ksv_gather_fill
   input logic job_start_i,
 
   // Results from ksv_coef
+  // verilator lint_off UNUSEDSIGNAL
+  // Value bits above ElemWidth are zero in a reduced build.
   input ksv_fill_result_t fill_result_i,
+  // verilator lint_on UNUSEDSIGNAL
   input logic             fill_result_valid_i,
 
   // Return of a pending tag whose witness read succeeded
@@ -31,17 +35,24 @@ module ksv_gather_fill
   input  logic                  woken_pop_i,
 
   // Buffer contents
-  output logic  [NumCoefFills-1:0] buf_valid_o,
-  output logic  [NumCoefFills-1:0] buf_gen_o,
-  output logic  [NumCoefFills-1:0] buf_failed_o,
-  output elem_t [NumCoefFills-1:0] buf_value_o,
+  output logic [NumCoefFills-1:0]                buf_valid_o,
+  output logic [NumCoefFills-1:0]                buf_gen_o,
+  output logic [NumCoefFills-1:0]                buf_failed_o,
+  output logic [NumCoefFills-1:0][ElemWidth-1:0] buf_value_o,
 
   output logic idle_o
 );
 
   // ARRIVAL REGISTER
-  logic             arrive_q;
-  ksv_fill_result_t arrival_q;
+  typedef struct packed {
+    fill_idx_t            fill;
+    logic                 gen;
+    logic                 failed;
+    logic [ElemWidth-1:0] value;
+  } arrival_t;
+
+  logic     arrive_q;
+  arrival_t arrival_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -53,15 +64,20 @@ module ksv_gather_fill
 
   always_ff @(posedge clk_i) begin
     if (fill_result_valid_i) begin
-      arrival_q <= fill_result_i;
+      arrival_q <= '{
+          fill: fill_result_i.fill,
+          gen: fill_result_i.gen,
+          failed: fill_result_i.failed,
+          value: fill_result_i.value[ElemWidth-1:0]
+      };
     end
   end
 
   // BUFFER
-  logic  [NumCoefFills-1:0] buf_valid_q;
-  logic  [NumCoefFills-1:0] buf_gen_q;
-  logic  [NumCoefFills-1:0] buf_failed_q;
-  elem_t [NumCoefFills-1:0] buf_value_q;
+  logic [NumCoefFills-1:0]                buf_valid_q;
+  logic [NumCoefFills-1:0]                buf_gen_q;
+  logic [NumCoefFills-1:0]                buf_failed_q;
+  logic [NumCoefFills-1:0][ElemWidth-1:0] buf_value_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -5,10 +5,15 @@ module ksv_gather_lookup
   parameter  bit          Cache       = 1'b1,
   parameter  int unsigned NumTags     = 256,
   parameter  int unsigned NumLines    = 1024,
+  parameter  int unsigned ElemWidth   = ElemBits,
+  parameter  int unsigned ElemOffBits = 5,                       // log2 of the element's bytes
+  parameter  type         entry_t     = ksv_centry_t,
   localparam int unsigned TagIdxBits  = $clog2(NumTags),
   localparam int unsigned LineBits    = $clog2(NumLines),
   localparam int unsigned LineTagBits = ColBits - LineBits - 1,
-  localparam int unsigned AddrHiBits  = AddrBits - 6,
+  localparam int unsigned LineWidth   = 2 * ElemWidth,
+  localparam int unsigned LineOffBits = ElemOffBits + 1,
+  localparam int unsigned AddrHiBits  = AddrBits - LineOffBits,
   localparam int unsigned LowBits     = LineBits / 2,
   localparam int unsigned HighBits    = LineBits - LowBits
 ) (
@@ -16,7 +21,7 @@ module ksv_gather_lookup
   input logic rst_ni,
 
   // verilator lint_off UNUSEDSIGNAL
-  // The witness base is 64-byte aligned, so its low six bits are zero.
+  // The witness base is 64-byte aligned, so its bits below a line are zero.
   input addr_t    witness_base_i,
   // verilator lint_on UNUSEDSIGNAL
   input wit_len_t witness_len_i,
@@ -24,9 +29,9 @@ module ksv_gather_lookup
   input row_t     kill_row_i,
 
   // Entries
-  input  ksv_centry_t entry_i,
-  input  logic        entry_valid_i,
-  output logic        entry_ready_o,
+  input  entry_t entry_i,
+  input  logic   entry_valid_i,
+  output logic   entry_ready_o,
 
   // Column range report
   output logic range_err_o,
@@ -42,7 +47,7 @@ module ksv_gather_lookup
   output logic                         alloc_o,
   output logic                         alloc_primary_o,
   output logic        [  LineBits-1:0] alloc_line_o,
-  output ksv_centry_t                  alloc_entry_o,
+  output entry_t                       alloc_entry_o,
 
   // Link to a pending primary
   output logic                  count_o,
@@ -57,10 +62,10 @@ module ksv_gather_lookup
   output logic  [2:0] issue_size_o,
 
   // Hits, index 0 to ksv_small and 1 to ksv_mont
-  output logic        [1:0] hit_valid_o,
-  input  logic        [1:0] hit_ready_i,
-  output ksv_centry_t       hit_entry_o,
-  output elem_t             hit_elem_o,
+  output logic   [          1:0] hit_valid_o,
+  input  logic   [          1:0] hit_ready_i,
+  output entry_t                 hit_entry_o,
+  output logic   [ElemWidth-1:0] hit_elem_o,
 
   // Primary returns
   input logic                     line_ret_i,
@@ -69,7 +74,7 @@ module ksv_gather_lookup
   input logic [(1<<HighBits)-1:0] line_ret_ok_high_i,
   input logic [(1<<HighBits)-1:0] line_ret_fail_high_i,
   input logic [ (1<<LowBits)-1:0] line_ret_low_i,
-  input logic [  AxiDataBits-1:0] line_ret_data_i,
+  input logic [    LineWidth-1:0] line_ret_data_i,
 
   output logic perf_lookup_o,
   output logic perf_hit_o,
@@ -77,14 +82,14 @@ module ksv_gather_lookup
   output logic busy_o
 );
 
-  localparam logic [2:0] SizeElem = 3'd5;
-  localparam logic [2:0] SizeBeat = 3'd6;
+  localparam logic [2:0] SizeElem = 3'(ElemOffBits);
+  localparam logic [2:0] SizeLine = 3'(LineOffBits);
 
   // LOOKUP STAGE
   logic                          s1_valid_q;
-  ksv_centry_t                   s1_entry_q;
+  entry_t                        s1_entry_q;
   logic                          s1_in_range_q;
-  logic                          s1_pair_q;  // the other element of the beat is in range
+  logic                          s1_pair_q;  // the other element of the line is in range
   logic        [ AddrHiBits-1:0] s1_addr_hi_q;
   logic                          s1_counted_q;
 
@@ -150,7 +155,8 @@ module ksv_gather_lookup
         s1_entry_q    <= entry_i;
         s1_in_range_q <= WitLenBits'(entry_i.column) < witness_len_i;
         s1_pair_q     <= entry_i.column[0] || (in_next_column < witness_len_i);
-        s1_addr_hi_q  <= witness_base_i[AddrBits-1:6] + AddrHiBits'(entry_i.column[ColBits-1:1]);
+        s1_addr_hi_q  <= witness_base_i[AddrBits-1:LineOffBits] +
+                         AddrHiBits'(entry_i.column[ColBits-1:1]);
       end
     end else if (count_o) begin
       s1_counted_q <= 1'b1;
@@ -175,8 +181,9 @@ module ksv_gather_lookup
   assign merge_primary_o = eff_primary;
 
   assign issue_o         = alloc_o && need_read;
-  assign issue_size_o    = (miss && s1_pair_q) ? SizeBeat : SizeElem;
-  assign issue_addr_o    = {s1_addr_hi_q, (miss && s1_pair_q) ? 1'b0 : s1_entry_q.column[0], 5'b0};
+  assign issue_size_o    = (miss && s1_pair_q) ? SizeLine : SizeElem;
+  assign issue_addr_o    = addr_t'({s1_addr_hi_q, (miss && s1_pair_q) ? 1'b0 : s1_entry_q.column[0]})
+                           << ElemOffBits;
 
   assign hit_valid_o[0]  = hit && !s1_entry_q.is_table;
   assign hit_valid_o[1]  = hit && s1_entry_q.is_table;
@@ -203,7 +210,7 @@ module ksv_gather_lookup
     line_info_t                   ram_info;
     line_info_t                   alloc_info;
     line_info_t                   eff_info;
-    logic       [AxiDataBits-1:0] ram_data;
+    logic       [  LineWidth-1:0] ram_data;
     logic                         alloc_line;
 
     assign alloc_line = alloc_o && miss;
@@ -273,7 +280,7 @@ module ksv_gather_lookup
 
     ksv_ram_1r1w #(
       .Depth(NumLines),
-      .Width(AxiDataBits)
+      .Width(LineWidth)
     ) u_data_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -290,8 +297,8 @@ module ksv_gather_lookup
     assign eff_pending = bypass_q || snap_pending_q;
     assign tag_match = (eff_info.line_tag == s1_line_tag);
     assign eff_primary = eff_info.primary;
-    assign hit_elem_o  = s1_entry_q.column[0] ? ram_data[AxiDataBits-1:ElemBits] :
-                                                ram_data[ElemBits-1:0];
+    assign hit_elem_o  = s1_entry_q.column[0] ? ram_data[LineWidth-1:ElemWidth] :
+                                                ram_data[ElemWidth-1:0];
 
     // ASSERTIONS
 `ifndef SYNTHESIS

@@ -5,22 +5,30 @@ module ksv_gather_return
   parameter  bit          Cache      = 1'b1,
   parameter  int unsigned NumTags    = 256,
   parameter  int unsigned LineBits   = 10,
+  parameter  int unsigned ElemWidth  = ElemBits,
+  parameter  int unsigned SlotWidth  = ElemBits,                       // element bits in the beat
+  parameter  int unsigned BeatBits   = AxiDataBits,
   localparam int unsigned TagIdxBits = $clog2(NumTags),
-  localparam int unsigned WitBits    = Cache ? AxiDataBits : ElemBits,
+  localparam int unsigned SlotBits   = $clog2(BeatBits / SlotWidth),
+  localparam int unsigned LineWidth  = 2 * ElemWidth,
+  localparam int unsigned WitBits    = Cache ? LineWidth : ElemWidth,
   localparam int unsigned LowBits    = LineBits / 2,
   localparam int unsigned HighBits   = LineBits - LowBits
 ) (
   input logic clk_i,
   input logic rst_ni,
 
-  input axi_r_t r_i,
-  input logic   r_valid_i,
+  input logic [AxiIdBits-1:0] r_id_i,
+  input logic [ BeatBits-1:0] r_data_i,
+  input logic [          1:0] r_resp_i,
+  input logic                 r_last_i,
+  input logic                 r_valid_i,
 
   // State of the beat's tag, read as the beat arrives
   output logic                       beat_valid_o,
   output logic      [TagIdxBits-1:0] beat_tag_o,
   input  logic                       beat_table_i,
-  input  logic                       beat_half_i,
+  input  logic      [  SlotBits-1:0] beat_slot_i,
   input  logic                       beat_primary_i,
   input  logic      [  LineBits-1:0] beat_line_i,
   input  logic                       beat_pending_i,
@@ -49,25 +57,28 @@ module ksv_gather_return
   output logic [(1<<HighBits)-1:0] line_ret_ok_high_o,    // upper line bits, one-hot, OKAY
   output logic [(1<<HighBits)-1:0] line_ret_fail_high_o,  // upper line bits, one-hot, error
   output logic [ (1<<LowBits)-1:0] line_ret_low_o,        // lower line bits, one-hot
-  output logic [  AxiDataBits-1:0] line_ret_data_o,
+  output logic [    LineWidth-1:0] line_ret_data_o,
 
   output logic idle_o
 );
 
-  logic                        valid_q;
-  logic      [  AxiIdBits-1:0] id_q;
-  logic      [AxiDataBits-1:0] data_q;
-  logic      [            1:0] resp_q;
-  logic                        table_q;
-  logic                        half_q;
-  logic                        primary_q;
-  logic      [   LineBits-1:0] line_q;
-  logic                        pending_q;
-  fill_idx_t                   fill_q;
-  logic                        gen_q;
+  logic                      valid_q;
+  logic      [AxiIdBits-1:0] id_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Slot bits above ElemWidth carry no element in a reduced build.
+  logic      [ BeatBits-1:0] data_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      [          1:0] resp_q;
+  logic                      table_q;
+  logic      [ SlotBits-1:0] slot_q;
+  logic                      primary_q;
+  logic      [ LineBits-1:0] line_q;
+  logic                      pending_q;
+  fill_idx_t                 fill_q;
+  logic                      gen_q;
 
   assign beat_valid_o = r_valid_i;
-  assign beat_tag_o   = r_i.id[TagIdxBits-1:0];
+  assign beat_tag_o   = r_id_i[TagIdxBits-1:0];
 
   // R BEAT REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -76,7 +87,7 @@ module ksv_gather_return
       id_q      <= '0;
       resp_q    <= AxiRespOkay;
       table_q   <= 1'b0;
-      half_q    <= 1'b0;
+      slot_q    <= '0;
       primary_q <= 1'b0;
       line_q    <= '0;
       pending_q <= 1'b0;
@@ -88,10 +99,10 @@ module ksv_gather_return
       // loaded in every cycle to keep a hold mux off that net.
       line_q  <= beat_line_i;
       if (r_valid_i) begin
-        id_q      <= r_i.id;
-        resp_q    <= r_i.resp;
+        id_q      <= r_id_i;
+        resp_q    <= r_resp_i;
         table_q   <= beat_table_i;
-        half_q    <= beat_half_i;
+        slot_q    <= beat_slot_i;
         primary_q <= beat_primary_i;
         pending_q <= beat_pending_i;
         fill_q    <= beat_fill_i;
@@ -102,7 +113,7 @@ module ksv_gather_return
 
   always_ff @(posedge clk_i) begin
     if (r_valid_i) begin
-      data_q <= r_i.data;
+      data_q <= r_data_i;
     end
   end
 
@@ -115,16 +126,37 @@ module ksv_gather_return
   assign ret_fill_o    = fill_q;
   assign ret_gen_o     = gen_q;
 
+  // ELEMENT SELECT
+  // An element sits in a slot of SlotWidth bits at its own offset in the beat,
+  // and a line is two neighbouring slots.
+  logic [SlotWidth-1:0] slot_data [1<<SlotBits];
+  logic [LineWidth-1:0] line_data;
+
+  for (genvar k = 0; k < (1 << SlotBits); k++) begin : gen_slot
+    assign slot_data[k] = data_q[k*SlotWidth+:SlotWidth];
+  end
+
+  if (SlotBits > 1) begin : gen_line_select
+    logic [SlotBits-2:0] line_slot;
+
+    assign line_slot = slot_q[SlotBits-1:1];
+    assign line_data = {
+      slot_data[{line_slot, 1'b1}][ElemWidth-1:0], slot_data[{line_slot, 1'b0}][ElemWidth-1:0]
+    };
+  end else begin : gen_line_whole
+    assign line_data = {slot_data[1][ElemWidth-1:0], slot_data[0][ElemWidth-1:0]};
+  end
+
   if (Cache) begin : gen_beat
-    assign wit_data_o = data_q;
+    assign wit_data_o = line_data;
 
     // verilator lint_off UNUSEDSIGNAL
-    // The whole beat is kept, so the half is not needed.
+    // The whole line is kept, so the half is not needed.
     logic unused_half;
-    assign unused_half = half_q;
+    assign unused_half = slot_q[0];
     // verilator lint_on UNUSEDSIGNAL
   end else begin : gen_element
-    assign wit_data_o = half_q ? data_q[AxiDataBits-1:ElemBits] : data_q[ElemBits-1:0];
+    assign wit_data_o = slot_data[slot_q][ElemWidth-1:0];
   end
 
   assign ready_push_o[0] = valid_q && !table_q;
@@ -133,7 +165,7 @@ module ksv_gather_return
   assign line_ret_o      = Cache && valid_q && primary_q;
   assign line_ret_ok_o   = !resp_q[1];
   assign line_ret_line_o = line_q;
-  assign line_ret_data_o = data_q;
+  assign line_ret_data_o = line_data;
 
   // LINE SELECT
   // The line of a primary's return is decoded as the beat arrives, and the
@@ -152,7 +184,7 @@ module ksv_gather_return
       ok_high_q   <= '0;
       fail_high_q <= '0;
       if (Cache && r_valid_i && beat_primary_i) begin
-        if (r_i.resp[1]) begin
+        if (r_resp_i[1]) begin
           fail_high_q[beat_line_i[LineBits-1:LowBits]] <= 1'b1;
         end else begin
           ok_high_q[beat_line_i[LineBits-1:LowBits]] <= 1'b1;
@@ -172,7 +204,7 @@ module ksv_gather_return
   // ASSERTIONS
 `ifndef SYNTHESIS
   property p_single_beat;
-    @(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> r_i.last;
+    @(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> r_last_i;
   endproperty
   assert property (p_single_beat);
 
@@ -189,7 +221,7 @@ module ksv_gather_return
   assert property (p_line_select_idle);
 
   property p_id_in_range;
-    @(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> 32'(r_i.id) < NumTags;
+    @(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> 32'(r_id_i) < NumTags;
   endproperty
   assert property (p_id_in_range);
 `endif

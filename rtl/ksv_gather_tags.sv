@@ -4,6 +4,7 @@ module ksv_gather_tags
 #(
   parameter int unsigned NumTags    = 256,
   parameter int unsigned LineBits   = 10,
+  parameter int unsigned SlotBits   = 1,
   localparam int unsigned TagIdxBits = $clog2(NumTags),
   localparam int unsigned RefBits    = TagIdxBits + 1
 ) (
@@ -15,7 +16,7 @@ module ksv_gather_tags
   output logic      [TagIdxBits-1:0] cand_tag_o,
   input  logic                       alloc_i,
   input  logic                       alloc_table_i,
-  input  logic                       alloc_half_i,
+  input  logic      [  SlotBits-1:0] alloc_slot_i,
   input  logic                       alloc_primary_i,
   input  logic      [  LineBits-1:0] alloc_line_i,
   input  logic                       alloc_pending_i,
@@ -30,7 +31,7 @@ module ksv_gather_tags
   input  logic                       beat_valid_i,
   input  logic      [TagIdxBits-1:0] beat_tag_i,
   output logic                       beat_table_o,
-  output logic                       beat_half_o,
+  output logic      [  SlotBits-1:0] beat_slot_o,
   output logic                       beat_primary_o,
   output logic      [  LineBits-1:0] beat_line_o,
   output logic                       beat_pending_o,
@@ -63,29 +64,29 @@ module ksv_gather_tags
 );
 
   // STATE
-  logic      [   NumTags-1:0] busy_q;  // reserved, including the candidate
-  logic      [   NumTags-1:0] used_q;  // held by an entry
-  logic      [   NumTags-1:0] own_done_q;
-  logic      [   NumTags-1:0] data_valid_q;
-  logic      [   NumTags-1:0] failed_q;
-  logic      [   NumTags-1:0] decerr_q;
-  logic      [   NumTags-1:0] table_q;
-  logic      [   NumTags-1:0] half_q;
-  logic      [   NumTags-1:0] primary_q;
-  logic      [   NumTags-1:0] pending_q;  // coefficient follows as a fill result
-  fill_idx_t [   NumTags-1:0] fill_q;
-  logic      [   NumTags-1:0] gen_q;
-  logic      [  LineBits-1:0] line_q                                             [NumTags];
-  logic      [   RefBits-1:0] refs_q                                             [NumTags];
-  logic      [   RefBits-1:0] refs_next                                          [NumTags];
-  logic                       cand_valid_q;
-  logic      [TagIdxBits-1:0] cand_q;
+  logic [NumTags-1:0] busy_q;  // reserved, including the candidate
+  logic [NumTags-1:0] used_q;  // held by an entry
+  logic [NumTags-1:0] own_done_q;
+  logic [NumTags-1:0] data_valid_q;
+  logic [NumTags-1:0] failed_q;
+  logic [NumTags-1:0] decerr_q;
+  logic [NumTags-1:0] table_q;
+  logic [NumTags-1:0] primary_q;
+  logic [NumTags-1:0] pending_q;  // coefficient follows as a fill result
+  fill_idx_t [NumTags-1:0] fill_q;
+  logic [NumTags-1:0] gen_q;
+  logic [SlotBits-1:0] slot_q[NumTags];  // element of the beat
+  logic [LineBits-1:0] line_q[NumTags];
+  logic [RefBits-1:0] refs_q[NumTags];
+  logic [RefBits-1:0] refs_next[NumTags];
+  logic cand_valid_q;
+  logic [TagIdxBits-1:0] cand_q;
 
-  logic      [   NumTags-1:0] release_tag;
-  logic      [   NumTags-1:0] free_vec;
-  logic                       free_found;
-  logic      [TagIdxBits-1:0] free_first;
-  logic                       load_cand;
+  logic [NumTags-1:0] release_tag;
+  logic [NumTags-1:0] free_vec;
+  logic free_found;
+  logic [TagIdxBits-1:0] free_first;
+  logic load_cand;
 
   // CANDIDATE
   // One free tag is reserved ahead so the lookup sees a registered grant.
@@ -151,12 +152,12 @@ module ksv_gather_tags
       failed_q     <= '0;
       decerr_q     <= '0;
       table_q      <= '0;
-      half_q       <= '0;
       primary_q    <= '0;
       pending_q    <= '0;
       fill_q       <= '0;
       gen_q        <= '0;
       for (int i = 0; i < NumTags; i++) begin
+        slot_q[i] <= '0;
         line_q[i] <= '0;
         refs_q[i] <= '0;
       end
@@ -177,7 +178,7 @@ module ksv_gather_tags
           failed_q[i]     <= 1'b0;
           decerr_q[i]     <= 1'b0;
           table_q[i]      <= alloc_table_i;
-          half_q[i]       <= alloc_half_i;
+          slot_q[i]       <= alloc_slot_i;
           primary_q[i]    <= alloc_primary_i;
           line_q[i]       <= alloc_line_i;
           pending_q[i]    <= alloc_pending_i;
@@ -206,7 +207,7 @@ module ksv_gather_tags
   // The state of a returning tag is read as its beat arrives, a cycle ahead
   // of the return, to keep the per-tag mux off the path into the line flops.
   assign beat_table_o   = table_q[beat_tag_i];
-  assign beat_half_o    = half_q[beat_tag_i];
+  assign beat_slot_o    = slot_q[beat_tag_i];
   assign beat_primary_o = primary_q[beat_tag_i];
   assign beat_line_o    = line_q[beat_tag_i];
   assign beat_pending_o = pending_q[beat_tag_i];
