@@ -17,7 +17,10 @@ module ksv_gather_pnr
     output logic [1:0] fill_release_o,
     output fill_idx_t [1:0] fill_release_id_o,
     output axi_rd_req_t axi_req_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // Beat bits above the narrow beat are not read.
     input axi_rd_rsp_t axi_rsp_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic small_valid_o,
     output small_coef_t small_coef_o,
     output elem_t small_elem_o,
@@ -38,17 +41,49 @@ module ksv_gather_pnr
 
   function automatic ksv_cfg_t layout_cfg(ksv_cfg_t build_cfg);
     ksv_cfg_t cfg = build_cfg;
-    cfg.NumTags = 16;
+    cfg.NumTags = 64;
     cfg.WitnessCacheLines = 512;
+    cfg.ElemWidth = 48;
     return cfg;
   endfunction
 
   localparam ksv_cfg_t Cfg = layout_cfg(Lite ? KsvLiteCfg : KsvFullCfg);
 
+  // NARROW READ BEAT
+  // The beat holds one line of two 8-byte element slots, as the 512-bit beat
+  // of the full build holds two 32-byte slots.
+  localparam int unsigned BeatBits = 128;
+
+  typedef struct packed {
+    logic [AxiIdBits-1:0] id;
+    logic [BeatBits-1:0]  data;
+    logic [1:0]           resp;
+    logic                 last;
+  } beat_r_t;
+
+  typedef struct packed {
+    logic    ar_ready;
+    beat_r_t r;
+    logic    r_valid;
+  } beat_rsp_t;
+
+  beat_rsp_t beat_rsp;
+
+  assign beat_rsp = '{
+          ar_ready: axi_rsp_i.ar_ready,
+          r: '{
+              id: axi_rsp_i.r.id,
+              data: axi_rsp_i.r.data[BeatBits-1:0],
+              resp: axi_rsp_i.r.resp,
+              last: axi_rsp_i.r.last
+          },
+          r_valid: axi_rsp_i.r_valid
+      };
+
   ksv_gather #(
       .Cfg(Cfg),
       .axi_req_t(axi_rd_req_t),
-      .axi_rsp_t(axi_rd_rsp_t)
+      .axi_rsp_t(beat_rsp_t)
   ) u_unit (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -63,7 +98,7 @@ module ksv_gather_pnr
       .fill_release_o(fill_release_o),
       .fill_release_id_o(fill_release_id_o),
       .axi_req_o(axi_req_o),
-      .axi_rsp_i(axi_rsp_i),
+      .axi_rsp_i(beat_rsp),
       .small_valid_o(small_valid_o),
       .small_coef_o(small_coef_o),
       .small_elem_o(small_elem_o),

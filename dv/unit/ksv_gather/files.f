@@ -11,5 +11,6 @@ rtl/ksv_gather_fill.sv
 rtl/ksv_gather_issue.sv
 rtl/ksv_gather_return.sv
 rtl/ksv_gather.sv
+syn/layout/ksv_gather_pnr.sv
 dv/unit/ksv_gather/ksv_gather_tb.sv
 -y rtl/macros

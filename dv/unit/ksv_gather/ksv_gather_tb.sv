@@ -2,24 +2,46 @@
 module ksv_gather_tb;
   import ksv_pkg::*;
 
-  // The layout configuration has 16 tags and 512 cache lines
-  function automatic ksv_cfg_t layout_cfg();
-    ksv_cfg_t cfg = KsvFullCfg;
-    cfg.NumTags = 16;
+  // GATHER_LAYOUT places the layout wrapper, and Cfg and BeatBits repeat what it
+  // reduces. GATHER_WIDE runs the same fields on the 512-bit beat, alone or with
+  // GATHER_LITE.
+  function automatic ksv_cfg_t tb_cfg(ksv_cfg_t build_cfg);
+    ksv_cfg_t cfg = build_cfg;
+`ifdef GATHER_LAYOUT
+    cfg.NumTags = 64;
     cfg.WitnessCacheLines = 512;
+    cfg.ElemWidth = 48;
+`elsif GATHER_WIDE
+    cfg.NumTags = 64;
+    cfg.WitnessCacheLines = 512;
+    cfg.ElemWidth = 48;
+`endif
     return cfg;
   endfunction
 
 `ifdef GATHER_LITE
-  localparam ksv_cfg_t Cfg = KsvLiteCfg;
-`elsif GATHER_LAYOUT
-  localparam ksv_cfg_t Cfg = layout_cfg();
+  localparam ksv_cfg_t Cfg = tb_cfg(KsvLiteCfg);
 `else
-  localparam ksv_cfg_t Cfg = KsvFullCfg;
+  localparam ksv_cfg_t Cfg = tb_cfg(KsvFullCfg);
+`endif
+`ifdef GATHER_LAYOUT
+  localparam int unsigned BeatBits = 128;
+`else
+  localparam int unsigned BeatBits = AxiDataBits;
 `endif
   localparam int unsigned NumTags = Cfg.NumTags;
   localparam int unsigned NumLines = Cfg.WitnessCacheLines / 2;
   localparam longint Watchdog = 2000000;
+
+  // An element takes ElemWidth/8 bytes rounded up to a power of two
+  localparam int unsigned ElemWidth = Cfg.ElemWidth;
+  localparam int unsigned ElemOffBits = $clog2((ElemWidth + 7) / 8);
+  localparam int unsigned ElemBytes = 1 << ElemOffBits;
+  localparam int unsigned SlotWidth = 8 * ElemBytes;
+  localparam int unsigned BeatOffBits = $clog2(BeatBits / 8);
+  localparam int unsigned BeatSlots = BeatBits / SlotWidth;
+  localparam logic [2:0] SizeElem = 3'(ElemOffBits);
+  localparam logic [2:0] SizeLine = 3'(ElemOffBits + 1);
 
   typedef struct {
     ksv_centry_t entry;
@@ -74,11 +96,19 @@ module ksv_gather_tb;
   logic      [1:0]  fill_release;
   fill_idx_t [1:0]  fill_release_id;
 
+`ifdef GATHER_LAYOUT
+  `define GATHER_DUT u_dut.u_unit
+  ksv_gather_pnr #(
+    .Lite(1'b0)
+  ) u_dut (
+`else
+  `define GATHER_DUT u_dut
   ksv_gather #(
     .Cfg      (Cfg),
     .axi_req_t(axi_rd_req_t),
     .axi_rsp_t(axi_rd_rsp_t)
   ) u_dut (
+`endif
     .clk_i              (clk),
     .rst_ni             (rst_n),
     .job_i              (job),
@@ -145,7 +175,8 @@ module ksv_gather_tb;
   endfunction
 
   // MEMORY IMAGE
-  // Each 32-byte element is a hash of its address and the job salt.
+  // Each element slot is a hash of its address and the job salt, and an
+  // element is the low ElemWidth bits of its slot.
   logic [63:0] salt;
 
   function automatic logic [63:0] mix(logic [63:0] x);
@@ -159,13 +190,22 @@ module ksv_gather_tb;
   function automatic elem_t image(addr_t addr);
     elem_t value;
     for (int w = 0; w < 4; w++) begin
-      value[64*w+:64] = mix((addr >> 5) * 4 + 64'(w) ^ salt);
+      value[64*w+:64] = mix((addr >> ElemOffBits) * 4 + 64'(w) ^ salt);
     end
-    return value;
+    return value & ((elem_t'(1) << SlotWidth) - 1);
+  endfunction
+
+  // The low ElemWidth bits of a field element, which are all a reduced build carries
+  function automatic elem_t field(elem_t value);
+    return (ElemWidth >= ElemBits) ? value : value & ((elem_t'(1) << ElemWidth) - 1);
+  endfunction
+
+  function automatic addr_t elem_addr(col_t column);
+    return job.desc.witness_base + 64'(column) * ElemBytes;
   endfunction
 
   function automatic elem_t element(col_t column);
-    return image(job.desc.witness_base + 64'(column) * 32);
+    return field(image(elem_addr(column)));
   endfunction
 
   // SCOREBOARD
@@ -186,7 +226,7 @@ module ksv_gather_tb;
   endfunction
 
   function automatic longint beat_of(col_t column);
-    return longint'((job.desc.witness_base + 64'(column) * 32) >> 6);
+    return longint'(elem_addr(column) >> BeatOffBits);
   endfunction
 
   // RATE
@@ -442,17 +482,18 @@ module ksv_gather_tb;
       // Request channel
       if (axi_req.ar_valid && axi_rsp.ar_ready) begin
         id = int'(axi_req.ar.id);
-        end_addr = job.desc.witness_base + 64'(job.desc.witness_len) * 32;
+        end_addr = elem_addr(col_t'(0)) + 64'(job.desc.witness_len) * ElemBytes;
         ar_count++;
-        if (axi_req.ar.size == 3'd6) ar_wide++;
+        if (axi_req.ar.size == SizeLine) ar_wide++;
         if (id >= NumTags) fail($sformatf("ARID %0d out of range", id));
         else if (out_valid[id]) fail($sformatf("ARID %0d reused while in flight", id));
         if (axi_req.ar.len != 8'd0) fail("ARLEN not 0");
         if (axi_req.ar.burst != AxiBurstIncr) fail("ARBURST not INCR");
-        if (axi_req.ar.size != 3'd5 && axi_req.ar.size != 3'd6) fail("ARSIZE not 5 or 6");
-        if (Cfg.WitnessCache == 1'b0 && axi_req.ar.size != 3'd5) fail("64-byte read without cache");
-        if (axi_req.ar.size == 3'd6 && axi_req.ar.addr[5:0] != 6'd0) fail("ARSIZE 6 unaligned");
-        if (axi_req.ar.addr[4:0] != 5'd0) fail("ARADDR unaligned");
+        if (axi_req.ar.size != SizeElem && axi_req.ar.size != SizeLine) begin
+          fail($sformatf("ARSIZE %0d, not %0d or %0d", axi_req.ar.size, SizeElem, SizeLine));
+        end
+        if (Cfg.WitnessCache == 1'b0 && axi_req.ar.size != SizeElem) fail("line read without cache");
+        if ((axi_req.ar.addr & ((64'd1 << axi_req.ar.size) - 1)) != 0) fail("ARADDR unaligned");
         if (axi_req.ar.addr < job.desc.witness_base ||
             axi_req.ar.addr + (64'd1 << axi_req.ar.size) > end_addr) begin
           fail($sformatf("read at %h outside the witness", axi_req.ar.addr));
@@ -496,19 +537,22 @@ module ksv_gather_tb;
           pick = int'($urandom_range(due_ids.size() - 1));
         end
         id = due_ids[pick];
-        beat = {out_addr[id][AddrBits-1:6], 6'd0};
+        beat = out_addr[id] >> BeatOffBits << BeatOffBits;
         r.id = AxiIdBits'(id);
         r.last = 1'b1;
         r.resp = out_resp[id];
-        r.data = {image(beat + 32), image(beat)};
-        if (out_size[id] == 3'd5) begin
-          // Lanes outside a narrow transfer carry no data
-          if (out_addr[id][5]) r.data[ElemBits-1:0] = {8{$urandom()}};
-          else r.data[AxiDataBits-1:ElemBits] = {8{$urandom()}};
+        // Lanes outside the transfer, and above the beat, carry no data
+        r.data = {16{$urandom()}};
+        for (int k = 0; k < int'(BeatSlots); k++) begin
+          addr_t slot;
+          slot = beat + addr_t'(k * ElemBytes);
+          if (slot >= out_addr[id] && slot < out_addr[id] + (64'd1 << out_size[id])) begin
+            r.data[k*SlotWidth+:SlotWidth] = SlotWidth'(image(slot));
+          end
         end
         if (out_resp[id][1]) begin
           r.data = {16{$urandom()}};
-          errored_beat[longint'(beat>>6)] = 1'b1;
+          errored_beat[longint'(beat>>BeatOffBits)] = 1'b1;
         end
         axi_rsp.r       <= r;
         axi_rsp.r_valid <= 1'b1;
@@ -605,7 +649,7 @@ module ksv_gather_tb;
         last_lookup = cycle;
         lookups++;
       end
-      if (u_dut.alloc && u_dut.alloc_primary && u_dut.line_ret) both_ports++;
+      if (`GATHER_DUT.alloc && `GATHER_DUT.alloc_primary && `GATHER_DUT.line_ret) both_ports++;
       if (perf_cache_hit) hits++;
       if (perf_cache_merge) merges++;
       if (Cfg.WitnessCache == 1'b0 && (perf_cache_lookup || perf_cache_hit || perf_cache_merge)) begin
@@ -622,9 +666,9 @@ module ksv_gather_tb;
   int fill_waited;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_fill.ret_i) begin
-      if (u_dut.u_fill.buffered) fill_buffered++;
-      else if (u_dut.u_fill.arriving) fill_bypassed++;
+    if (rst_n && `GATHER_DUT.u_fill.ret_i) begin
+      if (`GATHER_DUT.u_fill.buffered) fill_buffered++;
+      else if (`GATHER_DUT.u_fill.arriving) fill_bypassed++;
       else fill_waited++;
     end
   end
@@ -733,14 +777,14 @@ module ksv_gather_tb;
         if (centry.pending) begin
           if (centry_alloc < 0 || !centry.is_table) fail("pending entry without an allocation");
           else if (!allocs[centry_alloc].failed) begin
-            key = pair_key(centry.row, centry.matrix, 1'b1, allocs[centry_alloc].value,
+            key = pair_key(centry.row, centry.matrix, 1'b1, field(allocs[centry_alloc].value),
                            element(centry.column));
             if (expected.exists(key)) expected[key]++;
             else expected[key] = 1;
           end
         end else begin
-          key = pair_key(centry.row, centry.matrix, centry.is_table, centry.coef,
-                         element(centry.column));
+          key = pair_key(centry.row, centry.matrix, centry.is_table,
+                         centry.is_table ? field(centry.coef) : centry.coef, element(centry.column));
           if (expected.exists(key)) expected[key]++;
           else expected[key] = 1;
         end
@@ -1123,7 +1167,7 @@ module ksv_gather_tb;
       fail($sformatf("%0d releases for %0d pending entries", releases, pending_sent));
     end
     if (expect_wide >= 0 && ar_wide != expect_wide) begin
-      fail($sformatf("%0d 64-byte reads, expected %0d", ar_wide, expect_wide));
+      fail($sformatf("%0d line reads, expected %0d", ar_wide, expect_wide));
     end
     for (int k = 0; k + 1 < reuse_pairs.size(); k += 2) begin
       int a;
@@ -1282,6 +1326,13 @@ module ksv_gather_tb;
     // The reset falls after time 0, so the asynchronous reset sees an edge
     #1 rst_n = 1'b0;
     script_start = 0;
+`ifdef GATHER_LAYOUT
+    if (u_dut.Cfg != Cfg || u_dut.BeatBits != BeatBits) begin
+      fail("the layout wrapper binds another configuration than the testbench");
+    end
+`endif
+    $display("NumTags %0d, WitnessCacheLines %0d, ElemWidth %0d, beat %0d bits", NumTags,
+             Cfg.WitnessCacheLines, ElemWidth, BeatBits);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
