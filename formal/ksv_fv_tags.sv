@@ -42,7 +42,7 @@ module ksv_fv_tags
     OutDepth:          4,
     JobDepth:          2,
     NumContexts:       1,
-    ElemWidth:         8,
+    ElemWidth:         256,  // the pending reads are checked for ARSIZE 5
     WitnessCache:      Cache,
     SatChecker:        1'b0
   };
