@@ -8,6 +8,10 @@ entry that missed in ``ksv_coef`` arrives pending, with a fill number and
 generation instead of its coefficient, and is paired here with the fill
 result that ``ksv_coef`` sends later. The witness cache is present when
 ``Cfg.WitnessCache`` is set. Without it every entry reads its own element.
+In the shipped builds an element is 256 bits and a read beat 512 bits,
+which the sections below assume. The element width follows
+``Cfg.ElemWidth`` and the beat width the bus type, as described under
+"Element and beat width".
 
 Structure
 ---------
@@ -179,12 +183,62 @@ Storage
      - 2 x 256
      - flops
 
+The widths above are those of the shipped builds. At an element width W
+the witness RAM is 2W bits wide (W without the cache), the Montgomery
+context 35 + W, the cache data RAM 2W and each fill buffer value W.
+
 Every return writes both witness copies, because a waiter on one path can
 read a primary of the other path. The context of a tag is read only by the
 dispatcher of its own path, so each context copy holds only the tags of its
 path and the small copy keeps 31 coefficient bits. Each RAM sees at most one
 read and one write per cycle. The witness word is a whole beat with the
 cache, because a waiter may need the other element of its primary's beat.
+
+Element and beat width
+----------------------
+
+``Cfg.ElemWidth`` (W) sets the width of every element path in the unit: the
+witness RAM copies, the cache data RAM, the coefficient of the Montgomery
+context RAM, the fill buffer values, the hit queues, and the dispatch and
+output registers. The ports keep the 256-bit ``elem_t`` of the package. The
+unit reads only the low W bits of a table coefficient and of a fill value,
+and drives the bits of ``small_elem_o``, ``mont_coef_o`` and
+``mont_elem_o`` above W to zero. The small coefficient keeps its 31 bits at
+any W. At W = 256 the logic is that of the shipped builds.
+
+An element takes E bytes, W/8 rounded up to a power of two, and element c
+sits at ``witness_base + E * c``. A cache line holds two elements. The reads
+are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - read
+     - ``ARADDR``
+     - ``ARSIZE``
+     - W = 256
+     - W = 33 (layout)
+   * - one element
+     - ``witness_base + E * column``
+     - log2 E
+     - 5
+     - 3
+   * - line (cache miss with both elements in range)
+     - ``witness_base + 2E * (column >> 1)``
+     - log2 2E
+     - 6
+     - 4
+
+The beat width is taken from the ``axi_rsp_t`` type, so a wrapper can bind
+a narrower bus with the same RTL. It must be a power-of-two multiple of 8E
+bits that holds at least one line, or elaboration stops. An element lies in
+the slot of 8E bits at its byte offset in the beat, which the column bits
+below log2 of the slots per beat select, because the witness base is
+64-byte aligned. The tag keeps those column bits, and the return selects the
+element's slot (without the cache) or the two slots of its line (with it)
+before the witness RAMs, so their width does not depend on the beat. Slot
+bits above W are not read. At W = 256 and 512 bits the beat holds two slots,
+column bit 0 selects one, and with the cache the beat is the line.
 
 Pending coefficients
 --------------------
@@ -197,8 +251,9 @@ entry waits for a tag, while its read is in flight, or after the read has
 returned.
 
 A pending entry takes a tag and reads its own element with ``ARSIZE`` 5 at
-``witness_base + 32 * column``. It never looks up, allocates or links in the
-witness cache, so no hit or waiter ever sits in a queue for a fill. Its tag
+``witness_base + 32 * column`` (the element read of "Element and beat
+width"). It never looks up, allocates or links in the witness cache, so no
+hit or waiter ever sits in a queue for a fill. Its tag
 keeps the fill number and generation in its per-tag state, in place of the
 coefficient. It counts as one witness read and as one cache lookup that is
 neither a hit nor a merge. Pending entries are always table entries, so
@@ -524,6 +579,44 @@ fails at least one test. The late-count fault was caught only after
 ``starve`` was added. The own-element fault fails ``merge_half``, and the
 waiting allocation drops ``miss_stream`` to 0.52 lookups per cycle.
 
+The memory model works at the element width of the build. Each element slot
+of E bytes is a hash of its address, and the expected element is the low W
+bits of its slot, so the slot bits above W carry noise. Lanes outside a
+narrow transfer and beat bits above the bus width are random, and so are the
+bits above W of every table coefficient and fill value sent. The model
+checks ``ARSIZE``, alignment and the witness range at the sizes of "Element
+and beat width". Three builds run reduced widths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - configuration
+     - what it adds
+   * - ``gather_layout``
+     - the layout wrapper ``ksv_gather_pnr`` itself: ``NumTags`` 64,
+       ``WitnessCacheLines`` 512, ``ElemWidth`` 33, 128-bit beat
+     - the configuration that is laid out, with a beat that is one line.
+       A test fails unless the wrapper binds the configuration it
+       models
+   * - ``gather_wide``
+     - the same fields on the 512-bit beat
+     - eight slots per beat, so the line and element selects of the return
+   * - ``gather_wide_lite``
+     - the same without the cache
+     - the element select over eight slots without the cache
+
+``gather_layout`` runs ``random``, ``errors``, ``duplicate``,
+``merge_half``, ``window`` and the fill tests ``fill_random``,
+``fill_errors`` and ``fill_cache``. The two wide builds run ``random``,
+``errors`` and ``fill_random``, and ``gather_wide`` also ``merge_half`` and
+``fill_cache``. We applied three one-line faults to copies of the RTL, each
+run against one test: a read address with the 32-byte element stride of
+the full build (``gather_layout_random``), the lower slot taken for both
+elements of a line (``gather_wide_random``) and an element slot that ignores
+column bit 0 (``gather_wide_lite_random``). Each fails its test, the first
+on reads outside the witness and the others on pairs that match no entry.
+
 Timing
 ------
 
@@ -621,3 +714,10 @@ Known limits
   holds its tag until the read returns.
 - Woken tags leave in round-robin tag order, not in the order of their
   returns.
+- Element widths below 256 bits and beats narrower than 512 bits run only
+  in the unit testbench, at ``ElemWidth`` 33 with beats of 128 and 512
+  bits. No top-level test runs them, and the formal tag harness runs at 256
+  bits. The unit ignores the bits of its inputs above W and does not check
+  that they are zero.
+- The layout configuration synthesizes to about 47,000 cells, above the
+  40,000 up to which a block is laid out whole (``doc/layout.rst``).

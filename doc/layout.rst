@@ -96,15 +96,21 @@ every configuration below elaborates there with no latch.
        between pieces (four at 256 bits) is not in the layout.
    * - ``ksv_gather``
      - ``ksv_gather_pnr``
-     - ``NumTags`` 16 (256), ``WitnessCacheLines`` 512 (2,048), core
+     - ``NumTags`` 64 (256), ``WitnessCacheLines`` 512 (2,048),
+       ``ElemWidth`` 33 (256), a 128-bit read beat (512), core
        utilization 30%, placement density 0.50, hold margin 20 ps
-     - 8 / 49 (7 / 118)
-     - 512 elements (256 lines of two) keep the line RAM and the data RAM
-       in macros and every hit, miss and merge path. At 16 tags the per-tag
-       witness RAMs and the Montgomery context RAM stay in macros, and they
-       go to flops at 8. The
-       small-path context RAM (16 x 66) goes to flops, the one RAM that
-       changes kind, which saves about 13,000 cells against 64 tags.
+     - 7 / 14 (7 / 118)
+     - Every RAM keeps its kind. At 64 tags the two witness copies
+       (64 x 66), the Montgomery context (64 x 68) and the small-path
+       context (64 x 66) stay above 4,096 bits, and 33 is the smallest
+       width at which the witness copies do. At 32 tags the Montgomery
+       context would need 94 bits and the small-path context would go to
+       flops. 512 elements (256 lines of two) keep the line RAM (256 x 29)
+       and the data RAM (256 x 66) in macros and every hit, miss and merge
+       path. An element takes an 8-byte slot, so slot bits above the
+       element stay in the beat, and the 128-bit beat holds one line, as
+       the 512-bit beat does at full size. The seven RAMs in flops are the
+       queues, in both.
    * - ``ksv_acc``
      - ``ksv_acc_pnr``
      - ``NumOpenRows`` 32 (256), ``ElemWidth`` 144 (256), core
@@ -151,7 +157,8 @@ Simulated configurations
 
 A configuration that is laid out must also be one that works, so each
 layout configuration has unit tests in ``make test``. The ``ksv_out`` and
-``ksv_regs`` testbenches are built with ``TB_LAYOUT`` and then place the
+``ksv_regs`` testbenches are built with ``TB_LAYOUT``, and the
+``ksv_gather`` testbench with ``GATHER_LAYOUT``, and then place the
 layout wrapper itself, and at the start they check that the wrapper binds
 the configuration the testbench expects. ``ksv_mont`` and ``ksv_small`` are
 laid out without a wrapper, so their testbenches are built at the layout
@@ -210,11 +217,27 @@ and for the galois tests also from vectors that galois computes.
      - the cases of the full build, with jobs and context writes on
        contexts 0 and 1. The sweep expects ``CAPS.NUM_CONTEXTS`` to read 2
        and the registers of contexts 2 and 3 to answer as holes
+   * - ``ksv_gather``
+     - ``NumTags`` 64, ``WitnessCacheLines`` 512, ``ElemWidth`` 33,
+       128-bit beat, full build
+     - ``gather_layout_random``, ``_errors``, ``_duplicate``,
+       ``_merge_half``, ``_window``, ``_fill_random``, ``_fill_errors``,
+       ``_fill_cache``
+     - the cases of the full build against a memory model of 8-byte element
+       slots, with noise in the slot bits above 33, in the beat bits above
+       128 and in the coefficient and fill value bits above 33
+   * - ``ksv_gather``
+     - the same fields on the 512-bit beat, with and without the cache,
+       not laid out
+     - ``gather_wide_random``, ``_errors``, ``_merge_half``,
+       ``_fill_random``, ``_fill_cache``, ``gather_wide_lite_random``,
+       ``_errors``, ``_fill_random``
+     - eight slots per beat, so the line and element selects that the
+       layout's one-line beat does not have
 
 The other units are simulated in their layout configurations by builds of
 their own testbenches: ``struct_bursts8`` (``StructBursts`` 8),
-``ksv_coef_lines128`` (``CoefLines`` 128), ``gather_layout`` and
-``acc_layout``.
+``ksv_coef_lines128`` (``CoefLines`` 128) and ``acc_layout``.
 
 Not simulated:
 
@@ -338,7 +361,8 @@ the reset pins are timed. They are not sign-off figures.
      - 71,050 / 49
      - clock tree (``4_1_cts``)
      - +568.19 / +20.03
-     - stopped in global routing
+     - stopped in global routing, at the earlier configuration (16 tags
+       at full element width)
    * - ``ksv_acc``
      - 60,906 / 55
      - clock tree (``4_1_cts``)
@@ -382,6 +406,25 @@ at 2.2 GB there. The kernel stopped its detailed router at 13.7 GB when
 memory ran out, at 10% of the first pass. Its hold repair had reached
 +0.18 ps before global routing, and the reroute of its 295 buffers took
 hold back to -8.85 ps at 8 endpoints, which led to the 20 ps margin.
+
+The ``ksv_gather`` layout configuration stays above 40,000 cells. Its
+synthesis step (the flow target ``synth`` of ``make pnr UNIT=ksv_gather``,
+run alone) gives 47,315 cells with 6 ``fakeregfile_128x64`` and 8
+``fakeregfile_64x64`` macros, against 76,534 cells and 49 macros for the
+earlier configuration of 16 tags at full element width on the same step.
+Other sizes that keep every RAM in its kind do no better. At 64 tags
+``ElemWidth`` 34 gives 47,237 and 48 gives 50,586, and 32 tags at
+``ElemWidth`` 96, the smallest width that keeps the Montgomery context in
+macros there, gives 56,303 cells with the small-path context in flops. The
+per-tag state, the 64-deep ready and merge queues and the 16-entry fill
+buffer remain, and no field makes them smaller. The same step with the
+hierarchy kept (``KSV_HIERARCHICAL=1``) gives 49,985 cells, of which
+``ksv_gather_tags`` has 12,274, the ``ksv_mont`` dispatcher 12,223, the
+``ksv_small`` dispatcher 10,885, ``ksv_gather_lookup`` 6,248 with its two
+RAMs, the logic of ``ksv_gather`` itself 4,345 and ``ksv_gather_fill``
+3,756. Each of these modules can be laid out alone from the same config and
+SDC. The present configuration has not been laid out, and its timing has
+not been measured.
 
 The synthesis step of the ``ksv_out`` layout configuration gives 38,814
 cells with 27 ``fakeregfile_32x46`` macros. The 39 macros of the table of

@@ -43,7 +43,7 @@ module ksv_gather_pnr
     ksv_cfg_t cfg = build_cfg;
     cfg.NumTags = 64;
     cfg.WitnessCacheLines = 512;
-    cfg.ElemWidth = 48;
+    cfg.ElemWidth = 33;
     return cfg;
   endfunction
 

@@ -10,11 +10,11 @@ module ksv_gather_tb;
 `ifdef GATHER_LAYOUT
     cfg.NumTags = 64;
     cfg.WitnessCacheLines = 512;
-    cfg.ElemWidth = 48;
+    cfg.ElemWidth = 33;
 `elsif GATHER_WIDE
     cfg.NumTags = 64;
     cfg.WitnessCacheLines = 512;
-    cfg.ElemWidth = 48;
+    cfg.ElemWidth = 33;
 `endif
     return cfg;
   endfunction

@@ -155,7 +155,8 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 
 The other units have not passed layout (see known issues). Their layout
 configurations change these fields of the full build's configuration:
-`ksv_gather` `NumTags` 16 and `WitnessCacheLines` 512, `ksv_acc` `NumOpenRows` 32 and
+`ksv_gather` `NumTags` 64, `WitnessCacheLines` 512 and `ElemWidth` 33 with a
+128-bit read beat, `ksv_acc` `NumOpenRows` 32 and
 `ElemWidth` 144, `ksv_out` `OutDepth` 16 and `ElemWidth` 32, `ksv_struct`
 `StructBursts` 8 and `ksv_coef` `CoefLines` 128.
 
@@ -222,11 +223,14 @@ is reported and does not fail `make test`.
   running at 13.6 GB when these figures were taken. `ksv_gather` and `ksv_acc` were stopped in global routing, after the
   clock tree at +568 and +39 ps setup and +20 ps hold, and `ksv_struct` and
   `ksv_coef` in global placement, to leave memory for the routers. An
-  earlier `ksv_gather` router was stopped by the kernel at 13.7 GB. No
-  configuration field takes `ksv_gather`, `ksv_acc`, `ksv_struct` or
-  `ksv_coef` below about 48,000 cells after synthesis (51,177, 48,570,
-  67,279 and 88,708), because their beat and element datapaths have fixed
-  widths. The +39 ps setup margin of `ksv_acc` after the clock tree is thin
+  earlier `ksv_gather` router was stopped by the kernel at 13.7 GB. These
+  `ksv_gather` runs were of its earlier layout configuration (16 tags at
+  full element width). No configuration field takes `ksv_acc`, `ksv_struct`
+  or `ksv_coef` below about 48,000 cells after synthesis (48,570, 67,279 and
+  88,708), because their beat and element datapaths have fixed widths. The
+  present `ksv_gather` layout configuration, the smallest that keeps every
+  RAM of the unit in its kind of part, synthesizes to 47,315 cells, above
+  the 40,000 up to which a block is laid out whole (`doc/layout.rst`). The +39 ps setup margin of `ksv_acc` after the clock tree is thin
   and its worst path has not been examined.
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
@@ -236,8 +240,7 @@ is reported and does not fail `make test`.
   `ksv_struct` is tested at 8 and 16 burst slots and `ksv_coef` at 32 and 256
   sets, and the time-0 checks of an illegal size never fire in a test. At 8
   slots each pointer stream of `ksv_struct` holds one slot, and its rate
-  there is not measured. The `ksv_gather` layout configuration puts the
-  small-path context RAM (16 x 66) in flops where the full build has macros.
+  there is not measured.
   The layout configurations of `ksv_mont` (`ElemWidth` 32), `ksv_small`
   (`ElemWidth` 48), `ksv_out` (full and lite) and `ksv_regs` run only in
   their unit testbenches (the `mont_w32_`, `ksv_small_layout_`,
