@@ -412,18 +412,19 @@ synthesis step (the flow target ``synth`` of ``make pnr UNIT=ksv_gather``,
 run alone) gives 47,315 cells with 6 ``fakeregfile_128x64`` and 8
 ``fakeregfile_64x64`` macros, against 76,534 cells and 49 macros for the
 earlier configuration of 16 tags at full element width on the same step.
-Other sizes that keep every RAM in its kind do no better. At 64 tags
-``ElemWidth`` 34 gives 47,237 and 48 gives 50,586, and 32 tags at
-``ElemWidth`` 96, the smallest width that keeps the Montgomery context in
-macros there, gives 56,303 cells with the small-path context in flops. The
-per-tag state, the 64-deep ready and merge queues and the 16-entry fill
-buffer remain, and no field makes them smaller. The same step with the
+Other sizes do no better. At 64 tags ``ElemWidth`` 34 gives 47,237 cells
+(the 78 fewer are within the spread of the mapping) and 48 gives 50,586.
+32 tags at ``ElemWidth`` 96, just above the 94 bits that the Montgomery
+context needs there to stay in macros, gives 56,303 cells, because the
+small-path context (32 x 66) goes to flops. The per-tag state, the 64-deep
+ready and merge queues and the 16-entry fill buffer remain, and no field
+makes them smaller. The same step with the
 hierarchy kept (``KSV_HIERARCHICAL=1``) gives 49,985 cells, of which
 ``ksv_gather_tags`` has 12,274, the ``ksv_mont`` dispatcher 12,223, the
 ``ksv_small`` dispatcher 10,885, ``ksv_gather_lookup`` 6,248 with its two
 RAMs, the logic of ``ksv_gather`` itself 4,345 and ``ksv_gather_fill``
-3,756. Each of these modules can be laid out alone from the same config and
-SDC. The present configuration has not been laid out, and its timing has
+3,756. Each is below 40,000 cells, so each could be laid out alone from the
+same config and SDC. The present configuration has not been laid out, and its timing has
 not been measured.
 
 The synthesis step of the ``ksv_out`` layout configuration gives 38,814

@@ -230,8 +230,9 @@ is reported and does not fail `make test`.
   88,708), because their beat and element datapaths have fixed widths. The
   present `ksv_gather` layout configuration, the smallest that keeps every
   RAM of the unit in its kind of part, synthesizes to 47,315 cells, above
-  the 40,000 up to which a block is laid out whole (`doc/layout.rst`). The +39 ps setup margin of `ksv_acc` after the clock tree is thin
-  and its worst path has not been examined.
+  the 40,000 up to which a block is laid out whole (`doc/layout.rst`). The
+  +39 ps setup margin of `ksv_acc` after the clock tree is thin and its
+  worst path has not been examined.
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
   add, so the carry select between pieces is not laid out. It first appears
