@@ -661,9 +661,14 @@ build, on the same write address, and +711.7 ps in the lite build
 (``doc/synthesis.rst``).
 
 With the fill pairing in place we ran ``make synth UNIT=ksv_gather
-BUILD=full`` and ``BUILD=lite`` once each on a shared machine. The RTL of
-those runs differs from the present RTL only in one comment and the line
-wrap of one assertion.
+BUILD=full`` and ``BUILD=lite`` once each on a shared machine. The full
+build was run again on the present RTL, whose element and beat widths follow
+the configuration, and the table gives that run. The earlier run had given
+222,664 cells with the same worst path and slack and +30.1 ps of hold. The
+lite row is from the earlier RTL and was not repeated. Read into Yosys
+(``proc``, ``flatten``, ``opt -full``, ``wreduce``, ``stat``), the present
+RTL gives the same word-level cells as the earlier one in the full build,
+and one more inverter in the lite build.
 
 .. list-table::
    :header-rows: 1
@@ -675,12 +680,12 @@ wrap of one assertion.
      - worst setup path
      - hold slack, BC
    * - full
-     - 222,664
+     - 223,107
      - 118
      - +316.0 ps
      - return line register to the write address of the cache data RAM,
        as before
-     - +30.1 ps
+     - +30.2 ps
    * - lite
      - 98,581
      - 30
