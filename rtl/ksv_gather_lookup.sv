@@ -182,8 +182,8 @@ module ksv_gather_lookup
 
   assign issue_o         = alloc_o && need_read;
   assign issue_size_o    = (miss && s1_pair_q) ? SizeLine : SizeElem;
-  assign issue_addr_o    = addr_t'({s1_addr_hi_q, (miss && s1_pair_q) ? 1'b0 : s1_entry_q.column[0]})
-                           << ElemOffBits;
+  assign issue_addr_o    = addr_t'({s1_addr_hi_q, (miss && s1_pair_q) ? 1'b0 :
+                                                   s1_entry_q.column[0]}) << ElemOffBits;
 
   assign hit_valid_o[0]  = hit && !s1_entry_q.is_table;
   assign hit_valid_o[1]  = hit && s1_entry_q.is_table;

@@ -492,7 +492,7 @@ module ksv_gather_tb;
         if (axi_req.ar.size != SizeElem && axi_req.ar.size != SizeLine) begin
           fail($sformatf("ARSIZE %0d, not %0d or %0d", axi_req.ar.size, SizeElem, SizeLine));
         end
-        if (Cfg.WitnessCache == 1'b0 && axi_req.ar.size != SizeElem) fail("line read without cache");
+        if (!Cfg.WitnessCache && axi_req.ar.size != SizeElem) fail("line read without cache");
         if ((axi_req.ar.addr & ((64'd1 << axi_req.ar.size) - 1)) != 0) fail("ARADDR unaligned");
         if (axi_req.ar.addr < job.desc.witness_base ||
             axi_req.ar.addr + (64'd1 << axi_req.ar.size) > end_addr) begin
@@ -784,7 +784,8 @@ module ksv_gather_tb;
           end
         end else begin
           key = pair_key(centry.row, centry.matrix, centry.is_table,
-                         centry.is_table ? field(centry.coef) : centry.coef, element(centry.column));
+                         centry.is_table ? field(centry.coef) : centry.coef,
+                         element(centry.column));
           if (expected.exists(key)) expected[key]++;
           else expected[key] = 1;
         end
