@@ -661,14 +661,16 @@ build, on the same write address, and +711.7 ps in the lite build
 (``doc/synthesis.rst``).
 
 With the fill pairing in place we ran ``make synth UNIT=ksv_gather
-BUILD=full`` and ``BUILD=lite`` once each on a shared machine. The full
-build was run again on the present RTL, whose element and beat widths follow
-the configuration, and the table gives that run. The earlier run had given
-222,664 cells with the same worst path and slack and +30.1 ps of hold. The
-lite row is from the earlier RTL and was not repeated. Read into Yosys
-(``proc``, ``flatten``, ``opt -full``, ``wreduce``, ``stat``), the present
-RTL gives the same word-level cells as the earlier one in the full build,
-and one more inverter in the lite build.
+BUILD=full`` and ``BUILD=lite`` once each on a shared machine, and again
+on the present RTL, whose element and beat widths follow the configuration.
+The table gives the second runs. The first had given 222,664 cells, the
+same worst path and slack and +30.1 ps of hold in the full build, and
+98,581 cells and +769.7 ps on the same path in the lite build. Read into
+Yosys (``proc``, ``flatten``, ``opt -full``, ``wreduce``, ``stat``), the
+present RTL gives the same word-level cells as the earlier one in the full
+build, and one more inverter in the lite build, so we take the 1,805 more
+cells and 35 ps less slack of the lite build to come from the mapping. We
+have not examined them further.
 
 .. list-table::
    :header-rows: 1
@@ -687,9 +689,9 @@ and one more inverter in the lite build.
        as before
      - +30.2 ps
    * - lite
-     - 98,581
+     - 100,386
      - 30
-     - +769.7 ps
+     - +735.0 ps
      - ready queue read pointer of the ``ksv_mont`` dispatcher through the
        per-tag fill select into the dispatch register
      - +13.8 ps

@@ -127,7 +127,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | `ksv_coef` | both | 142,786 | 4 | +883 ps | `make synth UNIT=ksv_coef BUILD=full` |
 | `ksv_acc` | both | 126,963 | 60 | +679 ps (128 open rows, see known issues) | `make synth UNIT=ksv_acc BUILD=full` |
 | `ksv_gather` | full | 223,107 | 118 | +316 ps | `make synth UNIT=ksv_gather BUILD=full` |
-| `ksv_gather` | lite | 98,581 | 30 | +770 ps | `make synth UNIT=ksv_gather BUILD=lite` |
+| `ksv_gather` | lite | 100,386 | 30 | +735 ps | `make synth UNIT=ksv_gather BUILD=lite` |
 | `ksv_small` | both | 115,132 | 0 | +353 ps | `make synth UNIT=ksv_small BUILD=full` |
 | `ksv_mont` | both | 563,903 | 0 | +853 ps | `make synth UNIT=ksv_mont BUILD=lite` |
 | `ksv_out` | full | 571,390 | 44 | +755 ps | `make synth UNIT=ksv_out BUILD=full` |
@@ -193,10 +193,8 @@ is reported and does not fail `make test`.
   word-level cells for `ksv_acc_lanes` at 256 slots against 13,877 at 128, so
   no cone grows faster than the ring, and what slows the mapping has not been
   found. The `ksv_struct` row is for
-  the full build only, because the lite run was not repeated. The
-  `ksv_gather` lite row is for the RTL before its element and beat widths
-  followed the configuration (`doc/ksv_gather.rst`). The other rows are for
-  the present RTL.
+  the full build only, because the lite run was not repeated. The other rows
+  are for the present RTL.
 - The hierarchical runs rely on the slang frontend's instance caching, which
   the frontend marks experimental, to share one module among the stages of a
   multiplier. A random simulation of the shared stage against its RTL, a
