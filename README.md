@@ -126,8 +126,8 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | `ksv_struct` | full | 71,799 | 36 | +858 ps | `make synth UNIT=ksv_struct BUILD=full` |
 | `ksv_coef` | both | 142,786 | 4 | +883 ps | `make synth UNIT=ksv_coef BUILD=full` |
 | `ksv_acc` | both | 126,963 | 60 | +679 ps (128 open rows, see known issues) | `make synth UNIT=ksv_acc BUILD=full` |
-| `ksv_gather` | full | 222,664 | 118 | +316 ps | `make synth UNIT=ksv_gather BUILD=full` |
-| `ksv_gather` | lite | 98,581 | 30 | +770 ps | `make synth UNIT=ksv_gather BUILD=lite` |
+| `ksv_gather` | full | 223,107 | 118 | +316 ps | `make synth UNIT=ksv_gather BUILD=full` |
+| `ksv_gather` | lite | 100,386 | 30 | +735 ps | `make synth UNIT=ksv_gather BUILD=lite` |
 | `ksv_small` | both | 115,132 | 0 | +353 ps | `make synth UNIT=ksv_small BUILD=full` |
 | `ksv_mont` | both | 563,903 | 0 | +853 ps | `make synth UNIT=ksv_mont BUILD=lite` |
 | `ksv_out` | full | 571,390 | 44 | +755 ps | `make synth UNIT=ksv_out BUILD=full` |
@@ -155,7 +155,8 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 
 The other units have not passed layout (see known issues). Their layout
 configurations change these fields of the full build's configuration:
-`ksv_gather` `NumTags` 16 and `WitnessCacheLines` 512, `ksv_acc` `NumOpenRows` 32 and
+`ksv_gather` `NumTags` 64, `WitnessCacheLines` 512 and `ElemWidth` 33 with a
+128-bit read beat, `ksv_acc` `NumOpenRows` 32 and
 `ElemWidth` 144, `ksv_out` `OutDepth` 64 and `ElemWidth` 32, `ksv_struct`
 `StructBursts` 8, `NumOpenRows` 64 and a 128-bit port 0 beat, and `ksv_coef`
 `CoefLines` 128.
@@ -223,13 +224,17 @@ is reported and does not fail `make test`.
   synthesizes to 18,630 cells and has not been laid out. `ksv_gather` and `ksv_acc` were stopped in global routing, after the
   clock tree at +568 and +39 ps setup and +20 ps hold, and `ksv_struct` and
   `ksv_coef` in global placement, to leave memory for the routers. An
-  earlier `ksv_gather` router was stopped by the kernel at 13.7 GB. No
-  configuration field takes `ksv_gather`, `ksv_acc` or `ksv_coef` below
-  about 48,000 cells after synthesis (51,177, 48,570 and 88,708), because
-  their beat and element datapaths have fixed widths. The `ksv_struct`
-  layout configuration with its 128-bit beat synthesizes to 39,276 cells,
-  724 below the limit, and has not been laid out. The +39 ps setup margin of `ksv_acc` after the clock tree is thin
-  and its worst path has not been examined.
+  earlier `ksv_gather` router was stopped by the kernel at 13.7 GB. These
+  `ksv_gather` runs were of its earlier layout configuration (16 tags at
+  full element width). No configuration field takes `ksv_acc` or `ksv_coef`
+  below about 48,000 cells after synthesis (48,570 and 88,708), because
+  their element datapaths had fixed widths. The present `ksv_gather` layout
+  configuration, the smallest that keeps every RAM of the unit in its kind
+  of part, synthesizes to 47,315 cells, above the 40,000 up to which a block
+  is laid out whole (`doc/layout.rst`). The `ksv_struct` layout
+  configuration with its 128-bit beat synthesizes to 39,276 cells, and has
+  not been laid out. The +39 ps setup margin of `ksv_acc` after the clock
+  tree is thin and its worst path has not been examined.
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
   add, so the carry select between pieces is not laid out. It first appears
