@@ -42,6 +42,22 @@ module ksv_coef
   localparam int unsigned LookupDepth = 4;
   localparam int unsigned LookupCountBits = $clog2(LookupDepth + 1);
   localparam int unsigned HoldMax = Cfg.NumTags + HoldSlack;
+  localparam int unsigned ElemWidth = Cfg.ElemWidth;
+  localparam int unsigned BeatBits = $bits(axi_rsp_i.r.data);
+
+  typedef logic [ElemWidth-1:0] coef_t;
+
+  // Entry on its way out, with the element at the width of the unit
+  typedef struct packed {
+    row_t      row;
+    matrix_e   matrix;
+    col_t      column;
+    logic      is_table;
+    logic      pending;
+    fill_idx_t fill;
+    logic      fill_gen;
+    coef_t     coef;
+  } coef_out_t;
 
   // CACHE SIZE
   if (!lines_legal(Cfg.CoefLines)) begin : gen_bad_lines
@@ -52,6 +68,18 @@ module ksv_coef
         CoefWays,
         MinSets,
         MaxSets
+    );
+  end
+
+  // ELEMENT AND BEAT WIDTHS
+  if (!elem_legal(ElemWidth, BeatBits)) begin : gen_bad_width
+    $fatal(
+        1,
+        "ElemWidth is %0d with a %0d-bit beat, legal widths are %0d to %0d in a power-of-two beat",
+        ElemWidth,
+        BeatBits,
+        MinElemWidth,
+        ElemBits
     );
   end
 
@@ -87,7 +115,7 @@ module ksv_coef
   logic                             fill_stall;
   logic                             wr_req;
   table_idx_t                       wr_index;
-  elem_t                            wr_data;
+  coef_t                            wr_data;
   logic                             wr_done;
   logic                             range_err;
   row_t                             range_err_row;
@@ -98,7 +126,7 @@ module ksv_coef
   logic                             s2_is_table;
   table_idx_t                       s2_index;
   logic                             s2_hit;
-  elem_t                            s2_coef;
+  coef_t                            s2_coef;
   addr_t                            s2_addr;
   logic                             lookup_busy;
 
@@ -106,7 +134,8 @@ module ksv_coef
 
   ksv_coef_lookup #(
       .OutCountBits(LookupCountBits),
-      .Sets        (coef_sets(Cfg.CoefLines))
+      .Sets        (coef_sets(Cfg.CoefLines)),
+      .ElemWidth   (ElemWidth)
   ) u_lookup (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -137,18 +166,18 @@ module ksv_coef
   );
 
   // LOOKUP OUTCOME
-  logic        s2_killed;
-  logic        s2_live;
-  logic        miss_valid;
-  logic        bypass;
-  elem_t       bypass_data;
-  logic        pending;
-  fill_id_t    pending_id;
-  logic        pending_gen;
-  logic        fill_drop;
-  ksv_centry_t lookup_out;
-  logic        lookup_push;
-  logic        lookup_fifo_ready;
+  logic      s2_killed;
+  logic      s2_live;
+  logic      miss_valid;
+  logic      bypass;
+  coef_t     bypass_data;
+  logic      pending;
+  fill_id_t  pending_id;
+  logic      pending_gen;
+  logic      fill_drop;
+  coef_out_t lookup_out;
+  logic      lookup_push;
+  logic      lookup_fifo_ready;
 
   assign s2_killed   = s2_entry.row >= kill_row_i;
   assign s2_live     = s2_valid && !s2_killed;
@@ -173,12 +202,12 @@ module ksv_coef
     end
   end
 
-  ksv_centry_t lookup_head;
-  logic        lookup_head_valid;
-  logic        lookup_head_ready;
+  coef_out_t lookup_head;
+  logic      lookup_head_valid;
+  logic      lookup_head_ready;
 
   ksv_fifo #(
-      .T    (ksv_centry_t),
+      .T    (coef_out_t),
       .Depth(LookupDepth)
   ) u_lookup_fifo (
       .clk_i      (clk_i),
@@ -204,7 +233,9 @@ module ksv_coef
   status_e fill_err_code;
 
   ksv_coef_fill #(
-      .HoldMax(HoldMax)
+      .HoldMax  (HoldMax),
+      .ElemWidth(ElemWidth),
+      .BeatBits (BeatBits)
   ) u_fill (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -239,7 +270,10 @@ module ksv_coef
       .ar_o          (ar),
       .ar_valid_o    (ar_valid),
       .ar_ready_i    (axi_rsp_i.ar_ready),
-      .r_i           (axi_rsp_i.r),
+      .r_id_i        (axi_rsp_i.r.id),
+      .r_data_i      (axi_rsp_i.r.data),
+      .r_resp_i      (axi_rsp_i.r.resp),
+      .r_last_i      (axi_rsp_i.r.last),
       .r_valid_i     (axi_rsp_i.r_valid),
       .busy_o        (fill_busy),
       .err_valid_o   (fill_err_valid),
@@ -259,10 +293,11 @@ module ksv_coef
   // A head for a killed row or for a failed fill is dropped here. A dropped
   // pending entry gives its hold on the fill register back, because ksv_gather
   // never sees it and so never releases it.
-  logic head_killed;
-  logic head_drop;
-  logic out_slice_ready;
-  logic out_slice_busy;
+  logic      head_killed;
+  logic      head_drop;
+  logic      out_slice_ready;
+  logic      out_slice_busy;
+  coef_out_t out_entry;
 
   assign head_killed       = lookup_head.row >= kill_row_i;
   assign head_drop         = head_killed || (lookup_head.pending && head_failed);
@@ -270,17 +305,30 @@ module ksv_coef
   assign lookup_head_ready = lookup_head_valid && (out_slice_ready || head_drop);
 
   ksv_reg_slice #(
-      .T(ksv_centry_t)
+      .T(coef_out_t)
   ) u_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_i       (lookup_head),
       .in_valid_i (lookup_head_valid && !head_drop),
       .in_ready_o (out_slice_ready),
-      .out_o      (centry_o),
+      .out_o      (out_entry),
       .out_valid_o(centry_valid_o),
       .out_ready_i(centry_ready_i)
   );
+
+  // The element bits above ElemWidth leave as zero
+  always_comb begin
+    centry_o          = '0;
+    centry_o.row      = out_entry.row;
+    centry_o.matrix   = out_entry.matrix;
+    centry_o.column   = out_entry.column;
+    centry_o.is_table = out_entry.is_table;
+    centry_o.pending  = out_entry.pending;
+    centry_o.fill     = out_entry.fill;
+    centry_o.fill_gen = out_entry.fill_gen;
+    centry_o.coef     = ElemBits'(out_entry.coef);
+  end
 
   assign out_slice_busy = centry_valid_o;
 
@@ -348,6 +396,10 @@ module ksv_coef
     assert (lines_legal(Cfg.CoefLines))
     else $fatal(1, "CoefLines is %0d, which is not legal", Cfg.CoefLines);
 
+  initial
+    assert (elem_legal(ElemWidth, BeatBits))
+    else $fatal(1, "ElemWidth %0d with a %0d-bit beat is not legal", ElemWidth, BeatBits);
+
   property p_entry_stable;
     @(posedge clk_i) disable iff (!rst_ni)
       entry_valid_i && !entry_ready_o |=> entry_valid_i && $stable(
@@ -406,12 +458,12 @@ module ksv_coef
 
   // Lookup order: entries leave the FIFO head in the order S2 pushed them, and
   // the ones not dropped there reach centry_o in the same order.
-  ksv_centry_t pushed_q     [$];
-  ksv_centry_t passed_q     [$];
-  ksv_centry_t pushed_front;
-  ksv_centry_t passed_front;
-  logic        pushed_empty;
-  logic        passed_empty;
+  coef_out_t pushed_q     [$];
+  coef_out_t passed_q     [$];
+  coef_out_t pushed_front;
+  coef_out_t passed_front;
+  logic      pushed_empty;
+  logic      passed_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -448,7 +500,7 @@ module ksv_coef
 
   property p_lookup_order;
     @(posedge clk_i) disable iff (!rst_ni)
-      centry_valid_o |-> !passed_empty && (centry_o == passed_front);
+      centry_valid_o |-> !passed_empty && (out_entry == passed_front);
   endproperty
   assert property (p_lookup_order);
 `endif

@@ -3,24 +3,26 @@ module ksv_coef_fill
   import ksv_pkg::*;
   import ksv_coef_pkg::*;
 #(
-    parameter  int unsigned HoldMax  = 320,
-    localparam int unsigned HoldBits = $clog2(HoldMax + 1)
+    parameter  int unsigned HoldMax   = 320,
+    parameter  int unsigned ElemWidth = ElemBits,
+    parameter  int unsigned BeatBits  = AxiDataBits,
+    localparam int unsigned HoldBits  = $clog2(HoldMax + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic       miss_valid_i,
-    input  logic       miss_any_i,
-    input  table_idx_t miss_index_i,
-    input  row_t       miss_row_i,
-    input  addr_t      miss_addr_i,
-    output logic       bypass_o,
-    output elem_t      bypass_data_o,
-    output logic       pending_o,
-    output fill_id_t   pending_id_o,
-    output logic       pending_gen_o,
-    output logic       drop_o,
-    output logic       stall_o,
+    input  logic                       miss_valid_i,
+    input  logic                       miss_any_i,
+    input  table_idx_t                 miss_index_i,
+    input  row_t                       miss_row_i,
+    input  addr_t                      miss_addr_i,
+    output logic                       bypass_o,
+    output logic       [ElemWidth-1:0] bypass_data_o,
+    output logic                       pending_o,
+    output fill_id_t                   pending_id_o,
+    output logic                       pending_gen_o,
+    output logic                       drop_o,
+    output logic                       stall_o,
 
     input logic       s1_table_i,
     input table_idx_t s1_index_i,
@@ -38,16 +40,19 @@ module ksv_coef_fill
     output ksv_fill_result_t result_o,
     output logic             result_valid_o,
 
-    output logic       wr_req_o,
-    output table_idx_t wr_index_o,
-    output elem_t      wr_data_o,
-    input  logic       wr_done_i,
+    output logic                       wr_req_o,
+    output table_idx_t                 wr_index_o,
+    output logic       [ElemWidth-1:0] wr_data_o,
+    input  logic                       wr_done_i,
 
-    output axi_ar_t ar_o,
-    output logic    ar_valid_o,
-    input  logic    ar_ready_i,
-    input  axi_r_t  r_i,
-    input  logic    r_valid_i,
+    output axi_ar_t                 ar_o,
+    output logic                    ar_valid_o,
+    input  logic                    ar_ready_i,
+    input  logic    [AxiIdBits-1:0] r_id_i,
+    input  logic    [ BeatBits-1:0] r_data_i,
+    input  logic    [          1:0] r_resp_i,
+    input  logic                    r_last_i,
+    input  logic                    r_valid_i,
 
     output logic    busy_o,
     output logic    err_valid_o,
@@ -55,11 +60,21 @@ module ksv_coef_fill
     output status_e err_code_o
 );
 
+  // ELEMENT LANES
+  // The element sits in the beat at its byte offset, in a slot of its read size
+  localparam int unsigned ElemShift = elem_shift(ElemWidth);
+  localparam int unsigned ElemSlot = 8 << ElemShift;
+  localparam int unsigned LaneBits = $clog2(BeatBits / ElemSlot);
+  localparam int unsigned LaneWidth = (LaneBits > 0) ? LaneBits : 1;
+
+  typedef logic [ElemWidth-1:0] coef_t;
+  typedef logic [LaneWidth-1:0] lane_t;
+
   // FILL REGISTERS
   fill_state_e                state_q        [NumCoefFills];
   table_idx_t                 index_q        [NumCoefFills];
-  elem_t                      data_q         [NumCoefFills];
-  logic                       lane_q         [NumCoefFills];
+  coef_t                      data_q         [NumCoefFills];
+  lane_t                      lane_q         [NumCoefFills];
   logic                       gen_q          [NumCoefFills];
   row_t                       min_row_q      [NumCoefFills];
   logic        [HoldBits-1:0] count_q        [NumCoefFills];  // entries holding the number
@@ -73,10 +88,17 @@ module ksv_coef_fill
   fill_id_t                   ret_id_q;
   logic                       ret_err_q;
   logic                       ret_decerr_q;
-  elem_t                      ret_data_q;
+  coef_t                      ret_data_q;
   fill_id_t                   r_fill;
+  lane_t                      miss_lane;
 
-  assign r_fill = r_i.id[FillBits-1:0];
+  assign r_fill = r_id_i[FillBits-1:0];
+
+  if (LaneBits > 0) begin : gen_lanes
+    assign miss_lane = miss_addr_i[ElemShift+:LaneBits];
+  end else begin : gen_one_lane
+    assign miss_lane = '0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -89,9 +111,9 @@ module ksv_coef_fill
   always_ff @(posedge clk_i) begin
     if (r_valid_i) begin
       ret_id_q     <= r_fill;
-      ret_err_q    <= r_i.resp[1];
-      ret_decerr_q <= (r_i.resp == AxiRespDecerr);
-      ret_data_q   <= lane_q[r_fill] ? r_i.data[ElemBits+:ElemBits] : r_i.data[0+:ElemBits];
+      ret_err_q    <= r_resp_i[1];
+      ret_decerr_q <= (r_resp_i == AxiRespDecerr);
+      ret_data_q   <= r_data_i[ElemSlot*lane_q[r_fill]+:ElemWidth];
     end
   end
 
@@ -181,7 +203,7 @@ module ksv_coef_fill
     ar_new.id    = AxiIdBits'(CoefIdBase) + AxiIdBits'(alloc_id);
     ar_new.addr  = miss_addr_i;
     ar_new.len   = 8'd0;
-    ar_new.size  = 3'd5;
+    ar_new.size  = 3'(ElemShift);
     ar_new.burst = AxiBurstIncr;
   end
 
@@ -266,7 +288,7 @@ module ksv_coef_fill
       for (int fill = 0; fill < NumCoefFills; fill++) begin
         state_q[fill]         <= FillIdle;
         index_q[fill]         <= '0;
-        lane_q[fill]          <= 1'b0;
+        lane_q[fill]          <= '0;
         gen_q[fill]           <= 1'b0;
         min_row_q[fill]       <= '0;
         count_q[fill]         <= '0;
@@ -282,7 +304,7 @@ module ksv_coef_fill
             if (alloc && (alloc_id == FillBits'(fill))) begin
               state_q[fill]   <= FillPending;
               index_q[fill]   <= miss_index_i;
-              lane_q[fill]    <= miss_addr_i[5];
+              lane_q[fill]    <= miss_lane;
               gen_q[fill]     <= !gen_q[fill];
               min_row_q[fill] <= miss_row_i;
             end
@@ -346,7 +368,12 @@ module ksv_coef_fill
 
   always_ff @(posedge clk_i) begin
     if (ret_valid_q) begin
-      result_q <= '{fill: ret_id_q, gen: gen_q[ret_id_q], failed: ret_err_q, value: ret_data_q};
+      result_q <= '{
+          fill: ret_id_q,
+          gen: gen_q[ret_id_q],
+          failed: ret_err_q,
+          value: ElemBits'(ret_data_q)
+      };
     end
   end
 
@@ -452,8 +479,8 @@ module ksv_coef_fill
   property p_r_expected;
     @(posedge clk_i) disable iff (!rst_ni)
       r_valid_i |-> in_flight_q[r_fill] && (state_q[r_fill] == FillPending)
-                 && (r_i.id >= AxiIdBits'(CoefIdBase))
-                 && (r_i.id < AxiIdBits'(CoefIdBase + NumCoefFills)) && r_i.last;
+                 && (r_id_i >= AxiIdBits'(CoefIdBase))
+                 && (r_id_i < AxiIdBits'(CoefIdBase + NumCoefFills)) && r_last_i;
   endproperty
   assert property (p_r_expected);
 

@@ -5,6 +5,7 @@ module ksv_coef_lookup
 #(
     parameter  int unsigned OutCountBits = 3,
     parameter  int unsigned Sets         = 256,
+    parameter  int unsigned ElemWidth    = ElemBits,
     localparam int unsigned SetBits      = $clog2(Sets),
     localparam int unsigned CoefTagBits  = TableIdxBits - SetBits
 ) (
@@ -22,10 +23,10 @@ module ksv_coef_lookup
     input logic [OutCountBits-1:0] out_free_i,
     input logic                    hold_i,
 
-    input  logic       wr_req_i,
-    input  table_idx_t wr_index_i,
-    input  elem_t      wr_data_i,
-    output logic       wr_done_o,
+    input  logic                       wr_req_i,
+    input  table_idx_t                 wr_index_i,
+    input  logic       [ElemWidth-1:0] wr_data_i,
+    output logic                       wr_done_o,
 
     output logic range_err_o,
     output row_t range_err_row_o,
@@ -33,18 +34,19 @@ module ksv_coef_lookup
     output logic       s1_table_o,
     output table_idx_t s1_index_o,
 
-    output logic       s2_valid_o,
-    output coef_meta_t s2_entry_o,
-    output logic       s2_is_table_o,
-    output table_idx_t s2_index_o,
-    output logic       s2_hit_o,
-    output elem_t      s2_coef_o,
-    output addr_t      s2_addr_o,
-    output logic       busy_o
+    output logic                       s2_valid_o,
+    output coef_meta_t                 s2_entry_o,
+    output logic                       s2_is_table_o,
+    output table_idx_t                 s2_index_o,
+    output logic                       s2_hit_o,
+    output logic       [ElemWidth-1:0] s2_coef_o,
+    output addr_t                      s2_addr_o,
+    output logic                       busy_o
 );
 
   typedef logic [SetBits-1:0] set_t;
   typedef logic [CoefTagBits-1:0] tag_t;
+  typedef logic [ElemWidth-1:0] coef_t;
 
   function automatic set_t coef_set(table_idx_t index);
     return SetBits'(coef_fold(index, SetBits));
@@ -148,11 +150,11 @@ module ksv_coef_lookup
 
   // CACHE ARRAYS
   tag_t                     tag_rd       [CoefWays];
-  elem_t                    data_rd      [CoefWays];
+  coef_t                    data_rd      [CoefWays];
   logic      [CoefWays-1:0] s1_hit_way;
   logic                     s1_hit;
   coef_way_t                s1_hit_index;
-  elem_t                    s1_hit_data;
+  coef_t                    s1_hit_data;
 
   for (genvar way = 0; way < CoefWays; way++) begin : gen_way
     logic ram_en;
@@ -176,7 +178,7 @@ module ksv_coef_lookup
 
     ksv_ram_1rw #(
         .Depth(Sets),
-        .Width(ElemBits)
+        .Width(ElemWidth)
     ) u_data_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -268,9 +270,10 @@ module ksv_coef_lookup
   // STAGE 2
   coef_meta_t s2_entry_q;
   table_idx_t s2_index_q;
-  elem_t      s2_coef_q;
+  coef_t      s2_coef_q;
   // Fill address in two pieces, the index part in S1 and the carry in S2
-  localparam int unsigned AddrHighBits = AddrBits - TableIdxBits - 5;
+  localparam int unsigned ElemShift = elem_shift(ElemWidth);
+  localparam int unsigned AddrHighBits = AddrBits - TableIdxBits - ElemShift;
   logic [TableIdxBits:0] s2_addr_low_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,8 +292,8 @@ module ksv_coef_lookup
     if (s1_valid_q && !hold_i) begin
       s2_entry_q <= s1_entry_q;
       s2_index_q <= s1_index_q;
-      s2_coef_q <= s1_table_q ? s1_hit_data : elem_t'(signed'(s1_small_q));
-      s2_addr_low_q <= {1'b0, table_base_i[TableIdxBits+4:5]} + {1'b0, s1_index_q};
+      s2_coef_q <= s1_table_q ? s1_hit_data : coef_t'(signed'(s1_small_q));
+      s2_addr_low_q <= {1'b0, table_base_i[TableIdxBits+ElemShift-1:ElemShift]} + {1'b0, s1_index_q};
     end
   end
 
@@ -301,9 +304,9 @@ module ksv_coef_lookup
   assign s2_hit_o = s2_hit_q;
   assign s2_coef_o = s2_coef_q;
   assign s2_addr_o = {
-    table_base_i[AddrBits-1:TableIdxBits+5] + AddrHighBits'(s2_addr_low_q[TableIdxBits]),
+    table_base_i[AddrBits-1:TableIdxBits+ElemShift] + AddrHighBits'(s2_addr_low_q[TableIdxBits]),
     s2_addr_low_q[TableIdxBits-1:0],
-    table_base_i[4:0]
+    table_base_i[ElemShift-1:0]
   };
   assign busy_o = s1_valid_q || s2_valid_q;
 

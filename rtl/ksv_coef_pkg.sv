@@ -13,6 +13,10 @@ package ksv_coef_pkg;
   // FILL REGISTERS
   localparam int unsigned FillBits = FillIdxBits;
 
+  // ELEMENT WIDTH
+  // The narrowest element still holds a small coefficient with its sign bit.
+  localparam int unsigned MinElemWidth = SmallBits + 1;
+
   // Entries that can hold a fill number beyond the gather tags: the lookup FIFO,
   // the output slice and the queues of ksv_gather ahead of its tags
   localparam int unsigned HoldSlack = 64;
@@ -55,6 +59,17 @@ package ksv_coef_pkg;
     int unsigned sets = coef_sets(lines);
     return sets * CoefWays == lines && sets >= MinSets && sets <= MaxSets
         && (sets & (sets - 1)) == 0;
+  endfunction
+
+  // An element is read as ElemWidth / 8 bytes rounded up to a power of two, so
+  // ARSIZE and the element stride of the table are both this shift.
+  function automatic int unsigned elem_shift(int unsigned width);
+    return $clog2((width + 7) / 8);
+  endfunction
+
+  function automatic bit elem_legal(int unsigned width, int unsigned beat_bits);
+    return width >= MinElemWidth && width <= ElemBits && beat_bits >= (8 << elem_shift(width)) &&
+        (beat_bits & (beat_bits - 1)) == 0;
   endfunction
 
   // XOR fold of the table index onto the set index: index bit b lands on set bit

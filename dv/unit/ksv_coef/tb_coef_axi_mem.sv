@@ -2,7 +2,9 @@
 module tb_coef_axi_mem
   import ksv_pkg::*;
   import tb_coef_pkg::*;
-(
+#(
+    parameter int unsigned ElemShift = 5  // log2 of the element stride in bytes
+) (
     input  logic        clk_i,
     input  logic        rst_ni,
     input  axi_rd_req_t req_i,
@@ -11,6 +13,9 @@ module tb_coef_axi_mem
     input  int unsigned table_len_i,
     input  int unsigned seed_i
 );
+
+  localparam int unsigned SlotBits = 8 << ElemShift;
+  localparam int unsigned Lanes = AxiDataBits / SlotBits;
 
   typedef struct {
     logic [AxiIdBits-1:0] id;
@@ -40,7 +45,7 @@ module tb_coef_axi_mem
   endfunction
 
   function automatic int unsigned index_of(addr_t addr);
-    return int'((addr - table_base_i) >> 5);
+    return int'((addr - table_base_i) >> ElemShift);
   endfunction
 
   function automatic bit is_held(int unsigned index);
@@ -68,16 +73,20 @@ module tb_coef_axi_mem
     $fatal(1, "axi model: %s", msg);
   endfunction
 
+  // Each element takes a slot of its read size. The slot bits above the element
+  // width keep the image's bits, which the unit must not pass on.
   function automatic logic [AxiDataBits-1:0] beat_of(addr_t addr);
     logic [AxiDataBits-1:0] beat;
     addr_t lane_addr;
-    for (int lane = 0; lane < 2; lane++) begin
-      lane_addr = {addr[AddrBits-1:6], 6'b0} + addr_t'(32 * lane);
+    elem_t slot;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_addr = {addr[AddrBits-1:6], 6'b0} + (addr_t'(lane) << ElemShift);
       if ((lane_addr >= table_base_i) && (index_of(lane_addr) < table_len_i)) begin
-        beat[ElemBits*lane+:ElemBits] = table_value(seed_i, index_of(lane_addr));
+        slot = table_value(seed_i, index_of(lane_addr));
       end else begin
-        beat[ElemBits*lane+:ElemBits] = filler_value(lane_addr);
+        slot = filler_value(lane_addr);
       end
+      beat[SlotBits*lane+:SlotBits] = slot[SlotBits-1:0];
     end
     return beat;
   endfunction
@@ -110,11 +119,13 @@ module tb_coef_axi_mem
         if (id_busy.exists(req_i.ar.id)) begin
           fail($sformatf("ARID %0d reused while in flight", req_i.ar.id));
         end
-        if ((req_i.ar.len != 0) || (req_i.ar.size != 3'd5) || (req_i.ar.burst != AxiBurstIncr)) begin
+        if ((req_i.ar.len != 0) || (req_i.ar.size != 3'(ElemShift))
+            || (req_i.ar.burst != AxiBurstIncr)) begin
           fail($sformatf(
                "bad AR len %0d size %0d burst %0d", req_i.ar.len, req_i.ar.size, req_i.ar.burst));
         end
-        if ((req_i.ar.addr < table_base_i) || (req_i.ar.addr[4:0] != 5'd0)) begin
+        if ((req_i.ar.addr < table_base_i)
+            || ((req_i.ar.addr & ((addr_t'(1) << ElemShift) - 1)) != '0)) begin
           fail($sformatf("ARADDR %h outside the table", req_i.ar.addr));
         end
         index = index_of(req_i.ar.addr);

@@ -56,15 +56,25 @@ package tb_coef_pkg;
     return value;
   endfunction
 
+  // The unit keeps the low width bits of an element and drives the rest to zero
+  function automatic elem_t at_width(elem_t value, int unsigned width);
+    elem_t mask;
+    mask = '1;
+    if (width < ElemBits) begin
+      mask = ~(mask << width);
+    end
+    return value & mask;
+  endfunction
+
   // Bit 30 is the sign of a small coefficient
-  function automatic elem_t small_value(logic [31:0] word);
+  function automatic elem_t small_value(logic [31:0] word, int unsigned width);
     elem_t value;
     value = '0;
     if (word[30]) begin
       value = '1;
     end
     value[SmallBits-1:0] = word[SmallBits-1:0];
-    return value;
+    return at_width(value, width);
   endfunction
 
 endpackage

@@ -7,18 +7,44 @@ module tb_ksv_coef;
   localparam row_t NoKill = 32'hffff_ffff;
 
   // CONFIGURATION
-  // TB_COEF_LINES builds the unit with a smaller cache
+  // TB_COEF_LINES and TB_COEF_ELEM_WIDTH build the unit with a smaller cache or
+  // element. TB_COEF_LAYOUT places the layout wrapper, and Cfg repeats the fields
+  // that it reduces.
   function automatic ksv_cfg_t tb_cfg();
     ksv_cfg_t cfg = KsvFullCfg;
 `ifdef TB_COEF_LINES
     cfg.CoefLines = `TB_COEF_LINES;
 `endif
+`ifdef TB_COEF_ELEM_WIDTH
+    cfg.ElemWidth = `TB_COEF_ELEM_WIDTH;
+`endif
+`ifdef TB_COEF_LAYOUT
+    cfg.CoefLines = 128;
+    cfg.ElemWidth = 136;
+`endif
     return cfg;
+  endfunction
+
+  // Element read size: ElemWidth / 8 bytes rounded up to a power of two
+  function automatic int unsigned read_shift(int unsigned width);
+    int unsigned shift = 0;
+    while ((8 << shift) < width) begin
+      shift++;
+    end
+    return shift;
   endfunction
 
   localparam ksv_cfg_t Cfg = tb_cfg();
   localparam int unsigned Sets = ksv_coef_pkg::coef_sets(Cfg.CoefLines);
   localparam int unsigned SetBits = $clog2(Sets);
+  localparam int unsigned ElemWidth = Cfg.ElemWidth;
+  localparam int unsigned ElemShift = read_shift(ElemWidth);
+
+`ifdef TB_COEF_LAYOUT
+  `define TB_COEF_UNIT dut.u_unit
+`else
+  `define TB_COEF_UNIT dut
+`endif
 
   function automatic int unsigned set_of(int unsigned index);
     return int'(ksv_coef_pkg::coef_fold(20'(index), SetBits));
@@ -60,11 +86,15 @@ module tb_ksv_coef;
   logic             [1:0] release_valid;
   fill_idx_t        [1:0] release_id;
 
+`ifdef TB_COEF_LAYOUT
+  ksv_coef_pnr dut (
+`else
   ksv_coef #(
       .Cfg      (Cfg),
       .axi_req_t(axi_rd_req_t),
       .axi_rsp_t(axi_rd_rsp_t)
   ) dut (
+`endif
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .job_i              (job),
@@ -91,7 +121,9 @@ module tb_ksv_coef;
   int unsigned table_len;
   int unsigned job_seed;
 
-  tb_coef_axi_mem u_mem (
+  tb_coef_axi_mem #(
+      .ElemShift(ElemShift)
+  ) u_mem (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .req_i       (axi_req),
@@ -385,7 +417,7 @@ module tb_ksv_coef;
     index       = e.coef_word[30:0];
     if (!e.coef_word[31]) begin
       x.kind = KindSmall;
-      x.coef = small_value(e.coef_word);
+      x.coef = small_value(e.coef_word, ElemWidth);
     end else if (index >= table_len) begin
       x.kind = KindRange;
       x.coef = '0;
@@ -394,7 +426,7 @@ module tb_ksv_coef;
       if (x.kind == KindPoison) begin
         x.resp = u_mem.poison[index];
       end
-      x.coef = table_value(job_seed, index);
+      x.coef = at_width(table_value(job_seed, index), ElemWidth);
       table_sent++;
       if (!job_indices.exists(index) || (e.row < job_indices[index])) begin
         job_indices[index] = e.row;
@@ -595,19 +627,19 @@ module tb_ksv_coef;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.u_fill.alloc) cov_alloc++;
-      if (dut.u_fill.join_fill) cov_join++;
-      if (dut.u_fill.bypass_o && dut.u_fill.match_returning) cov_bypass_return++;
-      if (dut.u_fill.bypass_o && !dut.u_fill.match_returning) cov_bypass_ready++;
-      if (dut.u_fill.drop_o) cov_fail_join++;
-      if (dut.give_back && !dut.head_killed) cov_head_fail_drop++;
-      if (dut.give_back && dut.head_killed) cov_head_kill_drop++;
-      if (dut.u_lookup.write_force) cov_write_force++;
+      if (`TB_COEF_UNIT.u_fill.alloc) cov_alloc++;
+      if (`TB_COEF_UNIT.u_fill.join_fill) cov_join++;
+      if (`TB_COEF_UNIT.u_fill.bypass_o && `TB_COEF_UNIT.u_fill.match_returning) cov_bypass_return++;
+      if (`TB_COEF_UNIT.u_fill.bypass_o && !`TB_COEF_UNIT.u_fill.match_returning) cov_bypass_ready++;
+      if (`TB_COEF_UNIT.u_fill.drop_o) cov_fail_join++;
+      if (`TB_COEF_UNIT.give_back && !`TB_COEF_UNIT.head_killed) cov_head_fail_drop++;
+      if (`TB_COEF_UNIT.give_back && `TB_COEF_UNIT.head_killed) cov_head_kill_drop++;
+      if (`TB_COEF_UNIT.u_lookup.write_force) cov_write_force++;
       if (entry_valid && !entry_ready) cov_input_stall++;
       for (int fill = 0; fill < NumCoefFills; fill++) begin
-        if ((dut.u_fill.state_q[fill] == ksv_coef_pkg::FillReady)
-            && !dut.u_fill.write_pending_q[fill] && (dut.u_fill.count_q[fill] == 0)
-            && !dut.u_fill.free_fill[fill]) begin
+        if ((`TB_COEF_UNIT.u_fill.state_q[fill] == ksv_coef_pkg::FillReady)
+            && !`TB_COEF_UNIT.u_fill.write_pending_q[fill] && (`TB_COEF_UNIT.u_fill.count_q[fill] == 0)
+            && !`TB_COEF_UNIT.u_fill.free_fill[fill]) begin
           cov_release_held++;
         end
       end
@@ -987,7 +1019,7 @@ module tb_ksv_coef;
     int unsigned count;
     count = 0;
     for (int fill = 0; fill < NumCoefFills; fill++) begin
-      if (dut.u_fill.state_q[fill] == ksv_coef_pkg::FillIdle) begin
+      if (`TB_COEF_UNIT.u_fill.state_q[fill] == ksv_coef_pkg::FillIdle) begin
         count++;
       end
     end
@@ -1252,8 +1284,8 @@ module tb_ksv_coef;
       @(posedge clk);
     end
     wait_cycles(20);
-    if (dut.lookup_count != 4) begin
-      fail($sformatf("%0d entries in the lookup FIFO before the error", dut.lookup_count));
+    if (`TB_COEF_UNIT.lookup_count != 4) begin
+      fail($sformatf("%0d entries in the lookup FIFO before the error", `TB_COEF_UNIT.lookup_count));
     end
     u_mem.release_at(index, now() + 2);
     wait_cycles(30);
@@ -1647,6 +1679,13 @@ module tb_ksv_coef;
     job_seed         = 0;
     next_column      = 0;
     queued           = 0;
+`ifdef TB_COEF_LAYOUT
+    if (dut.Cfg != Cfg) begin
+      fail("the layout wrapper binds another configuration than Cfg");
+    end
+`endif
+    $display("CoefLines %0d, ElemWidth %0d, read size %0d bytes", Cfg.CoefLines, ElemWidth,
+             1 << ElemShift);
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);

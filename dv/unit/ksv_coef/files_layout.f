@@ -1,0 +1,2 @@
+-f dv/unit/ksv_coef/files.f
+syn/layout/ksv_coef_pnr.sv
