@@ -29,8 +29,8 @@ module ksv_coef_pnr
 
   function automatic ksv_cfg_t layout_cfg(ksv_cfg_t build_cfg);
     ksv_cfg_t cfg = build_cfg;
-    cfg.CoefLines = 128;
-    cfg.ElemWidth = 136;
+    cfg.CoefLines = 256;
+    cfg.ElemWidth = 72;
     return cfg;
   endfunction
 

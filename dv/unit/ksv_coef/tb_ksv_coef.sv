@@ -8,7 +8,7 @@ module tb_ksv_coef;
 
   // CONFIGURATION
   // TB_COEF_LINES and TB_COEF_ELEM_WIDTH build the unit with a smaller cache or
-  // element. TB_COEF_LAYOUT places the layout wrapper, and Cfg repeats the fields
+  // element. TB_LAYOUT places the layout wrapper, and Cfg repeats the fields
   // that it reduces.
   function automatic ksv_cfg_t tb_cfg();
     ksv_cfg_t cfg = KsvFullCfg;
@@ -18,9 +18,9 @@ module tb_ksv_coef;
 `ifdef TB_COEF_ELEM_WIDTH
     cfg.ElemWidth = `TB_COEF_ELEM_WIDTH;
 `endif
-`ifdef TB_COEF_LAYOUT
-    cfg.CoefLines = 128;
-    cfg.ElemWidth = 136;
+`ifdef TB_LAYOUT
+    cfg.CoefLines = 256;
+    cfg.ElemWidth = 72;
 `endif
     return cfg;
   endfunction
@@ -40,7 +40,7 @@ module tb_ksv_coef;
   localparam int unsigned ElemWidth = Cfg.ElemWidth;
   localparam int unsigned ElemShift = read_shift(ElemWidth);
 
-`ifdef TB_COEF_LAYOUT
+`ifdef TB_LAYOUT
   `define TB_COEF_UNIT dut.u_unit
 `else
   `define TB_COEF_UNIT dut
@@ -86,7 +86,7 @@ module tb_ksv_coef;
   logic             [1:0] release_valid;
   fill_idx_t        [1:0] release_id;
 
-`ifdef TB_COEF_LAYOUT
+`ifdef TB_LAYOUT
   ksv_coef_pnr dut (
 `else
   ksv_coef #(
@@ -1679,7 +1679,7 @@ module tb_ksv_coef;
     job_seed         = 0;
     next_column      = 0;
     queued           = 0;
-`ifdef TB_COEF_LAYOUT
+`ifdef TB_LAYOUT
     if (dut.Cfg != Cfg) begin
       fail("the layout wrapper binds another configuration than Cfg");
     end
