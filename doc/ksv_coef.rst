@@ -3,7 +3,8 @@ ksv_coef
 
 ``ksv_coef`` decodes the coefficient word of every entry from ``ksv_struct``
 and hands the entry to ``ksv_gather``. A small coefficient (bit 31 clear)
-leaves sign-extended to 256 bits with ``is_table`` clear. A table
+leaves sign-extended to the element width (256 bits in the full and lite
+builds) with ``is_table`` clear. A table
 coefficient (bit 31 set) is looked up in a 1,024-element coefficient cache.
 A hit leaves with the whole table element. A miss leaves at once, in lookup
 order, with ``pending`` set, no value (``coef`` is zero) and the number and
@@ -129,8 +130,8 @@ is needed.
 Fill registers
 --------------
 
-Each register holds the index, the element (256 bits), byte lane bit
-``ARADDR[5]``, its generation bit, the lowest row that took its number, its
+Each register holds the index, the element (``ElemWidth`` bits), the lane of
+the element in the beat (``ARADDR[5]`` at 256 bits), its generation bit, the lowest row that took its number, its
 hold count and a write-pending bit. Its states are:
 
 .. list-table::
@@ -150,8 +151,10 @@ hold count and a write-pending bit. Its states are:
 
 The read is ``ARID = 16 + register``, ``ARADDR = table_base + 32 * index``,
 ``ARLEN`` 0, ``ARSIZE`` 5, ``ARBURST`` INCR, ``ARCACHE`` and ``ARPROT`` 0.
-Reads wait in a 16-entry queue and leave through a register slice. The R
-beat is registered first, with its 256-bit lane chosen by the lane bit, and
+These are the values at 256 bits, and a narrower build reads as in "Element
+width" below. Reads wait in a 16-entry queue and leave through a register
+slice. The R beat is registered first, with the element's lane chosen by
+the lane bits, and
 in the following cycle the register moves to ``FillReady`` or
 ``FillFailed`` and the result is registered onto ``fill_result_o``.
 ``r_ready`` is tied high because the landing space of every read is its own
@@ -179,6 +182,50 @@ Because the count includes entries still inside the unit, a register is
 never reallocated while an entry of its earlier allocation can reach
 ``ksv_gather``. A fill result therefore never overwrites the result that a
 held entry still needs.
+
+Element width
+-------------
+
+``Cfg.ElemWidth`` sets the width of every element that the unit holds: the
+data RAMs, the fill registers, the returned element and the fill result,
+the lookup stages, the lookup FIFO and the output slice. It is 256 in the
+full and lite builds. A narrower build drives the bits of ``centry_o.coef``
+and ``fill_result_o.value`` above ``ElemWidth`` to zero, and sign-extends a
+small coefficient to ``ElemWidth`` bits. The width must be 32 to 256 bits,
+because a small coefficient needs 31 bits and its sign.
+
+The fill read follows from the width. An element takes E bytes, which is
+``ElemWidth`` / 8 rounded up to a power of two, and element ``t`` is read
+at ``table_base + E * t`` with ``ARSIZE`` log2(E), so ``table_base`` must be
+E-byte aligned. The unit keeps the low ``ElemWidth`` bits of the E bytes.
+The beat width B (in bytes) is that of the ``r.data`` field of the
+``axi_rsp_t`` parameter. It must be a power of two of at least E bytes,
+and the element's lane is ``ARADDR`` bits log2(B) - 1 down to log2(E).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ElemWidth``
+     - E (``ARSIZE``)
+     - lane in a 64-byte beat
+   * - 256 (full and lite)
+     - 32 (5)
+     - ``ARADDR[5]``
+   * - 129 to 255
+     - 32 (5)
+     - ``ARADDR[5]``
+   * - 65 to 128
+     - 16 (4)
+     - ``ARADDR[5:4]``
+   * - 33 to 64
+     - 8 (3)
+     - ``ARADDR[5:3]``
+   * - 32
+     - 4 (2)
+     - ``ARADDR[5:2]``
+
+The unit stops at elaboration, and again at time 0, on a width or beat
+outside these rules.
 
 Cache writes
 ------------
@@ -361,7 +408,38 @@ event per valid table entry.
 
 The ``coef_lines128`` build runs five of these at 32 sets. The main job's
 table base sits just below a 2^25 boundary, so the split address addition
-carries.
+carries, and it does so at every read size.
+
+Two more builds run the functional cases at a narrower element. There the
+memory model puts each element in a slot of its read size, and the bits of
+the slot above ``ElemWidth`` keep the bits of the full 256-bit image, so an
+entry or result that passes them on shows as a wrong value. The expected
+value is the image cut to ``ElemWidth`` bits, or the small value
+sign-extended to it, and the model checks ``ARSIZE`` and the alignment
+against the read size that the width gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - configuration
+     - tests
+   * - ``ksv_coef_layout``
+     - the layout wrapper ``ksv_coef_pnr`` (``CoefLines`` 256, ``ElemWidth``
+       72, 16-byte reads from four lanes), whose configuration the
+       testbench checks at time 0
+     - ``coef_layout_smoke``, ``_random_mix``, ``_set_thrash``,
+       ``_replacement``, ``_second_job``, ``_table_range``,
+       ``_fill_errors``, ``_fill_race``, ``_bypass_sweep``,
+       ``_dr13_slverr``, ``_kill_drain``, ``_full_stall``,
+       ``_reset_traffic``
+   * - ``ksv_coef_w64``
+     - ``ElemWidth`` 64 at 256 sets, 8-byte reads from eight lanes
+     - ``coef_w64_smoke``, ``_random_mix``, ``_table_range``,
+       ``_fill_errors``, ``_second_job``
+
+No test drives a beat narrower than 512 bits. A build of the unit with a
+128-bit ``r.data`` field has been linted with Verilator and slang only.
 
 Results
 -------
@@ -415,5 +493,8 @@ Limits
   fakeram7_256x256 macros, gives 142,786 cells and meets the clock with
   +882.6 ps at the slow corner (``doc/synthesis.rst``). The unit has not
   been laid out.
-- The top-level testbench has not run this design, because ``ksv_gather``
-  does not yet take pending entries.
+- The layout configuration (``CoefLines`` 256, ``ElemWidth`` 72)
+  synthesizes to 51,119 cells with 12 macros, above the 40,000 up to which
+  a unit is laid out whole. No other size that we synthesized with the data
+  RAMs in macros came out smaller (``doc/layout.rst``).
+- The top-level testbench runs the unit at 256 bits only.

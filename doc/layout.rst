@@ -132,26 +132,91 @@ every configuration below elaborates there with no latch.
        do not follow the configuration and keep their 18 macros.
    * - ``ksv_coef``
      - ``ksv_coef_pnr``
-     - ``CoefLines`` 128 (1,024)
-     - 4 / 26 (4 / 6)
-     - At 32 sets each data RAM (32 x 256) tiles onto six
-       ``fakeram_32x46`` instead of one ``fakeram7_256x256``, and at 16
-       sets it would go to flops. The tag RAMs are flops in both.
-       ``syn/layout/ksv_coef.mk`` adds the macro to the flow.
+     - ``CoefLines`` 256 (1,024), ``ElemWidth`` 72 (256)
+     - 4 / 12 (4 / 4)
+     - At 64 sets each data RAM (64 x 72) tiles onto three
+       ``fakeram7_64x25`` instead of one ``fakeram7_256x256``. It goes to
+       flops at 64 bits or less, and a data RAM above 4,096 bits needs
+       more than 128 bits at 32 sets. The tag RAMs are flops in both.
+       Every lookup stage, the 16 fill registers, both queues and the
+       four ways stay. ``syn/layout/ksv_coef.mk`` adds the macro to the
+       flow.
 
-These two reductions stay far above 40,000 cells. The synthesis step of
-``make pnr UNIT=ksv_struct`` gives 67,279 cells (71,078 at full size) and
-that of ``make pnr UNIT=ksv_coef`` 88,708 (161,640). Most of what remains
-has no configuration field. Of the 12,884 flops of ``ksv_struct``, 6,192
-are the six 2-beat FIFOs of the stream readers, and of the 13,247 flops of
-``ksv_coef``, 6,657 are in the fill registers.
+The ``ksv_struct`` reduction stays far above 40,000 cells. The synthesis step of
+``make pnr UNIT=ksv_struct`` gives 67,279 cells (71,078 at full size).
+Most of what remains has no configuration field. Of the 12,884 flops of
+``ksv_struct``, 6,192 are the six 2-beat FIFOs of the stream readers.
+
+``ksv_coef`` also stays above 40,000 cells at every size that we synthesized
+with its data RAMs in macros. We measured the layout flow's synthesis step alone
+(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/layout/config.mk
+UNIT=ksv_coef BUILD=full synth``, cells and macros from ``synth_stat.txt``)
+at these sizes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``CoefLines``
+     - ``ElemWidth``
+     - cells / macros
+   * - 128
+     - 256 (before the width followed ``ElemWidth``)
+     - 72,745 / 24
+   * - 128
+     - 144
+     - 54,724 / 16
+   * - 256
+     - 80
+     - 52,255 / 12
+   * - 256
+     - 72 (the layout configuration)
+     - 51,119 / 12
+   * - 512
+     - 64
+     - 68,996 / 4
+
+The first row is of the RTL before the element width followed
+``ElemWidth``, and the rows at 144, 80 and 64 bits were run through a copy
+of the wrapper with the two fields as parameters. Each bit of ``ElemWidth``
+costs about 160 cells at 32 sets (the 16 fill registers, their two
+selects, the lookup FIFO and the slices). The data RAM stays in macros only
+above 4,096 bits, so a narrower element needs more sets, and the tag,
+valid and pseudo-LRU bits of every set are flops. Going from 32 to 64 sets
+still gains, because the element can shrink from at least 129 bits to 72,
+but 128 sets at 64 bits cost more than they save. The layout configuration
+is the smallest of these sizes, so the unit would have to be laid out by
+module. The hierarchical synthesis step (the same command with
+``KSV_HIERARCHICAL=1``) gives 55,326 cells in all, in these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+   * - ``ksv_coef_lookup`` (with the tag RAMs in flops)
+     - 21,347
+   * - ``ksv_coef_fill``, without its read queue
+     - 20,104
+   * - the read queue of ``ksv_coef_fill`` (``ksv_fifo``, 16 x 92 bits)
+     - 7,802
+   * - ``ksv_coef`` (input slice, lookup FIFO, output slice, errors)
+     - 6,057
+   * - four data RAM wrappers (three macros each)
+     - 16
+
+Each module is below 40,000 cells, and ``ksv_coef_fill`` with its queue
+comes to 27,906. The flow has no layout wrapper for a module of
+``ksv_coef`` yet, so neither has been laid out. The read queue keeps the
+constant bits of its 92-bit entries (the ID base, ``ARLEN``, ``ARSIZE``,
+``ARBURST``, ``ARCACHE`` and ``ARPROT``) behind the module boundary, which
+the flat run removes, so the hierarchical total is higher.
 
 Simulated configurations
 ------------------------
 
 A configuration that is laid out must also be one that works, so each
-layout configuration has unit tests in ``make test``. The ``ksv_out`` and
-``ksv_regs`` testbenches are built with ``TB_LAYOUT`` and then place the
+layout configuration has unit tests in ``make test``. The ``ksv_out``,
+``ksv_regs`` and ``ksv_coef`` testbenches are built with ``TB_LAYOUT`` and then place the
 layout wrapper itself, and at the start they check that the wrapper binds
 the configuration the testbench expects. ``ksv_mont`` and ``ksv_small`` are
 laid out without a wrapper, so their testbenches are built at the layout
@@ -210,11 +275,22 @@ and for the galois tests also from vectors that galois computes.
      - the cases of the full build, with jobs and context writes on
        contexts 0 and 1. The sweep expects ``CAPS.NUM_CONTEXTS`` to read 2
        and the registers of contexts 2 and 3 to answer as holes
+   * - ``ksv_coef``
+     - ``CoefLines`` 256, ``ElemWidth`` 72, full build
+     - ``coef_layout_smoke``, ``_random_mix``, ``_set_thrash``,
+       ``_replacement``, ``_second_job``, ``_table_range``,
+       ``_fill_errors``, ``_fill_race``, ``_bypass_sweep``,
+       ``_dr13_slverr``, ``_kill_drain``, ``_full_stall``,
+       ``_reset_traffic``
+     - the functional cases of the full build at 64 sets, with 16-byte
+       fills whose slot bits above 72 hold other image bits that must not
+       reach the entry or the fill result
 
 The other units are simulated in their layout configurations by builds of
 their own testbenches: ``struct_bursts8`` (``StructBursts`` 8),
-``ksv_coef_lines128`` (``CoefLines`` 128), ``gather_layout`` and
-``acc_layout``.
+``gather_layout`` and ``acc_layout``. The earlier ``ksv_coef`` layout size
+is still run by ``ksv_coef_lines128`` (``CoefLines`` 128), and
+``ksv_coef_w64`` runs ``ElemWidth`` 64 with eight elements to a beat.
 
 Not simulated:
 
@@ -349,7 +425,7 @@ the reset pins are timed. They are not sign-off figures.
      - floorplan (``2_1_floorplan``)
      - +1042.91 / -1.98
      - stopped in global placement
-   * - ``ksv_coef``
+   * - ``ksv_coef``, earlier size
      - 90,795 / 26
      - floorplan (``2_1_floorplan``)
      - +699.97 / -1.93
@@ -367,6 +443,11 @@ whole-block synthesis. At about 0.3 MB per instance, ``ksv_acc``,
 ``ksv_gather`` and ``ksv_struct`` need 18 to 22 GB each, so each needs the
 machine to itself, and ``ksv_coef`` about 27 GB, more than the machine has. ``make pnr-resume UNIT=<unit>`` continues a stopped run
 from its last finished step.
+
+The ``ksv_coef`` row is of the earlier layout configuration (``CoefLines``
+128 at ``ElemWidth`` 256). The present one (51,119 cells after synthesis)
+has not been laid out. At the same 0.3 MB per instance its router would
+need about 16 GB, which is an estimate and not a measurement.
 
 The ``ksv_out`` run repaired hold to the 10 ps margin of
 ``syn/layout/ksv_out.mk``. Without it, global routing ended at -0.44 ps at 15

@@ -157,7 +157,7 @@ The other units have not passed layout (see known issues). Their layout
 configurations change these fields of the full build's configuration:
 `ksv_gather` `NumTags` 16 and `WitnessCacheLines` 512, `ksv_acc` `NumOpenRows` 32 and
 `ElemWidth` 144, `ksv_out` `OutDepth` 16 and `ElemWidth` 32, `ksv_struct`
-`StructBursts` 8 and `ksv_coef` `CoefLines` 128.
+`StructBursts` 8 and `ksv_coef` `CoefLines` 256 and `ElemWidth` 72.
 
 
 ## Known issues
@@ -216,25 +216,31 @@ is reported and does not fail `make test`.
   only (`doc/layout.rst`). The detailed router needs about 0.3 MB per
   instance, so `ksv_gather`, `ksv_acc` and `ksv_struct` (60,000 to 71,000
   instances) each need about 18 to 22 GB of the machine's 24 GB, and
-  `ksv_coef` (91,000) about 27 GB, more than the machine has. `ksv_out` (42,183 instances)
+  `ksv_coef` (91,000, at its earlier size) about 27 GB, more than the machine has. `ksv_out` (42,183 instances)
   reached global routing at +508 ps setup and +10 ps hold, and its detailed
   router had left 8,406 violations after its first pass and was still
   running at 13.6 GB when these figures were taken. `ksv_gather` and `ksv_acc` were stopped in global routing, after the
   clock tree at +568 and +39 ps setup and +20 ps hold, and `ksv_struct` and
   `ksv_coef` in global placement, to leave memory for the routers. An
   earlier `ksv_gather` router was stopped by the kernel at 13.7 GB. No
-  configuration field takes `ksv_gather`, `ksv_acc`, `ksv_struct` or
-  `ksv_coef` below about 48,000 cells after synthesis (51,177, 48,570,
-  67,279 and 88,708), because their beat and element datapaths have fixed
-  widths. The +39 ps setup margin of `ksv_acc` after the clock tree is thin
-  and its worst path has not been examined.
+  configuration field takes `ksv_gather`, `ksv_acc` or `ksv_struct`
+  below about 48,000 cells after synthesis (51,177, 48,570 and 67,279),
+  because their beat and element datapaths have fixed widths. The +39 ps
+  setup margin of `ksv_acc` after the clock tree is thin and its worst path
+  has not been examined.
+- `ksv_coef` stays above 40,000 cells at every size that we synthesized
+  with its data RAMs in macros. Its layout configuration synthesizes to 51,119 cells
+  (72,745 before the element width followed `ElemWidth`), and it has not
+  been laid out. In a hierarchical synthesis `ksv_coef_lookup` (21,347)
+  and `ksv_coef_fill` with its read queue (27,906) are each below 40,000,
+  but the flow has no layout wrapper for either (`doc/layout.rst`).
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
   add, so the carry select between pieces is not laid out. It first appears
   at 80 bits and is simulated at 96 bits (`mont_w96_edges` and others).
 - The layout configurations are simulated only at the sizes they use.
-  `ksv_struct` is tested at 8 and 16 burst slots and `ksv_coef` at 32 and 256
-  sets, and the time-0 checks of an illegal size never fire in a test. At 8
+  `ksv_struct` is tested at 8 and 16 burst slots and `ksv_coef` at 32, 64 and
+  256 sets and at 256, 72 and 64 bits, and the time-0 checks of an illegal size never fire in a test. At 8
   slots each pointer stream of `ksv_struct` holds one slot, and its rate
   there is not measured. The `ksv_gather` layout configuration puts the
   small-path context RAM (16 x 66) in flops where the full build has macros.
