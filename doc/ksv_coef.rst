@@ -4,8 +4,8 @@ ksv_coef
 ``ksv_coef`` decodes the coefficient word of every entry from ``ksv_struct``
 and hands the entry to ``ksv_gather``. A small coefficient (bit 31 clear)
 leaves sign-extended to the element width (256 bits in the full and lite
-builds) with ``is_table`` clear. A table
-coefficient (bit 31 set) is looked up in a 1,024-element coefficient cache.
+builds) with ``is_table`` clear. A table coefficient (bit 31 set) is looked
+up in a 1,024-element coefficient cache.
 A hit leaves with the whole table element. A miss leaves at once, in lookup
 order, with ``pending`` set, no value (``coef`` is zero) and the number and
 generation of the fill register that will deliver its element. The element
@@ -131,8 +131,9 @@ Fill registers
 --------------
 
 Each register holds the index, the element (``ElemWidth`` bits), the lane of
-the element in the beat (``ARADDR[5]`` at 256 bits), its generation bit, the lowest row that took its number, its
-hold count and a write-pending bit. Its states are:
+the element in the beat (``ARADDR[5]`` at 256 bits), its generation bit, the
+lowest row that took its number, its hold count and a write-pending bit.
+Its states are:
 
 .. list-table::
    :header-rows: 1
@@ -154,8 +155,7 @@ The read is ``ARID = 16 + register``, ``ARADDR = table_base + 32 * index``,
 These are the values at 256 bits, and a narrower build reads as in "Element
 width" below. Reads wait in a 16-entry queue and leave through a register
 slice. The R beat is registered first, with the element's lane chosen by
-the lane bits, and
-in the following cycle the register moves to ``FillReady`` or
+the lane bits, and in the following cycle the register moves to ``FillReady`` or
 ``FillFailed`` and the result is registered onto ``fill_result_o``.
 ``r_ready`` is tied high because the landing space of every read is its own
 register. OKAY and EXOKAY are success.
@@ -208,10 +208,7 @@ and the element's lane is ``ARADDR`` bits log2(B) - 1 down to log2(E).
    * - ``ElemWidth``
      - E (``ARSIZE``)
      - lane in a 64-byte beat
-   * - 256 (full and lite)
-     - 32 (5)
-     - ``ARADDR[5]``
-   * - 129 to 255
+   * - 129 to 256 (256 in the full and lite builds)
      - 32 (5)
      - ``ARADDR[5]``
    * - 65 to 128
