@@ -159,7 +159,7 @@ configurations change these fields of the full build's configuration:
 128-bit read beat, `ksv_acc` `NumOpenRows` 32 and
 `ElemWidth` 144, `ksv_out` `OutDepth` 64 and `ElemWidth` 32, `ksv_struct`
 `StructBursts` 8, `NumOpenRows` 64 and a 128-bit port 0 beat, and `ksv_coef`
-`CoefLines` 128.
+`CoefLines` 256 and `ElemWidth` 72.
 
 
 ## Known issues
@@ -216,7 +216,7 @@ is reported and does not fail `make test`.
   only (`doc/layout.rst`). The detailed router needs about 0.3 MB per
   instance, so `ksv_gather`, `ksv_acc` and `ksv_struct` (60,000 to 71,000
   instances) each need about 18 to 22 GB of the machine's 24 GB, and
-  `ksv_coef` (91,000) about 27 GB, more than the machine has. `ksv_out` in
+  `ksv_coef` (91,000, at its earlier size) about 27 GB, more than the machine has. `ksv_out` in
   its earlier layout configuration (`OutDepth` 16, 42,183 instances)
   reached global routing at +508 ps setup and +10 ps hold, and its detailed
   router had left 8,406 violations after its first pass and was still
@@ -226,22 +226,28 @@ is reported and does not fail `make test`.
   `ksv_coef` in global placement, to leave memory for the routers. An
   earlier `ksv_gather` router was stopped by the kernel at 13.7 GB. These
   `ksv_gather` runs were of its earlier layout configuration (16 tags at
-  full element width). No configuration field takes `ksv_acc` or `ksv_coef`
-  below about 48,000 cells after synthesis (48,570 and 88,708), because
-  their element datapaths had fixed widths. The present `ksv_gather` layout
+  full element width). No configuration field takes `ksv_acc` below about
+  48,000 cells after synthesis (48,570), because its element datapath had a
+  fixed width. The present `ksv_gather` layout
   configuration, the smallest that keeps every RAM of the unit in its kind
   of part, synthesizes to 47,315 cells, above the 40,000 up to which a block
   is laid out whole (`doc/layout.rst`). The `ksv_struct` layout
   configuration with its 128-bit beat synthesizes to 39,276 cells, and has
   not been laid out. The +39 ps setup margin of `ksv_acc` after the clock
   tree is thin and its worst path has not been examined.
+- `ksv_coef` stays above 40,000 cells at every size that we synthesized
+  with its data RAMs in macros. Its layout configuration synthesizes to 51,119 cells
+  (72,745 before the element width followed `ElemWidth`), and it has not
+  been laid out. In a hierarchical synthesis `ksv_coef_lookup` (21,347)
+  and `ksv_coef_fill` with its read queue (27,906) are each below 40,000,
+  but the flow has no layout wrapper for either (`doc/layout.rst`).
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
   add, so the carry select between pieces is not laid out. It first appears
   at 80 bits and is simulated at 96 bits (`mont_w96_edges` and others).
 - The layout configurations are simulated only at the sizes they use.
-  `ksv_struct` is tested at 8 and 16 burst slots and `ksv_coef` at 32 and 256
-  sets, and the time-0 checks of an illegal size never fire in a test. In
+  `ksv_struct` is tested at 8 and 16 burst slots and `ksv_coef` at 32, 64 and
+  256 sets and at 256, 72 and 64 bits, and the time-0 checks of an illegal size never fire in a test. In
   its layout configuration (8 slots, 128-bit beat) each pointer stream of
   `ksv_struct` holds one slot of 32 pointers, and by hand it ran at 0.069
   opens and at most 0.264 entries per cycle, so its rate tests are not run
