@@ -487,9 +487,16 @@ Limits
 - An entry in the output slice when its fill fails is not dropped in the
   unit. It relies on ``ksv_gather`` discarding it.
 - ``make synth UNIT=ksv_coef BUILD=full``, with the data RAMs on
-  fakeram7_256x256 macros, gives 142,786 cells and meets the clock with
-  +882.6 ps at the slow corner (``doc/synthesis.rst``). The unit has not
-  been laid out.
+  fakeram7_256x256 macros, gives 143,296 cells and meets the clock with
+  +941.1 ps at the slow corner and +23.5 ps of hold at the fast one. Before
+  the element width followed ``ElemWidth`` it gave 142,786 cells and
+  +882.6 ps (``doc/synthesis.rst``) with the same flops, so the difference
+  lies in how the same logic was mapped. A Yosys equivalence run
+  (``equiv_make`` and ``equiv_simple -seq 2`` on ``ksv_coef_syn`` of the
+  full build, read with ``SYNTHESIS`` defined and the macros as black
+  boxes) proved all 39,732 matched signals of the two versions equal. It
+  was run once by hand and is not part of any make target. The unit has
+  not been laid out.
 - The layout configuration (``CoefLines`` 256, ``ElemWidth`` 72)
   synthesizes to 51,119 cells with 12 macros, above the 40,000 up to which
   a unit is laid out whole. No other size that we synthesized with the data
