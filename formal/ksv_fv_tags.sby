@@ -44,6 +44,7 @@ prep -top ksv_fv_tags
 ../rtl/ksv_credit.sv
 ../rtl/ksv_rr_arb.sv
 ../rtl/ksv_reg_slice.sv
+../rtl/ksv_pick_first.sv
 ../rtl/ksv_gather_tags.sv
 ../rtl/ksv_gather_lookup.sv
 ../rtl/ksv_gather_dispatch.sv
@@ -60,6 +61,7 @@ ksv_ram_1r1w.sv
 ksv_credit.sv
 ksv_rr_arb.sv
 ksv_reg_slice.sv
+ksv_pick_first.sv
 ksv_gather_tags.sv
 ksv_gather_lookup.sv
 ksv_gather_dispatch.sv

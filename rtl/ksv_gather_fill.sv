@@ -126,10 +126,16 @@ module ksv_gather_fill
   logic [   NumTags-1:0] after_q;  // tags past the last pick, searched first
   logic [   NumTags-1:0] woken_after;
   logic                  after_found;
+  logic [   NumTags-1:0] after_onehot;
+  logic [   NumTags-1:0] after_above;
   logic [TagIdxBits-1:0] after_tag;
   logic                  first_found;
+  logic [   NumTags-1:0] first_onehot;
+  logic [   NumTags-1:0] first_above;
   logic [TagIdxBits-1:0] first_tag;
   logic                  next_found;
+  logic [   NumTags-1:0] next_onehot;
+  logic [   NumTags-1:0] next_above;
   logic [TagIdxBits-1:0] next_tag;
 
   always_comb begin
@@ -143,25 +149,30 @@ module ksv_gather_fill
   // picks however often lower tags are woken
   assign woken_after = woken_q & after_q;
 
-  always_comb begin
-    after_found = 1'b0;
-    after_tag   = '0;
-    first_found = 1'b0;
-    first_tag   = '0;
-    for (int i = NumTags - 1; i >= 0; i--) begin
-      if (woken_after[i]) begin
-        after_found = 1'b1;
-        after_tag   = TagIdxBits'(i);
-      end
-      if (woken_q[i]) begin
-        first_found = 1'b1;
-        first_tag   = TagIdxBits'(i);
-      end
-    end
-  end
+  ksv_pick_first #(
+      .Width(NumTags)
+  ) u_pick_after (
+      .req_i   (woken_after),
+      .found_o (after_found),
+      .onehot_o(after_onehot),
+      .above_o (after_above),
+      .index_o (after_tag)
+  );
 
-  assign next_found = first_found;
-  assign next_tag   = after_found ? after_tag : first_tag;
+  ksv_pick_first #(
+      .Width(NumTags)
+  ) u_pick_first (
+      .req_i   (woken_q),
+      .found_o (first_found),
+      .onehot_o(first_onehot),
+      .above_o (first_above),
+      .index_o (first_tag)
+  );
+
+  assign next_found  = first_found;
+  assign next_tag    = after_found ? after_tag : first_tag;
+  assign next_onehot = after_found ? after_onehot : first_onehot;
+  assign next_above  = after_found ? after_above : first_above;
 
   assign load_head  = !head_valid_q || woken_pop_i;
 
@@ -174,15 +185,12 @@ module ksv_gather_fill
       after_q      <= '1;
     end else begin
       wait_q  <= wait_q & ~match;
-      woken_q <= woken_q | match;
+      woken_q <= (woken_q | match) & ~(load_head ? next_onehot : '0);
       if (load_head) begin
         head_valid_q <= next_found;
         head_q       <= next_tag;
         if (next_found) begin
-          woken_q[next_tag] <= 1'b0;
-          for (int i = 0; i < NumTags; i++) begin
-            after_q[i] <= (TagIdxBits'(i) > next_tag);
-          end
+          after_q <= next_above;
         end
       end
       if (ret_i && !ret_ready_o) begin

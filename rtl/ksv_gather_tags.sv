@@ -85,6 +85,7 @@ module ksv_gather_tags
   logic [NumTags-1:0] release_tag;
   logic [NumTags-1:0] free_vec;
   logic free_found;
+  logic [NumTags-1:0] free_onehot;
   logic [TagIdxBits-1:0] free_first;
   logic load_cand;
 
@@ -92,16 +93,18 @@ module ksv_gather_tags
   // One free tag is reserved ahead so the lookup sees a registered grant.
   assign free_vec = ~busy_q;
 
-  always_comb begin
-    free_found = 1'b0;
-    free_first = '0;
-    for (int i = NumTags - 1; i >= 0; i--) begin
-      if (free_vec[i]) begin
-        free_found = 1'b1;
-        free_first = TagIdxBits'(i);
-      end
-    end
-  end
+  ksv_pick_first #(
+      .Width(NumTags)
+  ) u_pick_free (
+      .req_i   (free_vec),
+      .found_o (free_found),
+      .onehot_o(free_onehot),
+      .index_o (free_first),
+      // verilator lint_off PINCONNECTEMPTY
+      // The pick always starts at tag 0, so the bits above it are not needed.
+      .above_o ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
 
   assign load_cand    = !cand_valid_q || alloc_i;
   assign cand_valid_o = cand_valid_q;
@@ -165,7 +168,7 @@ module ksv_gather_tags
       for (int i = 0; i < NumTags; i++) begin
         refs_q[i] <= refs_next[i];
 
-        if (load_cand && free_found && free_first == TagIdxBits'(i)) begin
+        if (load_cand && free_onehot[i]) begin
           busy_q[i] <= 1'b1;
         end else if (release_tag[i]) begin
           busy_q[i] <= 1'b0;

@@ -20,6 +20,7 @@ rtl/ksv_coef_fill.sv
 rtl/ksv_coef_lookup.sv
 rtl/ksv_gather.sv
 rtl/ksv_gather_dispatch.sv
+rtl/ksv_pick_first.sv
 rtl/ksv_gather_fill.sv
 rtl/ksv_gather_issue.sv
 rtl/ksv_gather_lookup.sv

@@ -71,6 +71,18 @@ KSV_HIERARCHICAL ?= $(if $(KSV_LAYOUT),0,$(if $(filter $(UNIT),$(KSV_HIER_UNITS)
 export SYNTH_HIERARCHICAL = $(KSV_HIERARCHICAL)
 export SYNTH_SLANG_ARGS   = $(if $(filter 1,$(KSV_HIERARCHICAL)),--disable-instance-caching=false)
 
+# MAPPING
+# Runs that hold the 256-row ksv_acc map with the flow's area script. The speed
+# script, five rounds of SOP balancing and resynthesis, did not finish the
+# lane table of ksv_acc_lanes in over two hours, flat or with the hierarchy
+# kept, while the area script maps the whole unit in about 75 minutes on a
+# loaded machine. The area script does not balance long chains, so wide
+# priority picks are written in log depth in the RTL (ksv_pick_first). Layout
+# runs keep the speed script. KSV_ABC_AREA=0 or 1 overrides the choice.
+KSV_AREA_UNITS := ksv_acc ksv_top_syn
+KSV_ABC_AREA   ?= $(if $(KSV_LAYOUT),0,$(if $(filter $(UNIT),$(KSV_AREA_UNITS)),1,0))
+export ABC_AREA = $(KSV_ABC_AREA)
+
 # CORNERS
 export CORNER             = WC
 export CORNERS            = WC BC

@@ -7,6 +7,7 @@ rtl/ksv_reg_slice.sv
 rtl/ksv_gather_tags.sv
 rtl/ksv_gather_lookup.sv
 rtl/ksv_gather_dispatch.sv
+rtl/ksv_pick_first.sv
 rtl/ksv_gather_fill.sv
 rtl/ksv_gather_issue.sv
 rtl/ksv_gather_return.sv
