@@ -42,9 +42,19 @@ module ksv_acc_lanes
 );
 
   typedef logic [Lanes-1:0] lanes_t;
+  typedef logic [Slots-1:0][Lanes-1:0] table_t;
 
+  // Without a subtraction, which would cost a borrow chain in every entry
   function automatic logic two_or_more(lanes_t v);
-    return (v & (v - 1'b1)) != '0;
+    logic seen;
+    logic two;
+    seen = 1'b0;
+    two  = 1'b0;
+    for (int l = 0; l < Lanes; l++) begin
+      two  = two | (seen & v[l]);
+      seen = seen | v[l];
+    end
+    return two;
   endfunction
 
   function automatic logic [LaneBits-1:0] lowest(lanes_t v);
@@ -67,29 +77,86 @@ module ksv_acc_lanes
     return LaneBits'(lowest(rotated) + start);
   endfunction
 
+  function automatic logic [Slots-1:0] decode(logic [SlotBits-1:0] slot);
+    logic [Slots-1:0] hit;
+    for (int s = 0; s < Slots; s++) begin
+      hit[s] = (slot == SlotBits'(s));
+    end
+    return hit;
+  endfunction
+
+  // Reads go through the decoded slot as an AND-OR, so every read of the
+  // table shares the decoders of the updates instead of building its own
+  // multiplexer tree.
+  function automatic lanes_t read_entry(table_t entries, logic [Slots-1:0] hit);
+    lanes_t value;
+    value = '0;
+    for (int s = 0; s < Slots; s++) begin
+      value = value | (entries[s] & {Lanes{hit[s]}});
+    end
+    return value;
+  endfunction
+
+  function automatic lanes_t pick_matrix_lanes(lanes_t [NumMatrices-1:0] lanes, matrix_e matrix);
+    case (matrix)
+      MatB:    return lanes[MatB];
+      MatC:    return lanes[MatC];
+      default: return lanes[MatA];
+    endcase
+  endfunction
+
   // LANE STATE
-  lanes_t valid_q[NumMatrices][Slots];
-  lanes_t busy_q[NumMatrices][Slots];  // destination of an operation in the adder loop
+  // One table per matrix. A busy lane is always valid, because only a valid
+  // lane enters the loop and a merge empties only a lane that is not busy.
+  table_t [NumMatrices-1:0] valid_q;
+  table_t [NumMatrices-1:0] busy_q;  // destination of an operation in the adder loop
+  table_t [NumMatrices-1:0] free;  // valid and out of the loop
+
+  for (genvar m = 0; m < NumMatrices; m++) begin : gen_free
+    assign free[m] = valid_q[m] & ~busy_q[m];
+  end
+
+  // SLOT DECODERS
+  // Shared by the reads and the updates of all three tables
+  logic    [   Slots-1:0] prod_hit;
+  logic    [   Slots-1:0] head_hit;
+  logic    [   Slots-1:0] cand_hit;
+  logic    [   Slots-1:0] wb_hit;
+  logic    [   Slots-1:0] open_hit;
+  logic                   cand_valid_q;
+  logic    [SlotBits-1:0] cand_slot_q;
+  matrix_e                cand_matrix_q;
+
+  assign prod_hit = decode(prod_slot_i);
+  assign head_hit = decode(head_slot_i);
+  assign cand_hit = decode(cand_slot_q);
+  assign wb_hit   = decode(wb_slot_i);
+  assign open_hit = open_i ? decode(open_slot_i) : '0;
 
   // PRODUCT LANE CHOICE
   // A product prefers a valid lane that is out of the loop (add), then an
   // empty one (direct write). A direct write avoids the bank of this cycle's
   // write-back. At most three operations are in the loop and each holds one
   // lane, so a lane is always left.
-  lanes_t prod_valid_lanes;
-  lanes_t prod_busy_lanes;
-  lanes_t wb_mask;
-  lanes_t add_lanes;
-  lanes_t direct_lanes;
-  logic [LaneBits-1:0] lane_start;
-  logic [LaneBits-1:0] add_pick;
-  logic [LaneBits-1:0] direct_pick;
+  lanes_t [NumMatrices-1:0] prod_valid_all;
+  lanes_t [NumMatrices-1:0] prod_free_all;
+  lanes_t                   prod_valid_lanes;
+  lanes_t                   wb_mask;
+  lanes_t                   add_lanes;
+  lanes_t                   direct_lanes;
+  logic   [   LaneBits-1:0] lane_start;
+  logic   [   LaneBits-1:0] add_pick;
+  logic   [   LaneBits-1:0] direct_pick;
 
-  assign prod_valid_lanes = valid_q[prod_matrix_i][prod_slot_i];
-  assign prod_busy_lanes = busy_q[prod_matrix_i][prod_slot_i];
+  for (genvar m = 0; m < NumMatrices; m++) begin : gen_prod_read
+    assign prod_valid_all[m] = read_entry(valid_q[m], prod_hit);
+    assign prod_free_all[m]  = read_entry(free[m], prod_hit);
+  end
+
+  assign prod_valid_lanes = pick_matrix_lanes(prod_valid_all, prod_matrix_i);
+  assign add_lanes = pick_matrix_lanes(prod_free_all, prod_matrix_i);
   assign wb_mask = (wb_valid_i && wb_matrix_i == prod_matrix_i) ? lanes_t'(1) << wb_lane_i : '0;
-  assign add_lanes = prod_valid_lanes & ~prod_busy_lanes;
-  assign direct_lanes = ~prod_valid_lanes & ~prod_busy_lanes & ~wb_mask;
+  assign direct_lanes = ~prod_valid_lanes & ~wb_mask;
   assign lane_start = prod_slot_i[LaneBits-1:0];
   assign prod_add_o = prod_valid_i && (add_lanes != '0);
   assign prod_direct_o = prod_valid_i && (add_lanes == '0) && (direct_lanes != '0);
@@ -100,18 +167,18 @@ module ksv_acc_lanes
   // RELEASE LANES
   // A complete slot holds at most one valid lane per matrix. A release read
   // gives way to a product add on the same bank.
-  lanes_t head_lanes[NumMatrices];
-  logic release_conflict;
+  lanes_t [NumMatrices-1:0] head_lanes;
+  lanes_t                   prod_head_lanes;
+  logic                     release_conflict;
 
-  always_comb begin
-    for (int m = 0; m < NumMatrices; m++) begin
-      head_lanes[m]           = valid_q[m][head_slot_i];
-      release_lane_valid_o[m] = (head_lanes[m] != '0);
-      release_lane_o[m]       = lowest(head_lanes[m]);
-    end
+  for (genvar m = 0; m < NumMatrices; m++) begin : gen_head_read
+    assign head_lanes[m]           = read_entry(valid_q[m], head_hit);
+    assign release_lane_valid_o[m] = (head_lanes[m] != '0);
+    assign release_lane_o[m]       = lowest(head_lanes[m]);
   end
 
-  assign release_conflict = prod_add_o && head_lanes[prod_matrix_i][prod_lane_o];
+  assign prod_head_lanes  = pick_matrix_lanes(head_lanes, prod_matrix_i);
+  assign release_conflict = prod_add_o && prod_head_lanes[prod_lane_o];
   assign release_go_o     = release_req_i && !release_conflict;
 
   // MERGE CANDIDATE
@@ -124,9 +191,6 @@ module ksv_acc_lanes
   logic    [SlotBits-1:0] pick_slot;
   matrix_e                pick_matrix;
   logic    [   Slots-1:0] slot_matrix_bit[2];  // lowest mergeable matrix of each slot
-  logic                   cand_valid_q;
-  logic    [SlotBits-1:0] cand_slot_q;
-  matrix_e                cand_matrix_q;
 
   function automatic logic [Slots-1:0] first_one(logic [Slots-1:0] v);
     logic [Slots-1:0] below;
@@ -137,16 +201,14 @@ module ksv_acc_lanes
     return v & ~below;
   endfunction
 
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      logic [NumMatrices-1:0] two;
-      for (int m = 0; m < NumMatrices; m++) begin
-        two[m] = two_or_more(valid_q[m][s] & ~busy_q[m][s]);
-      end
-      mergeable[s] = live_i[s] && (two != '0);
-      slot_matrix_bit[0][s] = !two[MatA] && two[MatB];
-      slot_matrix_bit[1][s] = !two[MatA] && !two[MatB];
+  for (genvar s = 0; s < Slots; s++) begin : gen_mergeable
+    logic [NumMatrices-1:0] two;
+    for (genvar m = 0; m < NumMatrices; m++) begin : gen_matrix
+      assign two[m] = two_or_more(free[m][s]);
     end
+    assign mergeable[s]          = live_i[s] && (two != '0);
+    assign slot_matrix_bit[0][s] = !two[MatA] && two[MatB];
+    assign slot_matrix_bit[1][s] = !two[MatA] && !two[MatB];
   end
 
   assign upper_mask = {Slots{1'b1}} << head_slot_i;
@@ -180,14 +242,18 @@ module ksv_acc_lanes
   // MERGE ISSUE
   // A merge takes the adder only when no product add does. It avoids the
   // banks of a release read in the same cycle.
-  lanes_t cand_lanes;
-  lanes_t cand_excluded;
-  lanes_t dest_mask;
-  logic   cand_ready;
+  lanes_t [NumMatrices-1:0] cand_free_all;
+  lanes_t                   cand_lanes;
+  lanes_t                   cand_excluded;
+  lanes_t                   dest_mask;
+  logic                     cand_ready;
 
-  assign cand_excluded = release_req_i ? head_lanes[cand_matrix_q] : '0;
-  assign cand_lanes     = valid_q[cand_matrix_q][cand_slot_q] & ~busy_q[cand_matrix_q][cand_slot_q]
-                        & ~cand_excluded;
+  for (genvar m = 0; m < NumMatrices; m++) begin : gen_cand_read
+    assign cand_free_all[m] = read_entry(free[m], cand_hit);
+  end
+
+  assign cand_excluded = release_req_i ? pick_matrix_lanes(head_lanes, cand_matrix_q) : '0;
+  assign cand_lanes = pick_matrix_lanes(cand_free_all, cand_matrix_q) & ~cand_excluded;
   assign merge_dest_o = lowest(cand_lanes);
   assign dest_mask = lanes_t'(1) << merge_dest_o;
   assign merge_src_o = lowest(cand_lanes & ~dest_mask);
@@ -197,47 +263,51 @@ module ksv_acc_lanes
   assign merge_matrix_o = cand_matrix_q;
 
   // STATE UPDATE
-  // The source lane of a merge is empty once it has been read, so only the
-  // destination stays busy.
-  lanes_t valid_d[NumMatrices][Slots];
-  lanes_t busy_d [NumMatrices][Slots];
+  // Each operation is reduced to a lane mask per matrix, and each slot
+  // applies the masks of the operations whose decoded slot it is. A product
+  // add and a merge never issue together, so the operation entering the loop
+  // has one slot and one mask. The source lane of a merge is empty once it has
+  // been read, so only the destination stays busy. No set and clear ever meet
+  // on one lane, because a product or a merge takes only lanes out of the loop
+  // and a write-back only a busy one.
+  logic [Slots-1:0] loop_hit;
+  table_t [NumMatrices-1:0] valid_d;
+  table_t [NumMatrices-1:0] busy_d;
 
-  always_comb begin
-    for (int m = 0; m < NumMatrices; m++) begin
-      for (int s = 0; s < Slots; s++) begin
-        valid_d[m][s] = valid_q[m][s];
-        busy_d[m][s]  = busy_q[m][s];
-        if (prod_matrix_i == matrix_e'(m) && prod_slot_i == SlotBits'(s)) begin
-          if (prod_direct_o) begin
-            valid_d[m][s][prod_lane_o] = 1'b1;
-          end
-          if (prod_add_o) begin
-            busy_d[m][s][prod_lane_o] = 1'b1;
-          end
-        end
-        if (merge_o && merge_matrix_o == matrix_e'(m) && merge_slot_o == SlotBits'(s)) begin
-          busy_d[m][s][merge_dest_o] = 1'b1;
-          valid_d[m][s][merge_src_o] = 1'b0;
-        end
-        if (wb_valid_i && wb_matrix_i == matrix_e'(m) && wb_slot_i == SlotBits'(s)) begin
-          busy_d[m][s][wb_lane_i] = 1'b0;
-        end
-        if (open_i && open_slot_i == SlotBits'(s)) begin
-          valid_d[m][s] = '0;
-          busy_d[m][s]  = '0;
-        end
-      end
+  assign loop_hit = prod_add_o ? prod_hit : cand_hit;
+
+  for (genvar m = 0; m < NumMatrices; m++) begin : gen_update
+    logic   prod_here;
+    logic   merge_here;
+    logic   wb_here;
+    lanes_t direct_set;
+    lanes_t loop_set;
+    lanes_t src_clear;
+    lanes_t wb_clear;
+
+    assign prod_here = prod_matrix_i == matrix_e'(m);
+    assign merge_here = merge_o && merge_matrix_o == matrix_e'(m);
+    assign wb_here = wb_valid_i && wb_matrix_i == matrix_e'(m);
+    assign direct_set = (prod_direct_o && prod_here) ? lanes_t'(1) << prod_lane_o : '0;
+    assign loop_set   = (prod_add_o && prod_here) ? lanes_t'(1) << prod_lane_o
+                      : merge_here ? lanes_t'(1) << merge_dest_o : '0;
+    assign src_clear = merge_here ? lanes_t'(1) << merge_src_o : '0;
+    assign wb_clear = wb_here ? lanes_t'(1) << wb_lane_i : '0;
+
+    for (genvar s = 0; s < Slots; s++) begin : gen_slot
+      assign valid_d[m][s] = {Lanes{!open_hit[s]}}
+                           & ((valid_q[m][s] & ~({Lanes{cand_hit[s]}} & src_clear))
+                              | ({Lanes{prod_hit[s]}} & direct_set));
+      assign busy_d[m][s]  = {Lanes{!open_hit[s]}}
+                           & ((busy_q[m][s] & ~({Lanes{wb_hit[s]}} & wb_clear))
+                              | ({Lanes{loop_hit[s]}} & loop_set));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int m = 0; m < NumMatrices; m++) begin
-        for (int s = 0; s < Slots; s++) begin
-          valid_q[m][s] <= '0;
-          busy_q[m][s]  <= '0;
-        end
-      end
+      valid_q <= '0;
+      busy_q  <= '0;
     end else begin
       valid_q <= valid_d;
       busy_q  <= busy_d;
@@ -245,15 +315,12 @@ module ksv_acc_lanes
   end
 
   // SETTLED SLOTS
-  always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      settled_o[s] = 1'b1;
-      for (int m = 0; m < NumMatrices; m++) begin
-        if (two_or_more(valid_q[m][s]) || busy_q[m][s] != '0) begin
-          settled_o[s] = 1'b0;
-        end
-      end
+  for (genvar s = 0; s < Slots; s++) begin : gen_settled
+    logic [NumMatrices-1:0] matrix_settled;
+    for (genvar m = 0; m < NumMatrices; m++) begin : gen_matrix
+      assign matrix_settled[m] = !two_or_more(valid_q[m][s]) && (busy_q[m][s] == '0);
     end
+    assign settled_o[s] = &matrix_settled;
   end
 
   // ASSERTIONS
@@ -288,6 +355,11 @@ module ksv_acc_lanes
     @(posedge clk_i) disable iff (!rst_ni) release_go_o |-> settled_o[head_slot_i];
   endproperty
   assert property (p_release_settled);
+
+  property p_busy_within_valid;
+    @(posedge clk_i) disable iff (!rst_ni) (busy_q & ~valid_q) == '0;
+  endproperty
+  assert property (p_busy_within_valid);
 
   property p_no_open_in_loop;
     @(posedge clk_i) disable iff (!rst_ni)
