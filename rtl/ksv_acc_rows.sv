@@ -113,6 +113,21 @@ module ksv_acc_rows
     end
   end
 
+  // One increment or decrement per counter, written as toggles. Bit i flips
+  // when every bit below it is one (up) or zero (down), which costs three
+  // gates a bit instead of an incrementer and a decrementer per slot.
+  function automatic logic signed [PendingBits-1:0] step(logic signed [PendingBits-1:0] value,
+                                                         logic down);
+    logic signed [PendingBits-1:0] next;
+    logic                          carry;
+    carry = 1'b1;
+    for (int b = 0; b < PendingBits; b++) begin
+      next[b] = value[b] ^ carry;
+      carry   = carry & (value[b] ^ down);
+    end
+    return next;
+  endfunction
+
   // PENDING COUNTS AND CLOSED FLAGS
   // Kept in flops, one array per matrix, because any slot can see a count,
   // a product and an open in the same cycle.
@@ -148,10 +163,8 @@ module ksv_acc_rows
             pending_q[s] <= '0;
             closed_q[s]  <= row_open_i.empty[m];
           end else begin
-            if (count_hit[s] && !issue_hit[s]) begin
-              pending_q[s] <= pending_q[s] + 1'b1;
-            end else if (issue_hit[s] && !count_hit[s]) begin
-              pending_q[s] <= pending_q[s] - 1'b1;
+            if (count_hit[s] != issue_hit[s]) begin
+              pending_q[s] <= step(pending_q[s], issue_hit[s]);
             end
             if (count_hit[s] && count_i.last) begin
               closed_q[s] <= 1'b1;
