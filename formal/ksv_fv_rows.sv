@@ -265,6 +265,11 @@ module ksv_fv_rows
     logic [Width-1:0] value;
   } product_t;
 
+  typedef struct packed {
+    row_t                              row;
+    logic [NumMatrices-1:0][Width-1:0] total;
+  } out_entry_t;
+
   function automatic logic in_ring(int depth, int k, logic [5:0] rd, logic [5:0] count);
     logic [6:0] offset;
     offset = (7'(k) >= 7'(rd)) ? 7'(k) - 7'(rd) : 7'(k) + 7'(depth) - 7'(rd);
@@ -350,11 +355,13 @@ module ksv_fv_rows
     fifo_rows_ok   = 1'b1;
     fifo_values_ok = 1'b1;
     for (int i = 0; i < OutDepth; i++) begin
-      ksv_row_out_t entry;
+      out_entry_t entry;
       entry = u_acc.u_out_fifo.mem_q[2'(u_acc.u_out_fifo.rd_ptr_q + 2'(i))];
       if (i < int'(u_acc.u_out_fifo.count_q)) begin
         if (entry.row != u_check.emitted_q + row_t'(i)) fifo_rows_ok = 1'b0;
-        if (!(entry.az < modulus && entry.bz < modulus && entry.cz < modulus)) fifo_values_ok = 1'b0;
+        for (int m = 0; m < NumMatrices; m++) begin
+          if (!(entry.total[m] < Width'(modulus_i))) fifo_values_ok = 1'b0;
+        end
       end
     end
   end

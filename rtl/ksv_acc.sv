@@ -51,6 +51,11 @@ module ksv_acc
     logic [Width-1:0] value;
   } product_t;
 
+  typedef struct packed {
+    row_t                              row;
+    logic [NumMatrices-1:0][Width-1:0] total;
+  } out_entry_t;
+
   logic [Width-1:0] modulus;
 
   assign modulus = job_i.ctx.modulus[Width-1:0];
@@ -290,12 +295,13 @@ module ksv_acc
   // OUTPUT BUFFER
   // Room is reserved when the release read issues, so the buffer never
   // refuses the data that arrives from the banks a cycle later.
-  row_t                            release_row_q;
-  ksv_row_out_t                    out_push;
-  logic                            out_ready;
-  logic                            out_valid;
-  logic                            out_take;
-  logic         [OutCountBits-1:0] out_count;
+  row_t                          release_row_q;
+  out_entry_t                    out_push;
+  out_entry_t                    out_head;
+  logic                          out_ready;
+  logic                          out_valid;
+  logic                          out_take;
+  logic       [OutCountBits-1:0] out_count;
 
   always_ff @(posedge clk_i) begin
     if (release_go) begin
@@ -303,21 +309,16 @@ module ksv_acc
     end
   end
 
-  assign out_push = '{
-          row: release_row_q,
-          az: elem_t'(release_sum[MatA]),
-          bz: elem_t'(release_sum[MatB]),
-          cz: elem_t'(release_sum[MatC])
-      };
+  assign out_push   = '{row: release_row_q, total: release_sum};
 
   // A row is released only when ksv_out takes it. It is offered only while
   // ksv_out has room, so an abort can drop every row held here, and the row
   // in flight from the banks, without breaking the handshake.
-  assign out_take = out_valid && row_room_i && !abort_i;
+  assign out_take   = out_valid && row_room_i && !abort_i;
   assign row_push_o = out_take;
 
   ksv_fifo #(
-      .T    (ksv_row_out_t),
+      .T    (out_entry_t),
       .Depth(OutDepth)
   ) u_out_fifo (
       .clk_i      (clk_i),
@@ -326,11 +327,18 @@ module ksv_acc
       .in_i       (out_push),
       .in_valid_i (release_valid),
       .in_ready_o (out_ready),
-      .out_o      (row_o),
+      .out_o      (out_head),
       .out_valid_o(out_valid),
       .out_ready_i(out_take),
       .count_o    (out_count)
   );
+
+  assign row_o = '{
+          row: out_head.row,
+          az: elem_t'(out_head.total[MatA]),
+          bz: elem_t'(out_head.total[MatB]),
+          cz: elem_t'(out_head.total[MatC])
+      };
 
   assign out_space = (out_count + OutCountBits'(release_valid)) < OutCountBits'(OutDepth);
 
