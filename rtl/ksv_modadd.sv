@@ -18,7 +18,7 @@ module ksv_modadd #(
 );
 
   // Two bits above Width hold the carry of a + b and the sign of a + b - p.
-  localparam int unsigned PieceBits = 64;
+  localparam int unsigned PieceBits = 32;  // stage 1 also holds the bank read and operand select
   localparam int unsigned NumPieces = (Width + 2 + PieceBits - 1) / PieceBits;
   localparam int unsigned PadWidth = NumPieces * PieceBits;
   localparam int unsigned SignBit = PadWidth - 1;
