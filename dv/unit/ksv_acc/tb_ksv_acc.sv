@@ -777,7 +777,7 @@ module tb_ksv_acc;
   task automatic test_random_moduli();
     for (int job_index = 0; job_index < 6; job_index++) begin
       int unsigned bits;
-      bits      = $urandom_range(255, 64);
+      bits      = $urandom_range(ElemWidth - 1, 64);
       ready_pct = $urandom_range(100, 40);
       empty_pct = $urandom_range(40, 0);
       run_job($urandom_range(500, 50), random_modulus(bits));
