@@ -34,7 +34,7 @@ module ksv_acc_pnr
   function automatic ksv_cfg_t layout_cfg(ksv_cfg_t build_cfg);
     ksv_cfg_t cfg = build_cfg;
     cfg.NumOpenRows = 32;
-    cfg.ElemWidth = 144;
+    cfg.ElemWidth = 130;
     return cfg;
   endfunction
 
