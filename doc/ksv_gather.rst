@@ -61,7 +61,7 @@ above the witness length is reported with ``StatusColumnRange`` and its row,
 and dropped. Neither takes a tag.
 
 Otherwise the entry takes the candidate tag, which the tag pool reserves one
-cycle ahead, and writes its context (row, matrix, column bit 0,
+cycle ahead as the lowest free tag, and writes its context (row, matrix, column bit 0,
 coefficient) into the context RAM of its path. A read is queued with
 ``ARID`` equal to the tag, ``ARLEN`` 0 and ``ARBURST`` INCR. ``ARCACHE`` and
 ``ARPROT`` are 0. The lookup stalls when no tag is free or the AR queue is
@@ -279,7 +279,10 @@ the tag waiting.
 Each arriving result is compared with every waiting tag. All matching tags
 move to the woken set in that cycle. A round-robin pick over the tag
 numbers loads one woken tag per cycle into a head register, which the ``ksv_mont`` dispatcher takes as a
-fourth source beside its hit, ready and merge queues. A buffer entry that
+fourth source beside its hit, ready and merge queues. Both this pick and the
+candidate's pick over 256 tags are a prefix OR in log2 steps
+(``ksv_pick_first``), because a loop over the tags maps to a chain 256 deep
+under the area script of the whole-block synthesis. A buffer entry that
 still holds the other generation (the result of the previous allocation of
 the number) does not match, so a tag of a new allocation waits for its own
 result.

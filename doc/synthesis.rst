@@ -116,6 +116,36 @@ fails unless the cell and macro counts equal those of the flat database.
 The layout runs (``syn/layout/config.mk``) stay flat, and
 ``KSV_HIERARCHICAL=0`` or ``1`` overrides the choice for any run.
 
+Mapping script
+~~~~~~~~~~~~~~
+
+The flow maps with one of two ABC scripts. The speed script runs five rounds
+of SOP balancing, resynthesis and mapping, and the area script one round of
+structural choices and mapping. ``ksv_acc`` and ``ksv_top_syn`` use the area
+script (``ABC_AREA``), every other run the speed script.
+
+With 256 open rows the speed script did not finish ``ksv_acc``. A flat run of
+the unit was still in ABC after more than two hours, and a run with the
+hierarchy kept spent over 80 minutes on ``ksv_acc_lanes`` alone. That module
+holds the lane state of 768 rows and matrices, about 115,000 gates after
+``synth -flatten -noabc``, and nearly half of them are the 2:1 multiplexers
+of its random reads and per-slot updates. The area script mapped the flat
+unit in 75 minutes on a loaded machine (36 CPU minutes), to 259,233 cells and
+108 macros with +890.7 ps of setup slack, the worst path from the
+``kill_row_i`` input port to a lane bank (``make synth UNIT=ksv_acc
+BUILD=full``, on the RTL before the lane table was updated through decoded
+slots).
+
+The area script does not balance long chains. A lite whole-block run with it,
+on the RTL before the change below, met timing everywhere except in
+``ksv_gather``, where 708 endpoints failed, by up to -471 ps. All of them
+were behind the 256-wide priority picks of ``ksv_gather_tags`` (the next free
+tag) and ``ksv_gather_fill`` (the next woken tag), which were written as
+loops over the tags and map to a chain 256 deep unless the script balances
+them. Both now use ``ksv_pick_first``, a prefix OR in log2 steps with a
+one-hot result, and the woken-tag pick clears its tag from the one-hot
+rather than from a decoded index.
+
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
 
@@ -400,6 +430,9 @@ Flow settings
      - 1 for ``ksv_mont``, ``ksv_out`` and ``ksv_top_syn``, else 0
    * - ``SYNTH_SLANG_ARGS``
      - ``--disable-instance-caching=false`` where the hierarchy is kept
+   * - ``ABC_AREA``
+     - 1 (the flow's area script) for ``ksv_acc`` and ``ksv_top_syn``, else
+       0 (the speed script)
    * - ``CORNER``
      - ``WC``
    * - ``CORNERS``
