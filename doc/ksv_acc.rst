@@ -82,6 +82,23 @@ current lane bits when it issues. The search is a flat 256-bit find-first
 from registered lane bits into the candidate register, so it has the whole
 cycle to itself.
 
+The lane table holds a valid and a busy bit per lane in flops, one table of
+``NumOpenRows`` x ``Lanes`` bits per matrix and per kind. The slots of the
+product, the merge candidate, the write-back, the open and the head are each
+decoded once, and the decoders serve the reads and the updates of all six
+tables:
+
+- A read is an AND-OR of a decoded slot with a table. No read builds a
+  multiplexer tree of its own.
+- Every update is reduced to a lane mask per matrix, and a slot applies the
+  masks of the operations whose decoder selects it. A product add and a
+  merge never issue together, so the operation entering the loop sets its
+  busy lane through one decoder.
+- A busy lane is always valid, because only a valid lane enters the loop and
+  a merge empties only a lane that is not busy. A product therefore takes a
+  direct write into a lane that is not valid without reading the busy bits,
+  and an assertion checks the rule.
+
 Note that the candidate chosen in the cycle of a merge still sees that
 merge's (slot, matrix) as ready, so it is dropped at the recheck. With many
 slots waiting, merges therefore issue every other cycle. With one product
@@ -179,21 +196,73 @@ limit. Open slots of killed rows do not hold it low. Once the head reaches
 the limit a flag holds the unit stopped until the next ``job_start_i``,
 because the job registers already show the next job one cycle earlier.
 
+Element width
+-------------
+
+``ElemWidth`` sets the width of every element that the unit holds or adds:
+the intake RAMs, the product slice, the lane banks, ``ksv_modadd`` and the
+output buffer. The unit reads only the low ``ElemWidth`` bits of
+``small_value_i``, ``mont_value_i`` and the job's modulus, and drives the
+upper bits of ``row_o.az``, ``bz`` and ``cz`` to zero. It issues no memory
+reads, so the width changes no bus request. The full and lite builds have
+256 bits.
+
 Timing
 ------
 
-At 128 slots ``make synth UNIT=ksv_acc BUILD=full`` gave 126,963 cells, 60
-macros and +679 ps of setup slack at the slow corner, from ``job_i`` to the
-write data of a lane bank. The input delay on ``job_i`` makes that path, and
-in the block the modulus comes from job registers.
+``make synth UNIT=ksv_acc BUILD=full SYN_CORES=2`` at 256 slots, with the
+lane table and pending counters below, reached ABC technology mapping after
+10 minutes of Yosys and was still mapping after 57 minutes, 48 of them on
+one core, when these notes were written. The 256-slot unit therefore has no
+cell count, macro count or slack from the speed script yet. The flow's
+area script (``ABC_AREA=1``) on the earlier RTL gave 259,233 cells, 108
+macros and +891 ps, from ``kill_row_i`` to a lane bank, in 75 minutes.
 
-The same run at 256 slots was still in ABC technology mapping after more
-than two hours on the shared machine, and a run with the hierarchy kept
-(``KSV_HIERARCHICAL=1``) spent over 80 minutes in ABC on ``ksv_acc_lanes``
-alone. Neither has a result. At 128 slots Yosys
-took 75 minutes for this unit. The layout configuration keeps 32 slots, so
-its +39 ps after the clock tree is unchanged by the larger ring, and its
-worst path has not been examined.
+At 128 slots the same run gave 126,963 cells, 60 macros and +679 ps, from
+``job_i`` to the write data of a lane bank, and Yosys took 75 minutes. With
+the lane table written as indexed arrays, the 256-slot run was still in ABC
+technology mapping after more than two hours. We measured the two per-slot
+modules alone with Yosys at 256 slots (``read_slang`` of the package and
+the module, ``synth -flatten -noabc``, ``stat``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - indexed arrays
+     - decoded slots
+   * - ``ksv_acc_lanes``
+     - 115,894 gates, 48,696 of them 2:1 multiplexers
+     - 102,686 gates, 1,684 multiplexers
+   * - ``ksv_acc_rows``
+     - 97,589 gates, 10,793 multiplexers, 17,041 XOR
+     - 66,869 gates, 10,793 multiplexers, 17,809 XOR
+
+At 32 slots the indexed version had 6,142 multiplexers for 768 lane bits,
+about eight a bit, which fits one multiplexer a bit for each of the five
+updates and a multiplexer tree for each read. The per-slot
+pending counters had an incrementer and a decrementer each, and now have one
+toggle chain. ABC with
+the flow's speed script (``abc_speed.script``, the slow-corner Liberty files
+and a 2.5 ns target) on the first decoded version of ``ksv_acc_lanes``
+alone (119,590 gates) did not finish within the 50 minutes that we gave it.
+The machine was loaded, and ABC had about a fifth of a core over that time.
+
+The layout configuration was synthesized at 144 bits with the 64-bit adder
+pieces (``syn/timing.tcl`` on the synthesis step of the layout flow). The
+worst setup path runs from the modulus bits of ``job_i`` (500 ps of input
+delay) through the carry-save row and a 64-bit carry chain into the first
+adder stage, at +583 ps. The worst path between registers runs from the
+read data of a lane bank (218 ps) through the operand select, the carry-save
+row and the same carry chain, at +591 ps. After placement the operand
+buses from twelve banks add their wires to this path, and it is the likely
+source of the +39 ps after the clock tree, although the placed database was
+not examined. The carry chain filled about 1.1 ns of a stage that also holds
+the bank read, while the second stage only chains the piece carries and
+selects. ``ksv_modadd`` therefore uses 32-bit pieces, so the first stage
+adds 32 bits and the second chains nine pieces at 256 bits (five at 130).
+The layout configuration has not been synthesized by the flow since, so the
+new margin of this path is not measured.
 
 Verification
 ------------
@@ -211,7 +280,9 @@ or of an aborted job enters a lane, and that no row is offered while
 ``row_room_i`` is low or in the cycle of an abort. An open below
 ``kill_row`` must wait exactly when ``NumOpenRows`` rows are open. Tests run
 on the 256-slot ring of both builds, on an 8-slot ring and on the 32-slot,
-144-bit layout configuration.
+130-bit layout configuration. At the layout width ``acc_layout_random_moduli``
+draws its moduli from 64 to 129 bits, so the top bits of the banks and the
+adder carry data.
 
 A second testbench (``tb_ksv_acc_lanes``) drives ``ksv_acc_lanes`` alone and
 plays the adder loop itself, so it can hold a write-back back. It gives

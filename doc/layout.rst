@@ -107,12 +107,14 @@ every configuration below elaborates there with no latch.
        changes kind, which saves about 13,000 cells against 64 tags.
    * - ``ksv_acc``
      - ``ksv_acc_pnr``
-     - ``NumOpenRows`` 32 (256), ``ElemWidth`` 144 (256), core
+     - ``NumOpenRows`` 32 (256), ``ElemWidth`` 130 (256), core
        utilization 30%, placement density 0.50
-     - 1 / 55 (1 / 60)
+     - 1 / 43 (1 / 60)
      - The four lanes and four loop stages stay. A lane bank (rows x width)
        must stay above 4,096 bits, so 32 rows need more than 128 bits, and
-       144 is the next multiple of 16. The adder keeps three 64-bit pieces.
+       130 is the smallest even width above. Each bank is three
+       ``fakeregfile_32x46`` instead of four at 144 bits. The adder keeps
+       five 32-bit pieces with the carry select between them.
    * - ``ksv_out``
      - ``ksv_out_pnr``
      - ``OutDepth`` 16 (32), ``ElemWidth`` 32 (256)
@@ -145,6 +147,21 @@ that of ``make pnr UNIT=ksv_coef`` 88,708 (161,640). Most of what remains
 has no configuration field. Of the 12,884 flops of ``ksv_struct``, 6,192
 are the six 2-beat FIFOs of the stream readers, and of the 13,247 flops of
 ``ksv_coef``, 6,657 are in the fill registers.
+
+The ``ksv_acc`` configuration stays above 40,000 cells. Yosys alone with
+the flow's speed script (``read_slang`` of the unit and the wrapper,
+``synth -flatten -noabc``, ``abc`` with ``abc_speed.script`` and the
+slow-corner Liberty files) maps it to 43,858 cells and 43 macros. The same
+run gives 49,230 for the 144-bit configuration of the earlier RTL, for which
+the synthesis step of the layout flow gave 48,570 cells and 55 macros, so
+the flow's count should come to about 43,300. The flow's synthesis step has
+not been run on it. The same Yosys run per module gives ``ksv_acc_loop``
+16,882 cells (the banks, operand selects, write data and ``ksv_modadd``),
+``ksv_acc_rows`` 10,236 (96 pending counters of 12 bits) and
+``ksv_acc_lanes`` 7,631, which leaves about 9,100 for the intakes, the
+product slice and the output buffer. Each of these modules is below 40,000
+cells, so they can be laid out one at a time from the same configuration
+and SDC.
 
 Simulated configurations
 ------------------------
@@ -214,7 +231,7 @@ and for the galois tests also from vectors that galois computes.
 The other units are simulated in their layout configurations by builds of
 their own testbenches: ``struct_bursts8`` (``StructBursts`` 8),
 ``ksv_coef_lines128`` (``CoefLines`` 128), ``gather_layout`` and
-``acc_layout``.
+``acc_layout`` (``NumOpenRows`` 32, ``ElemWidth`` 130).
 
 Not simulated:
 

@@ -1,4 +1,4 @@
-# The 55 RAM tiles of the lane banks and intakes sit on the partial-sum buses. A lower
+# The 43 RAM tiles of the lane banks and intakes sit on the partial-sum buses. A lower
 # utilization and density leave the router room around them, as for ksv_gather.
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.50

@@ -156,7 +156,7 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 The other units have not passed layout (see known issues). Their layout
 configurations change these fields of the full build's configuration:
 `ksv_gather` `NumTags` 16 and `WitnessCacheLines` 512, `ksv_acc` `NumOpenRows` 32 and
-`ElemWidth` 144, `ksv_out` `OutDepth` 16 and `ElemWidth` 32, `ksv_struct`
+`ElemWidth` 130, `ksv_out` `OutDepth` 16 and `ElemWidth` 32, `ksv_struct`
 `StructBursts` 8 and `ksv_coef` `CoefLines` 128.
 
 
@@ -226,8 +226,12 @@ is reported and does not fail `make test`.
   configuration field takes `ksv_gather`, `ksv_acc`, `ksv_struct` or
   `ksv_coef` below about 48,000 cells after synthesis (51,177, 48,570,
   67,279 and 88,708), because their beat and element datapaths have fixed
-  widths. The +39 ps setup margin of `ksv_acc` after the clock tree is thin
-  and its worst path has not been examined.
+  widths. The `ksv_acc` figure is for 144-bit elements. At 130 bits a
+  Yosys-only run with the flow's mapping script gives 43,858 cells
+  (`doc/layout.rst`), still above 40,000. The +39 ps setup margin of
+  `ksv_acc` after the clock tree is thin.
+  Its likely path, a lane bank read into a 64-bit carry chain, now adds 32
+  bits per stage, and the layout has not been rerun (`doc/ksv_acc.rst`).
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
   add, so the carry select between pieces is not laid out. It first appears
