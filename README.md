@@ -187,11 +187,10 @@ is reported and does not fail `make test`.
   technology mapping after more than two hours, and a run with the
   hierarchy kept spent over 80 minutes on `ksv_acc_lanes` alone, so the
   256-row `ksv_acc` has no synthesis figure and it is not known whether its
-  256-slot merge search meets 2.5 ns (`doc/ksv_acc.rst`). A one-off Yosys
-  run outside the make targets (`proc`, `opt -fast`, `stat`) counts 27,576
-  word-level cells for `ksv_acc_lanes` at 256 slots against 13,877 at 128, so
-  no cone grows faster than the ring, and what slows the mapping has not been
-  found. The `ksv_struct` row is for
+  256-slot merge search meets 2.5 ns (`doc/ksv_acc.rst`). The lane table
+  and pending counters now use decoded slots, which takes `ksv_acc_lanes`
+  from 48,696 multiplexers to 1,684 before mapping, but the rerun of
+  `make synth UNIT=ksv_acc BUILD=full` was still in ABC after 57 minutes. The `ksv_struct` row is for
   the full build only, because the lite run was not repeated. The other rows
   are for the present RTL.
 - The hierarchical runs rely on the slang frontend's instance caching, which
