@@ -212,7 +212,7 @@ Timing
 
 ``make synth UNIT=ksv_acc BUILD=full SYN_CORES=2`` at 256 slots, with the
 lane table and pending counters below, reached ABC technology mapping after
-10 minutes of Yosys and was still mapping after 57 minutes, 48 of them on
+10 minutes of Yosys and was still mapping after 90 minutes, 74 of them on
 one core, when these notes were written. The 256-slot unit therefore has no
 cell count, macro count or slack from the speed script yet. The flow's
 area script (``ABC_AREA=1``) on the earlier RTL gave 259,233 cells, 108

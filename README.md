@@ -190,7 +190,7 @@ is reported and does not fail `make test`.
   256-slot merge search meets 2.5 ns (`doc/ksv_acc.rst`). The lane table
   and pending counters now use decoded slots, which takes `ksv_acc_lanes`
   from 48,696 multiplexers to 1,684 before mapping, but the rerun of
-  `make synth UNIT=ksv_acc BUILD=full` was still in ABC after 57 minutes. The `ksv_struct` row is for
+  `make synth UNIT=ksv_acc BUILD=full` was still in ABC after 90 minutes. The `ksv_struct` row is for
   the full build only, because the lite run was not repeated. The other rows
   are for the present RTL.
 - The hierarchical runs rely on the slang frontend's instance caching, which
