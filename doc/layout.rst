@@ -113,12 +113,14 @@ every configuration below elaborates there with no latch.
        queues, in both.
    * - ``ksv_acc``
      - ``ksv_acc_pnr``
-     - ``NumOpenRows`` 32 (256), ``ElemWidth`` 144 (256), core
+     - ``NumOpenRows`` 32 (256), ``ElemWidth`` 130 (256), core
        utilization 30%, placement density 0.50
-     - 1 / 55 (1 / 60)
+     - 1 / 43 (1 / 60)
      - The four lanes and four loop stages stay. A lane bank (rows x width)
        must stay above 4,096 bits, so 32 rows need more than 128 bits, and
-       144 is the next multiple of 16. The adder keeps three 64-bit pieces.
+       130 is the smallest even width above. Each bank is three
+       ``fakeregfile_32x46`` instead of four at 144 bits. The adder keeps
+       five 32-bit pieces with the carry select between them.
    * - ``ksv_out``
      - ``ksv_out_pnr``
      - ``OutDepth`` 64 (32), ``ElemWidth`` 32 (256)
@@ -237,6 +239,21 @@ constant bits of its 92-bit entries (the ID base, ``ARLEN``, ``ARSIZE``,
 ``ARBURST``, ``ARCACHE`` and ``ARPROT``) behind the module boundary, which
 the flat run removes, so the hierarchical total is higher.
 
+The ``ksv_acc`` configuration stays above 40,000 cells. Yosys alone with
+the flow's speed script (``read_slang`` of the unit and the wrapper,
+``synth -flatten -noabc``, ``abc`` with ``abc_speed.script`` and the
+slow-corner Liberty files) maps it to 43,858 cells and 43 macros. The same
+run gives 49,230 for the 144-bit configuration of the earlier RTL, for which
+the synthesis step of the layout flow gave 48,570 cells and 55 macros, so
+the flow's count should come to about 43,300. The flow's synthesis step has
+not been run on it. The same Yosys run per module gives ``ksv_acc_loop``
+16,882 cells (the banks, operand selects, write data and ``ksv_modadd``),
+``ksv_acc_rows`` 10,236 (96 pending counters of 12 bits) and
+``ksv_acc_lanes`` 7,631, which leaves about 9,100 for the intakes, the
+product slice and the output buffer. Each of these modules is below 40,000
+cells, so they can be laid out one at a time from the same configuration
+and SDC.
+
 Simulated configurations
 ------------------------
 
@@ -341,7 +358,7 @@ and for the galois tests also from vectors that galois computes.
        reach the entry or the fill result
 
 The ``acc_layout`` build of its own testbench simulates the ``ksv_acc``
-layout configuration. The earlier ``ksv_coef`` layout size is still run by
+layout configuration (``NumOpenRows`` 32, ``ElemWidth`` 130). The earlier ``ksv_coef`` layout size is still run by
 ``ksv_coef_lines128`` (``CoefLines`` 128), and ``ksv_coef_w64`` runs
 ``ElemWidth`` 64 with eight elements to a beat.
 

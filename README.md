@@ -157,7 +157,7 @@ The other units have not passed layout (see known issues). Their layout
 configurations change these fields of the full build's configuration:
 `ksv_gather` `NumTags` 64, `WitnessCacheLines` 512 and `ElemWidth` 33 with a
 128-bit read beat, `ksv_acc` `NumOpenRows` 32 and
-`ElemWidth` 144, `ksv_out` `OutDepth` 64 and `ElemWidth` 32, `ksv_struct`
+`ElemWidth` 130, `ksv_out` `OutDepth` 64 and `ElemWidth` 32, `ksv_struct`
 `StructBursts` 8, `NumOpenRows` 64 and a 128-bit port 0 beat, and `ksv_coef`
 `CoefLines` 256 and `ElemWidth` 72.
 
@@ -187,11 +187,10 @@ is reported and does not fail `make test`.
   technology mapping after more than two hours, and a run with the
   hierarchy kept spent over 80 minutes on `ksv_acc_lanes` alone, so the
   256-row `ksv_acc` has no synthesis figure and it is not known whether its
-  256-slot merge search meets 2.5 ns (`doc/ksv_acc.rst`). A one-off Yosys
-  run outside the make targets (`proc`, `opt -fast`, `stat`) counts 27,576
-  word-level cells for `ksv_acc_lanes` at 256 slots against 13,877 at 128, so
-  no cone grows faster than the ring, and what slows the mapping has not been
-  found. The `ksv_struct` row is for
+  256-slot merge search meets 2.5 ns (`doc/ksv_acc.rst`). The lane table
+  and pending counters now use decoded slots, which takes `ksv_acc_lanes`
+  from 48,696 multiplexers to 1,684 before mapping, but the rerun of
+  `make synth UNIT=ksv_acc BUILD=full` was still in ABC after 90 minutes. The `ksv_struct` row is for
   the full build only, because the lite run was not repeated. The other rows
   are for the present RTL.
 - The hierarchical runs rely on the slang frontend's instance caching, which
@@ -226,15 +225,16 @@ is reported and does not fail `make test`.
   `ksv_coef` in global placement, to leave memory for the routers. An
   earlier `ksv_gather` router was stopped by the kernel at 13.7 GB. These
   `ksv_gather` runs were of its earlier layout configuration (16 tags at
-  full element width). No configuration field takes `ksv_acc` below about
-  48,000 cells after synthesis (48,570), because its element datapath had a
-  fixed width. The present `ksv_gather` layout
+  full element width). The `ksv_acc` layout configuration gave 48,570 cells
+  at 144-bit elements, and at 130 bits a Yosys-only run with the flow's
+  mapping script gives 43,858 cells (`doc/layout.rst`), still above 40,000. The present `ksv_gather` layout
   configuration, the smallest that keeps every RAM of the unit in its kind
   of part, synthesizes to 47,315 cells, above the 40,000 up to which a block
   is laid out whole (`doc/layout.rst`). The `ksv_struct` layout
   configuration with its 128-bit beat synthesizes to 39,276 cells, and has
-  not been laid out. The +39 ps setup margin of `ksv_acc` after the clock
-  tree is thin and its worst path has not been examined.
+  not been laid out. The +39 ps setup margin of `ksv_acc` after the clock tree is thin. Its
+  likely path, a lane bank read into a 64-bit carry chain, now adds 32 bits
+  per stage, and the layout has not been rerun (`doc/ksv_acc.rst`).
 - `ksv_coef` stays above 40,000 cells at every size that we synthesized
   with its data RAMs in macros. Its layout configuration synthesizes to 51,119 cells
   (72,745 before the element width followed `ElemWidth`), and it has not
