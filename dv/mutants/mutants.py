@@ -99,7 +99,7 @@ def make_copy(name):
     copy = WORK / name
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
-    for item in ("rtl", "dv", "formal"):
+    for item in ("rtl", "dv", "formal", "syn"):
         shutil.copytree(ROOT / item, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
     shutil.copy2(ROOT / "README.md", copy / "README.md")
     return copy
