@@ -1,6 +1,7 @@
 // Layout wrapper of ksv_coef in a reduced configuration of the full or lite build.
 module ksv_coef_pnr
   import ksv_pkg::*;
+  import ksv_layout_pkg::*;
 #(
     parameter bit Lite = 1'b0
 ) (
@@ -27,14 +28,7 @@ module ksv_coef_pnr
     output logic perf_coef_miss_o
 );
 
-  function automatic ksv_cfg_t layout_cfg(ksv_cfg_t build_cfg);
-    ksv_cfg_t cfg = build_cfg;
-    cfg.CoefLines = 256;
-    cfg.ElemWidth = 72;
-    return cfg;
-  endfunction
-
-  localparam ksv_cfg_t Cfg = layout_cfg(Lite ? KsvLiteCfg : KsvFullCfg);
+  localparam ksv_cfg_t Cfg = coef_layout_cfg(Lite);
 
   ksv_coef #(
       .Cfg(Cfg),
@@ -63,5 +57,25 @@ module ksv_coef_pnr
       .perf_coef_lookup_o(perf_coef_lookup_o),
       .perf_coef_miss_o(perf_coef_miss_o)
   );
+
+  // MODULE RUNS
+  // ksv_coef_lookup_pnr and ksv_coef_fill_pnr bind the parameters that ksv_layout_pkg
+  // gives, so those must be what this unit passes to its modules.
+`ifndef SYNTHESIS
+  localparam int unsigned LookupSets = coef_lookup_sets(Lite);
+  localparam int unsigned FillHoldMax = coef_fill_hold_max(Lite);
+
+  initial begin
+    assert (u_unit.u_lookup.OutCountBits == CoefLookupCountBits
+         && u_unit.u_lookup.Sets == LookupSets
+         && u_unit.u_lookup.ElemWidth == Cfg.ElemWidth)
+    else $fatal(1, "ksv_coef_lookup_pnr does not bind the parameters of u_lookup");
+
+    assert (u_unit.u_fill.HoldMax == FillHoldMax
+         && u_unit.u_fill.ElemWidth == Cfg.ElemWidth
+         && u_unit.u_fill.BeatBits == CoefFillBeatBits)
+    else $fatal(1, "ksv_coef_fill_pnr does not bind the parameters of u_fill");
+  end
+`endif
 
 endmodule

@@ -1,6 +1,7 @@
 // Layout wrapper of ksv_gather in a reduced configuration of the full or lite build.
 module ksv_gather_pnr
   import ksv_pkg::*;
+  import ksv_layout_pkg::*;
 #(
     parameter bit Lite = 1'b0
 ) (
@@ -39,20 +40,10 @@ module ksv_gather_pnr
     output logic perf_cache_merge_o
 );
 
-  function automatic ksv_cfg_t layout_cfg(ksv_cfg_t build_cfg);
-    ksv_cfg_t cfg = build_cfg;
-    cfg.NumTags = 64;
-    cfg.WitnessCacheLines = 512;
-    cfg.ElemWidth = 33;
-    return cfg;
-  endfunction
-
-  localparam ksv_cfg_t Cfg = layout_cfg(Lite ? KsvLiteCfg : KsvFullCfg);
+  localparam ksv_cfg_t Cfg = gather_layout_cfg(Lite);
 
   // NARROW READ BEAT
-  // The beat holds one line of two 8-byte element slots, as the 512-bit beat
-  // of the full build holds two 32-byte slots.
-  localparam int unsigned BeatBits = 128;
+  localparam int unsigned BeatBits = GatherBeatBits;
 
   typedef struct packed {
     logic [AxiIdBits-1:0] id;
@@ -116,5 +107,51 @@ module ksv_gather_pnr
       .perf_cache_hit_o(perf_cache_hit_o),
       .perf_cache_merge_o(perf_cache_merge_o)
   );
+
+  // MODULE RUNS
+  // ksv_gather_tags_pnr and ksv_gather_dispatch_pnr bind the parameters that
+  // ksv_layout_pkg gives, so those must be what this unit passes to its modules.
+`ifndef SYNTHESIS
+  localparam int unsigned TagsLineBits = gather_line_bits(Lite);
+  localparam int unsigned TagsSlotBits = gather_slot_bits(Lite);
+  localparam int unsigned SmallCoefBits = gather_dispatch_coef_bits(Lite, 1'b0);
+  localparam int unsigned SmallCredits = gather_dispatch_credits(1'b0);
+  localparam int unsigned SmallInterval = gather_dispatch_interval(1'b0);
+  localparam int unsigned MontCoefBits = gather_dispatch_coef_bits(Lite, 1'b1);
+  localparam int unsigned MontCredits = gather_dispatch_credits(1'b1);
+  localparam int unsigned MontInterval = gather_dispatch_interval(1'b1);
+  localparam int unsigned EntryBits = $bits(gather_entry_t);
+
+  initial begin
+    assert (u_unit.u_tags.NumTags == Cfg.NumTags
+         && u_unit.u_tags.LineBits == TagsLineBits
+         && u_unit.u_tags.SlotBits == TagsSlotBits)
+    else $fatal(1, "ksv_gather_tags_pnr does not bind the parameters of u_tags");
+
+    assert (u_unit.u_small_dispatch.Cache == Cfg.WitnessCache
+         && u_unit.u_small_dispatch.NumTags == Cfg.NumTags
+         && u_unit.u_small_dispatch.ElemWidth == Cfg.ElemWidth
+         && u_unit.u_small_dispatch.CoefBits == SmallCoefBits
+         && u_unit.u_small_dispatch.Credits == SmallCredits
+         && u_unit.u_small_dispatch.Interval == SmallInterval
+         && !u_unit.u_small_dispatch.Fills)
+    else $fatal(1, "ksv_gather_dispatch_pnr does not bind the parameters of u_small_dispatch");
+
+    assert (u_unit.u_mont_dispatch.Cache == Cfg.WitnessCache
+         && u_unit.u_mont_dispatch.NumTags == Cfg.NumTags
+         && u_unit.u_mont_dispatch.ElemWidth == Cfg.ElemWidth
+         && u_unit.u_mont_dispatch.CoefBits == MontCoefBits
+         && u_unit.u_mont_dispatch.Credits == MontCredits
+         && u_unit.u_mont_dispatch.Interval == MontInterval
+         && u_unit.u_mont_dispatch.Fills)
+    else $fatal(1, "ksv_gather_dispatch_pnr does not bind the parameters of u_mont_dispatch");
+
+    assert ($bits(u_unit.u_small_dispatch.ctx_entry_i) == EntryBits)
+    else $fatal(1, "gather_entry_t differs from the entry of u_small_dispatch");
+
+    assert ($bits(u_unit.u_mont_dispatch.ctx_entry_i) == EntryBits)
+    else $fatal(1, "gather_entry_t differs from the entry of u_mont_dispatch");
+  end
+`endif
 
 endmodule

@@ -1,2 +1,3 @@
 -f dv/unit/ksv_coef/files.f
+syn/layout/ksv_layout_pkg.sv
 syn/layout/ksv_coef_pnr.sv

@@ -1,0 +1,2 @@
+# The settings of the ksv_gather layout
+include $(KSV_LAYOUT)/ksv_gather.mk
