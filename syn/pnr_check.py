@@ -166,7 +166,7 @@ def check_run(run):
 
 
 def main(runs):
-    header = f"{'unit':12} {'cells':>7} {'macros':>6} {'area um2':>9} {'drc':>4} {'unrouted':>8}"
+    header = f"{'unit':25} {'cells':>7} {'macros':>6} {'area um2':>9} {'drc':>4} {'unrouted':>8}"
     header += "".join(f" {c + ' ' + k:>10}" for c in CORNERS for k in CHECKS)
     header += f" {'minutes':>7} {'peak GB':>7}  result"
     print(header)
@@ -176,9 +176,9 @@ def main(runs):
             row = check_run(run)
         except (CheckError, json.JSONDecodeError) as error:
             failed += 1
-            print(f"{run.name:12} FAIL {error}")
+            print(f"{run.name:25} FAIL {error}")
             continue
-        line = f"{row['unit']:12} {row['cells']:7d} {row['macros']:6d} {row['area']:9.0f} "
+        line = f"{row['unit']:25} {row['cells']:7d} {row['macros']:6d} {row['area']:9.0f} "
         line += f"{row['drc']:4d} {row['unrouted']:8d}"
         line += "".join(f" {row['slack'][(c, k)]:10.2f}" for c in CORNERS for k in CHECKS)
         line += f" {row['minutes']:7.0f} {row['peak_gb']:7.1f}"
