@@ -22,7 +22,7 @@ its structure.
 
 ``make pnr UNIT=<unit>`` clears ``build/pnr/<unit>/``, runs the flow to the
 end (``6_final.odb``), then ``syn/layout/corners.tcl`` on the final
-database, then ``syn/pnr_check.py``. ``make pnr`` does this for the nine
+database, then ``syn/pnr_check.py``. ``make pnr`` does this for the 14
 runs below one after the other and prints one table. ``PNR_CORES`` sets
 the flow's thread count (default 2). ``make pnr-resume UNIT=<unit>`` keeps
 the folder and continues the flow from its last finished step, for a run
@@ -39,6 +39,12 @@ layout needs:
   the build's ``ksv_cfg_t`` to the unit with the fields below reduced.
 - ``syn/layout/<unit>.mk``, where it exists, holds the other settings of
   that unit.
+- A module of ``ksv_coef`` or ``ksv_gather`` is laid out the same way,
+  through a module wrapper (``syn/layout/<module>_pnr.sv``) that binds the
+  parameters the module gets inside the unit's layout, and its ``.mk``
+  file includes the unit's. The unit wrapper and the module wrappers take
+  the reduced ``ksv_cfg_t`` and every parameter derived from it from one
+  package, ``syn/layout/ksv_layout_pkg.sv``.
 
 Every run uses the full build (``BUILD=full``), so the witness cache and the
 checker are in. Core utilization is 40% and placement density 0.60 from
@@ -111,6 +117,27 @@ every configuration below elaborates there with no latch.
        element stay in the beat, and the 128-bit beat holds one line, as
        the 512-bit beat does at full size. The seven RAMs in flops are the
        queues, in both.
+   * - ``ksv_gather_tags``
+     - ``ksv_gather_tags_pnr``
+     - the parameters of ``u_tags`` in the ``ksv_gather`` layout, with its
+       settings
+     - none
+     - The module as it sits in the unit (64 tags, 8-bit line index,
+       one slot bit).
+   * - ``ksv_gather_small_dispatch``
+     - ``ksv_gather_dispatch_pnr``
+     - the parameters of ``u_small_dispatch`` in the ``ksv_gather`` layout,
+       with its settings
+     - 4 macros
+     - The ``ksv_small`` path, with its woken-tag inputs tied to zero as in
+       the unit.
+   * - ``ksv_gather_mont_dispatch``
+     - ``ksv_gather_dispatch_pnr``
+     - the parameters of ``u_mont_dispatch`` in the ``ksv_gather`` layout,
+       with its settings
+     - 4 macros
+     - The ``ksv_mont`` path, which also takes pending coefficients from
+       the fill buffer.
    * - ``ksv_acc``
      - ``ksv_acc_pnr``
      - ``NumOpenRows`` 32 (256), ``ElemWidth`` 144 (256), core
@@ -153,6 +180,21 @@ every configuration below elaborates there with no latch.
        Every lookup stage, the 16 fill registers, both queues and the
        four ways stay. ``syn/layout/ksv_coef.mk`` adds the macro to the
        flow.
+   * - ``ksv_coef_lookup``
+     - ``ksv_coef_lookup_pnr``
+     - the parameters of ``u_lookup`` in the ``ksv_coef`` layout, with its
+       settings
+     - 4 / 12
+     - The module as it sits in the unit (64 sets of 72 bits, the count of
+       the four-entry lookup FIFO), with the tag RAMs in flops and the
+       data RAM tiles.
+   * - ``ksv_coef_fill``
+     - ``ksv_coef_fill_pnr``
+     - the parameters of ``u_fill`` in the ``ksv_coef`` layout, with its
+       settings
+     - none
+     - The 16 fill registers at 72 bits with their read queue, on the
+       512-bit beat of port 0.
 
 The synthesis step of the ``ksv_struct`` layout, run alone as
 ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/layout/config.mk
@@ -231,11 +273,142 @@ module. The hierarchical synthesis step (the same command with
      - 16
 
 Each module is below 40,000 cells, and ``ksv_coef_fill`` with its queue
-comes to 27,906. The flow has no layout wrapper for a module of
-``ksv_coef`` yet, so neither has been laid out. The read queue keeps the
+comes to 27,906. The read queue keeps the
 constant bits of its 92-bit entries (the ID base, ``ARLEN``, ``ARSIZE``,
 ``ARBURST``, ``ARCACHE`` and ``ARPROT``) behind the module boundary, which
 the flat run removes, so the hierarchical total is higher.
+
+Module runs
+-----------
+
+``ksv_coef`` and ``ksv_gather`` stay above 40,000 cells at their smallest
+layout configurations, so their largest modules are laid out one at a time
+as well, from the same config and SDC and with the settings of their unit's
+``.mk`` file. A module wrapper binds exactly the parameters that the module
+gets inside the unit's layout. Its ports are those of the module, so every
+signal that crosses the module boundary inside the unit is a port of the
+run and gets the SDC's 500 ps of input or output delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - unit
+     - module
+   * - ``ksv_coef``
+     - ``ksv_coef``
+     - whole unit
+   * - ``ksv_coef_lookup``
+     - ``ksv_coef``
+     - ``ksv_coef_lookup`` (``u_lookup``)
+   * - ``ksv_coef_fill``
+     - ``ksv_coef``
+     - ``ksv_coef_fill`` with its read queue (``u_fill``)
+   * - ``ksv_gather``
+     - ``ksv_gather``
+     - whole unit
+   * - ``ksv_gather_tags``
+     - ``ksv_gather``
+     - ``ksv_gather_tags`` (``u_tags``)
+   * - ``ksv_gather_small_dispatch``
+     - ``ksv_gather``
+     - ``ksv_gather_dispatch`` of the ``ksv_small`` path
+       (``u_small_dispatch``)
+   * - ``ksv_gather_mont_dispatch``
+     - ``ksv_gather``
+     - ``ksv_gather_dispatch`` of the ``ksv_mont`` path (``u_mont_dispatch``)
+
+The module runs cover the largest modules only, so the whole-unit runs of
+``ksv_coef`` and ``ksv_gather`` stay in ``make pnr``. The logic of each unit
+outside its modules (input slice, lookup FIFO, output slice and error
+report of ``ksv_coef``, the input slice and glue of ``ksv_gather``) is in
+no module run. In ``ksv_gather`` the lookup, fill buffer, issue and return
+modules (about 10,000 cells together) have no run of their own either. We
+tried to lay out the rest of ``ksv_coef`` with its two large modules as
+black boxes, by the ``ksv_coef`` run with
+``SYNTH_BLACKBOXES="ksv_coef_lookup ksv_coef_fill"``. Yosys gives 5,999
+cells and the two black-box instances, but the flow then stops on reading
+its own netlist (``STA-0171``, a syntax error at the parameter list of the
+``ksv_coef_fill`` instance), so the run does not reach the floorplan. Even
+past that, the instances would have no LEF or Liberty view. A hierarchical
+run of the flow (``BLOCKS``) takes those views from finished module
+layouts, and none has been laid out. The slang frontend also cannot
+black-box ``ksv_gather_dispatch``, whose entry type is a type parameter.
+
+Both dispatchers are one module with different parameters, so one wrapper
+(``ksv_gather_dispatch_pnr``, with ``Mont`` choosing the path) serves both
+runs, and their ``.mk`` files set the wrapper and ``Mont``. The reduced
+``ksv_cfg_t`` of each unit, and every module parameter that the unit
+derives from it, is a function or constant of
+``syn/layout/ksv_layout_pkg.sv``, which both the unit wrapper and the module
+wrappers call. The entry type that ``ksv_gather`` gives its dispatchers is
+a local struct of the unit, so the package holds a copy of it
+(``gather_entry_t``) at the reduced width.
+
+We measured each module run with the synthesis step of the layout flow run
+alone (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/layout/config.mk
+UNIT=<run> BUILD=full synth``, cells, macros and port bits from
+``synth_stat.txt``), and then ran its floorplan step (the same command with
+``floorplan``), which includes the macro placer. In this version of the flow
+the pin placer runs in the placement step, after a global placement, so we
+ran it alone on the floorplan database with ``syn/layout/pins.tcl`` (the
+same command with ``run RUN_SCRIPT=$PWD/syn/layout/pins.tcl
+RUN_LOG_NAME_STEM=2_pins``), which writes nothing back. No module run has
+been placed or routed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells / macros
+     - port bits
+     - die (um2)
+     - pins / slots
+     - floorplan
+   * - ``ksv_coef_lookup``
+     - 21,621 / 12 (``fakeram7_64x25``)
+     - 579
+     - 10,807
+     - 579 / 4,268
+     - passed, macro placer 682 s
+   * - ``ksv_coef_fill``
+     - 25,414 / 0
+     - 1,276
+     - 8,841
+     - 1,276 / 3,856
+     - passed
+   * - ``ksv_gather_tags``
+     - 12,506 / 0
+     - 672
+     - 5,934
+     - 672 / 3,148
+     - passed
+   * - ``ksv_gather_small_dispatch``
+     - 11,082 / 4 (``fakeregfile_64x64``)
+     - 1,698
+     - 8,417
+     - 1,698 / 3,760
+     - passed, macro placer 49 s
+   * - ``ksv_gather_mont_dispatch``
+     - 12,477 / 4 (``fakeregfile_64x64``)
+     - 1,700
+     - 8,776
+     - 1,700 / 3,840
+     - passed, macro placer 63 s
+
+The die areas are from ``2_1_floorplan.json``, at 40% core utilization for
+the ``ksv_coef`` modules and 30% for the ``ksv_gather`` modules, from their
+units' settings. Every run has at least 2.2 pin slots per port, so none
+needed a lower utilization for the pin placer. Of the 1,698 ports of the
+``ksv_small`` dispatcher, 792 have no sink, because that path reads neither
+the fill state nor the woken tags. The module runs count a little more than
+the hierarchical synthesis of their unit gave (12,506 against 12,274 for
+``ksv_gather_tags``, 11,082 against 10,885 and 12,477 against 12,223 for the
+dispatchers). We expect that inputs which the unit ties or leaves unread
+are kept as ports here, and have not checked it. ``ksv_coef_fill`` counts
+25,414 against 27,906 for the module and its queue, because the run is
+flat, so the constant bits of the queue entries are removed as in the flat
+unit run.
 
 Simulated configurations
 ------------------------
@@ -245,7 +418,18 @@ layout configuration has unit tests in ``make test``. The ``ksv_out``,
 ``ksv_regs``, ``ksv_struct`` and ``ksv_coef`` testbenches are built with ``TB_LAYOUT``, and the
 ``ksv_gather`` testbench with ``GATHER_LAYOUT``, and then place the
 layout wrapper itself, and at the start they check that the wrapper binds
-the configuration the testbench expects. ``ksv_mont`` and ``ksv_small`` are
+the configuration the testbench expects. The ``ksv_coef`` and ``ksv_gather``
+unit wrappers also check at time 0 that every parameter their module runs
+bind (the functions and constants of ``ksv_layout_pkg``) equals the one the
+unit passes to that module instance, and that the package's entry type has
+the width of the one ``ksv_gather`` gives its dispatchers. The check runs in
+every ``coef_layout_`` and ``gather_layout_`` test and stops the test with
+``$fatal`` on a difference. With a copy of the package whose lookup count
+or dispatch interval was changed, ``coef_layout_smoke`` and
+``gather_layout_random`` stopped at time 0, as they should. The module runs
+therefore need no tests of their own. The modules are simulated only
+inside their units, and a module wrapper's port connections are not
+simulated. ``ksv_mont`` and ``ksv_small`` are
 laid out without a wrapper, so their testbenches are built at the layout
 width. Expected values come from each testbench's own wide-integer model,
 and for the galois tests also from vectors that galois computes.
@@ -571,9 +755,10 @@ hierarchy kept (``KSV_HIERARCHICAL=1``) gives 49,985 cells, of which
 ``ksv_gather_tags`` has 12,274, the ``ksv_mont`` dispatcher 12,223, the
 ``ksv_small`` dispatcher 10,885, ``ksv_gather_lookup`` 6,248 with its two
 RAMs, the logic of ``ksv_gather`` itself 4,345 and ``ksv_gather_fill``
-3,756. Each is below 40,000 cells, so each could be laid out alone from the
-same config and SDC. The present configuration has not been laid out, and its timing has
-not been measured.
+3,756. Each is below 40,000 cells. The three largest have module runs of
+their own (see Module runs). The present configuration has not been laid
+out, whole or by module, and its timing after placement has not been
+measured.
 
 The ``ksv_regs`` hold slack at the BC corner is the smallest margin of the
 passing units. Its worst hold path ends at a job RAM macro (50 ps of library

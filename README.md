@@ -161,6 +161,17 @@ configurations change these fields of the full build's configuration:
 `StructBursts` 8, `NumOpenRows` 64 and a 128-bit port 0 beat, and `ksv_coef`
 `CoefLines` 256 and `ElemWidth` 72.
 
+Every `make pnr` run but five is a whole unit (the glue, `ksv_regs`,
+`ksv_small`, `ksv_mont`, `ksv_struct`, `ksv_coef`, `ksv_gather`, `ksv_acc`
+and `ksv_out`). `ksv_coef` and `ksv_gather` stay above 40,000 cells at their
+layout configurations, so their largest modules are also laid out alone, at
+the parameters they get inside those configurations: `ksv_coef_lookup` and
+`ksv_coef_fill` of `ksv_coef`, and `ksv_gather_tags` and the two dispatchers
+(`ksv_gather_small_dispatch`, `ksv_gather_mont_dispatch`) of `ksv_gather`.
+The module runs do not hold the rest of either unit, so both whole-unit runs
+stay in `make pnr`. No module run has been placed or routed. Their synthesis
+and floorplan figures are in `doc/layout.rst`.
+
 
 ## Known issues
 
@@ -239,8 +250,11 @@ is reported and does not fail `make test`.
   with its data RAMs in macros. Its layout configuration synthesizes to 51,119 cells
   (72,745 before the element width followed `ElemWidth`), and it has not
   been laid out. In a hierarchical synthesis `ksv_coef_lookup` (21,347)
-  and `ksv_coef_fill` with its read queue (27,906) are each below 40,000,
-  but the flow has no layout wrapper for either (`doc/layout.rst`).
+  and `ksv_coef_fill` with its read queue (27,906) are each below 40,000.
+  The module runs of `ksv_coef` and `ksv_gather` have passed synthesis and
+  floorplan only, and they leave out the logic of each unit outside its
+  largest modules, which is laid out only in the whole-unit runs
+  (`doc/layout.rst`).
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
   add, so the carry select between pieces is not laid out. It first appears
