@@ -62,11 +62,12 @@ package ksv_layout_pkg;
 
   // Entry as ksv_gather carries it to its modules. Both builds reduce the
   // element to the same width, so one type serves both.
-  localparam int unsigned GatherCoefWidth = (gather_layout_cfg(
-      1'b0
-  ).ElemWidth > SmallBits) ? gather_layout_cfg(
-      1'b0
-  ).ElemWidth : SmallBits;
+  function automatic int unsigned gather_coef_width();
+    int unsigned width = gather_layout_cfg(1'b0).ElemWidth;
+    return (width > SmallBits) ? width : SmallBits;
+  endfunction
+
+  localparam int unsigned GatherCoefWidth = gather_coef_width();
 
   typedef struct packed {
     row_t                       row;

@@ -74,7 +74,7 @@ any of its targets fails.
 | `make mutants` | 30 deliberate one-line RTL faults, each applied to a copy of the tree and run against its test (`doc/mutants.rst`) |
 | `make model` | the Murphi models (`doc/models.rst`), outside CI |
 | `make synth` | synthesis and timing of the whole block, `BUILD=full` or `lite`, or of one unit with `UNIT=` (`doc/synthesis.rst`), outside CI |
-| `make pnr` | layout of every unit at its reduced configuration, or one unit with `UNIT=` (`doc/layout.rst`), outside CI |
+| `make pnr` | layout of every unit at its reduced configuration and of the largest modules of `ksv_coef` and `ksv_gather`, or one run with `UNIT=` (`doc/layout.rst`), outside CI |
 | `make gl` | on the `ksv_top_syn` netlist of `make synth` (`BUILD=full` or `lite`, or `NETLIST=`): the reset test from X and a generated top-level case in Icarus, and with `GL_ARGS=--verilator` also a top-level test of `make test` in Verilator, which is not run by default because it ran out of memory on the 24 GB machine (`doc/verification.rst`), outside CI |
 
 `.ci/run` installs ccache and the Python packages, checks that every tool
