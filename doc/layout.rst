@@ -400,15 +400,30 @@ The die areas are from ``2_1_floorplan.json``, at 40% core utilization for
 the ``ksv_coef`` modules and 30% for the ``ksv_gather`` modules, from their
 units' settings. Every run has at least 2.2 pin slots per port, so none
 needed a lower utilization for the pin placer. Of the 1,698 ports of the
-``ksv_small`` dispatcher, 792 have no sink, because that path reads neither
-the fill state nor the woken tags. The module runs count a little more than
-the hierarchical synthesis of their unit gave (12,506 against 12,274 for
-``ksv_gather_tags``, 11,082 against 10,885 and 12,477 against 12,223 for the
-dispatchers). We expect that inputs which the unit ties or leaves unread
-are kept as ports here, and have not checked it. ``ksv_coef_fill`` counts
-25,414 against 27,906 for the module and its queue, because the run is
-flat, so the constant bits of the queue entries are removed as in the flat
-unit run.
+``ksv_small`` dispatcher, 792 have no sink, because that path does not read
+every input of the module (the woken tags and the fill buffer, for
+example).
+
+The dispatcher runs count a little more than the hierarchical synthesis
+of ``ksv_gather`` gave for them (11,082 against 10,885 and 12,477 against
+12,223), and so does ``ksv_coef_lookup`` against that of ``ksv_coef``
+(21,621 against 21,347). We expect that inputs which the unit ties or
+leaves unread are kept as ports here, and have not checked it.
+``ksv_coef_fill`` counts 25,414 against 27,906 for the module and its
+queue, because the run is flat, so the constant bits of the queue entries
+are removed as in the flat unit run. ``ksv_gather_tags`` and
+``ksv_gather_fill`` have changed since the hierarchical synthesis of
+``ksv_gather`` (their free-tag and woken-tag picks now use
+``ksv_pick_first``), so its 12,274 for ``ksv_gather_tags`` cannot be
+compared with the 12,506 here.
+
+The unit wrappers now take their configuration from the package. The
+synthesis step of the whole ``ksv_gather`` layout gives the same
+``synth_stat.txt`` before and after that change, 47,754 cells with 6
+``fakeregfile_128x64`` and 8 ``fakeregfile_64x64``. That is 439 cells more
+than the 47,315 given for ``ksv_gather`` below, which was measured before
+the change to ``ksv_pick_first``. We did not synthesize the whole
+``ksv_coef`` layout again.
 
 Simulated configurations
 ------------------------
