@@ -161,16 +161,16 @@ configurations change these fields of the full build's configuration:
 `StructBursts` 8, `NumOpenRows` 64 and a 128-bit port 0 beat, and `ksv_coef`
 `CoefLines` 256 and `ElemWidth` 72.
 
-Every `make pnr` run but five is a whole unit (the glue, `ksv_regs`,
+Of the 14 `make pnr` runs, nine are whole units (the glue, `ksv_regs`,
 `ksv_small`, `ksv_mont`, `ksv_struct`, `ksv_coef`, `ksv_gather`, `ksv_acc`
-and `ksv_out`). `ksv_coef` and `ksv_gather` stay above 40,000 cells at their
-layout configurations, so their largest modules are also laid out alone, at
-the parameters they get inside those configurations: `ksv_coef_lookup` and
+and `ksv_out`) and five are modules, laid out alone at the parameters they
+get inside their unit's layout configuration: `ksv_coef_lookup` and
 `ksv_coef_fill` of `ksv_coef`, and `ksv_gather_tags` and the two dispatchers
 (`ksv_gather_small_dispatch`, `ksv_gather_mont_dispatch`) of `ksv_gather`.
-The module runs do not hold the rest of either unit, so both whole-unit runs
-stay in `make pnr`. No module run has been placed or routed. Their synthesis
-and floorplan figures are in `doc/layout.rst`.
+Those two units stay above 40,000 cells at their layout configurations. The
+module runs do not hold the rest of either unit, so both whole-unit runs
+stay in `make pnr`. No module run has been placed or routed, and their
+synthesis and floorplan figures are in `doc/layout.rst`.
 
 
 ## Known issues
