@@ -1,3 +1,6 @@
+# The unit and module wrappers take their parameters from one package
+KSV_FILES += $(KSV_LAYOUT)/ksv_acc_layout_pkg.sv
+
 # The 43 RAM tiles of the lane banks and intakes sit on the partial-sum buses. A lower
 # utilization and density leave the router room around them, as for ksv_gather.
 export CORE_UTILIZATION = 30

@@ -31,14 +31,7 @@ module ksv_acc_pnr
     output logic idle_o
 );
 
-  function automatic ksv_cfg_t layout_cfg(ksv_cfg_t build_cfg);
-    ksv_cfg_t cfg = build_cfg;
-    cfg.NumOpenRows = 32;
-    cfg.ElemWidth = 130;
-    return cfg;
-  endfunction
-
-  localparam ksv_cfg_t Cfg = layout_cfg(Lite ? KsvLiteCfg : KsvFullCfg);
+  localparam ksv_cfg_t Cfg = ksv_acc_layout_pkg::acc_layout_cfg(Lite);
 
   ksv_acc #(
       .Cfg(Cfg)

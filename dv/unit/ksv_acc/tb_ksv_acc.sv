@@ -159,6 +159,35 @@ module tb_ksv_acc;
     $fatal(1, "%s", what);
   endtask
 
+`ifdef TB_LAYOUT
+  // LAYOUT PARAMETERS
+  // The layout wrappers of ksv_acc and of its modules take their parameters from
+  // ksv_acc_layout_pkg, so Cfg must be the unit wrapper's configuration and every module
+  // instance here must have the parameters that its own wrapper binds.
+  import ksv_acc_layout_pkg::*;
+
+  localparam acc_module_params_t LayoutParams = acc_module_params(1'b0);
+
+  task automatic check_layout_params();
+    if (Cfg != acc_layout_cfg(1'b0)) begin
+      fail("Cfg differs from the configuration of ksv_acc_pnr");
+    end
+    if (dut.u_loop.Slots != LayoutParams.slots || dut.u_loop.Lanes != LayoutParams.lanes ||
+        dut.u_loop.Width != LayoutParams.width) begin
+      fail("ksv_acc_loop parameters differ from ksv_acc_loop_pnr");
+    end
+    if (dut.u_rows.Slots != LayoutParams.slots ||
+        dut.u_rows.PendingBits != LayoutParams.pending_bits) begin
+      fail("ksv_acc_rows parameters differ from ksv_acc_rows_pnr");
+    end
+    if (dut.u_lanes.Slots != LayoutParams.slots || dut.u_lanes.Lanes != LayoutParams.lanes) begin
+      fail("ksv_acc_lanes parameters differ from ksv_acc_lanes_pnr");
+    end
+    $display("layout parameters: %0d slots, %0d lanes, %0d bits, %0d pending bits",
+             LayoutParams.slots, LayoutParams.lanes, LayoutParams.width, LayoutParams.pending_bits);
+  endtask
+`endif
+
   // SETTINGS
   int unsigned empty_pct;  // share of empty matrix rows
   int unsigned len_max;  // ordinary row length 1 to len_max
@@ -1199,6 +1228,9 @@ module tb_ksv_acc;
     small_meta     = '0;
     mont_value     = '0;
     mont_meta      = '0;
+`ifdef TB_LAYOUT
+    check_layout_params();
+`endif
     default_settings();
     reset_dut();
 

@@ -1,0 +1,1 @@
+KSV_FILES += $(KSV_LAYOUT)/ksv_acc_layout_pkg.sv
