@@ -3,6 +3,9 @@
 # lays out every unit and the glue one after the other and prints their table.
 PNR_CORES  ?= 2
 PNR_UNITS  := ksv_glue ksv_regs ksv_small ksv_mont ksv_struct ksv_coef ksv_gather ksv_acc ksv_out
+# ksv_acc stays above 40,000 cells at its layout size, so its three largest modules are also
+# laid out alone. The whole unit stays, because the rest of it has no run of its own.
+PNR_UNITS  += ksv_acc_loop ksv_acc_rows ksv_acc_lanes
 PNR_DIR     = $(CURDIR)/build/pnr
 PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk UNIT=$(1) BUILD=full \
