@@ -111,10 +111,12 @@ every configuration below elaborates there with no latch.
        element stay in the beat, and the 128-bit beat holds one line, as
        the 512-bit beat does at full size. The seven RAMs in flops are the
        queues, in both.
-   * - ``ksv_acc``
-     - ``ksv_acc_pnr``
+   * - ``ksv_acc``, and its modules ``ksv_acc_loop``, ``ksv_acc_rows``
+       and ``ksv_acc_lanes`` (below)
+     - ``ksv_acc_pnr``, and ``ksv_acc_<module>_pnr``
      - ``NumOpenRows`` 32 (256), ``ElemWidth`` 130 (256), core
-       utilization 30%, placement density 0.50
+       utilization 30%, placement density 0.50 (the unit and
+       ``ksv_acc_loop``)
      - 1 / 43 (1 / 60)
      - The four lanes and four loop stages stay. A lane bank (rows x width)
        must stay above 4,096 bits, so 32 rows need more than 128 bits, and
@@ -239,20 +241,90 @@ constant bits of its 92-bit entries (the ID base, ``ARLEN``, ``ARSIZE``,
 ``ARBURST``, ``ARCACHE`` and ``ARPROT``) behind the module boundary, which
 the flat run removes, so the hierarchical total is higher.
 
-The ``ksv_acc`` configuration stays above 40,000 cells. Yosys alone with
-the flow's speed script (``read_slang`` of the unit and the wrapper,
-``synth -flatten -noabc``, ``abc`` with ``abc_speed.script`` and the
-slow-corner Liberty files) maps it to 43,858 cells and 43 macros. The same
-run gives 49,230 for the 144-bit configuration of the earlier RTL, for which
-the synthesis step of the layout flow gave 48,570 cells and 55 macros, so
-the flow's count should come to about 43,300. The flow's synthesis step has
-not been run on it. The same Yosys run per module gives ``ksv_acc_loop``
-16,882 cells (the banks, operand selects, write data and ``ksv_modadd``),
-``ksv_acc_rows`` 10,236 (96 pending counters of 12 bits) and
-``ksv_acc_lanes`` 7,631, which leaves about 9,100 for the intakes, the
-product slice and the output buffer. Each of these modules is below 40,000
-cells, so they can be laid out one at a time from the same configuration
-and SDC.
+The ``ksv_acc`` configuration stays above 40,000 cells. The synthesis step
+of the layout flow (the flow target ``synth`` of ``make pnr UNIT=ksv_acc``,
+run alone) gives 43,777 cells, of which 43 are macros (40
+``fakeregfile_32x46`` and 3 ``fakeregfile_64x64``). Yosys alone with the
+flow's speed script had estimated 43,858. We therefore also lay its three
+largest modules out one at a time, from the same configuration, config and
+SDC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - top module
+     - contents
+     - cells / macros
+     - port bits
+   * - ``ksv_acc_loop``
+     - ``ksv_acc_loop_pnr``
+     - the lane banks, operand selects, write data and ``ksv_modadd``
+     - 16,362 / 36
+     - 702
+   * - ``ksv_acc_rows``
+     - ``ksv_acc_rows_pnr``
+     - the open-row ring, with 96 pending counters of 12 bits
+     - 10,236 / 0
+     - 331
+   * - ``ksv_acc_lanes``
+     - ``ksv_acc_lanes_pnr``
+     - the lane table and merge selection
+     - 7,763 / 0
+     - 123
+
+Each figure is from the synthesis step of the layout flow for that run
+alone (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/layout/config.mk
+UNIT=<run> BUILD=full synth``), read from ``synth_stat.txt``, whose cell
+count includes the macros. The three modules sum to 34,361 cells, so the
+rest of the unit is about 9,400 of the 43,777.
+
+A module wrapper binds the parameters that ``ksv_acc`` gives the module
+inside ``ksv_acc_pnr``. Both take them from
+``syn/layout/ksv_acc_layout_pkg.sv``, which holds the reduced ``ksv_cfg_t``
+and the module parameters derived from it, and each run's ``.mk`` file adds
+that package (``syn/layout/ksv_acc_<module>.mk``).
+
+The rest of the unit (the intakes, the intake arbiter, the product slice,
+the kill filter, the output buffer and the logic of ``ksv_acc`` itself) has
+no run of its own, so ``make pnr`` still runs the whole unit as well. We
+tried the unit wrapper with ``SYNTH_BLACKBOXES`` naming the three modules,
+which the slang frontend accepts because their parameters are integers
+(the intakes, the slice and the buffer take a type parameter and cannot be
+black boxes). Yosys then maps the rest to 11,699 cells, counting 7 macros
+(4 ``fakeregfile_32x46`` and 3 ``fakeregfile_64x64``) and the three black
+boxes. That is more than the 9,400 left by the module runs, which we have
+not examined. The synthesis step then fails when OpenSTA reads the
+netlist (STA-0171, a syntax error at the parameter list of the black-box
+instance of ``ksv_acc_lanes``). The floorplan would also need a LEF and
+Liberty view of each black box, which the flow does not make. The logic of ``ksv_acc``
+itself is in no submodule, so one run per remaining submodule would not
+cover it either.
+
+The loop run keeps the 30% utilization, 0.50 density and 20 ps hold margin
+of the unit, because the 36 bank macros are in it. The rows and lanes runs
+have no macros and use the 40% and 0.60 of ``syn/config.mk``.
+
+We ran the floorplan target of the same command on every run, then
+``syn/layout/pins.tcl`` on its ``2_floorplan.odb`` (the flow target
+``run RUN_SCRIPT=syn/layout/pins.tcl``). The flow's own pin placer runs
+only after global placement, and this script runs ``place_pins`` with the
+flow's layers on the floorplan, so that a die edge too short for the ports
+shows before a layout run. Neither place, route nor ``make pnr`` was run on
+any of the three. The results:
+
+- ``ksv_acc_loop``: the macro placer placed the 36 macros in 135 s on a
+  136.6 um die, and the pin placer assigned 702 pins to 5,632 slots.
+- ``ksv_acc_rows``: no macros, 61.1 um die, 331 pins in 2,480 slots (27 of
+  the inputs have no sink in the module).
+- ``ksv_acc_lanes``: no macros, 51.6 um die, 123 pins in 2,088 slots.
+
+None of the port counts needs a lower utilization for the pin placer, as
+the glue does. None of the three has been laid out, and their timing has not
+been measured. A path between modules of ``ksv_acc`` is timed in these runs
+only as far as the module ports, with the 500 ps of input or output delay
+of the SDC, so only the whole-unit run times it end to end. The whole unit
+has not been laid out at this configuration either.
 
 Simulated configurations
 ------------------------
@@ -358,7 +430,13 @@ and for the galois tests also from vectors that galois computes.
        reach the entry or the fill result
 
 The ``acc_layout`` build of its own testbench simulates the ``ksv_acc``
-layout configuration (``NumOpenRows`` 32, ``ElemWidth`` 130). The earlier ``ksv_coef`` layout size is still run by
+layout configuration (``NumOpenRows`` 32, ``ElemWidth`` 130), and the three
+module runs are those modules inside it. The build defines ``TB_LAYOUT``,
+and at time 0 the testbench fails unless its configuration equals the one
+``ksv_acc_pnr`` binds and the parameters of ``u_loop``, ``u_rows`` and
+``u_lanes`` equal the ones their wrappers bind (both from
+``ksv_acc_layout_pkg``). A copy of the tree with 13 pending bits in the
+package failed ``acc_layout_random_64`` at this check. The earlier ``ksv_coef`` layout size is still run by
 ``ksv_coef_lines128`` (``CoefLines`` 128), and ``ksv_coef_w64`` runs
 ``ElemWidth`` 64 with eight elements to a beat.
 

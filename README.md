@@ -161,6 +161,11 @@ configurations change these fields of the full build's configuration:
 `StructBursts` 8, `NumOpenRows` 64 and a 128-bit port 0 beat, and `ksv_coef`
 `CoefLines` 256 and `ElemWidth` 72.
 
+The `ksv_acc` run is of the whole unit. `make pnr` also runs three of its
+modules, `ksv_acc_loop`, `ksv_acc_rows` and `ksv_acc_lanes`, each alone at
+the parameters it has in the unit's layout configuration, because the unit
+stays above 40,000 cells there.
+
 
 ## Known issues
 
@@ -226,8 +231,12 @@ is reported and does not fail `make test`.
   earlier `ksv_gather` router was stopped by the kernel at 13.7 GB. These
   `ksv_gather` runs were of its earlier layout configuration (16 tags at
   full element width). The `ksv_acc` layout configuration gave 48,570 cells
-  at 144-bit elements, and at 130 bits a Yosys-only run with the flow's
-  mapping script gives 43,858 cells (`doc/layout.rst`), still above 40,000. The present `ksv_gather` layout
+  at 144-bit elements, and at 130 bits the synthesis step of the layout flow
+  gives 43,777, still above 40,000. Its three largest modules synthesize
+  there to 16,362, 10,236 and 7,763 cells and each passes the floorplan and
+  a pin placement check, but the rest of the unit (about 9,400 cells) has no
+  run of its own, so only the whole-unit run covers it. None of these has
+  been laid out (`doc/layout.rst`). The present `ksv_gather` layout
   configuration, the smallest that keeps every RAM of the unit in its kind
   of part, synthesizes to 47,315 cells, above the 40,000 up to which a block
   is laid out whole (`doc/layout.rst`). The `ksv_struct` layout
