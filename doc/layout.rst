@@ -296,9 +296,9 @@ black boxes). Yosys then maps the rest to 11,699 cells, counting 7 macros
 boxes. That is more than the 9,400 left by the module runs, which we have
 not examined. The synthesis step then fails when OpenSTA reads the
 netlist (STA-0171, a syntax error at the parameter list of the black-box
-instance of ``ksv_acc_lanes``). The floorplan would also need a LEF and
-Liberty view of each black box, which the flow does not make. The logic of ``ksv_acc``
-itself is in no submodule, so one run per remaining submodule would not
+instance of ``ksv_acc_lanes``). A floorplan of it would also need a LEF
+and a Liberty view of each black box, which the flow does not generate, and
+we did not try one. The logic of ``ksv_acc`` itself is in no submodule, so one run per remaining submodule would not
 cover it either.
 
 The loop run keeps the 30% utilization, 0.50 density and 20 ps hold margin

@@ -20,8 +20,12 @@ package ksv_acc_layout_pkg;
   // These repeat how ksv_acc derives the parameters of its modules from Cfg. The acc_layout
   // testbench build compares them with the instances inside the unit at time 0.
   function automatic acc_module_params_t acc_module_params(bit lite);
-    ksv_cfg_t cfg = acc_layout_cfg(lite);
-    return '{slots: cfg.NumOpenRows, lanes: cfg.Lanes, width: cfg.ElemWidth, pending_bits: 12};
+    acc_module_params_t params;
+    params.slots = acc_layout_cfg(lite).NumOpenRows;
+    params.lanes = acc_layout_cfg(lite).Lanes;
+    params.width = acc_layout_cfg(lite).ElemWidth;
+    params.pending_bits = 12;
+    return params;
   endfunction
 
 endpackage
