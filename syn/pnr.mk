@@ -6,8 +6,9 @@
 PNR_CORES  ?= 2
 PNR_COEF   := ksv_coef ksv_coef_lookup ksv_coef_fill
 PNR_GATHER := ksv_gather ksv_gather_tags ksv_gather_small_dispatch ksv_gather_mont_dispatch
+PNR_ACC    := ksv_acc ksv_acc_loop ksv_acc_rows ksv_acc_lanes
 PNR_UNITS  := ksv_glue ksv_regs ksv_small ksv_mont ksv_struct $(PNR_COEF) $(PNR_GATHER) \
-              ksv_acc ksv_out
+              $(PNR_ACC) ksv_out
 PNR_DIR     = $(CURDIR)/build/pnr
 PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk UNIT=$(1) BUILD=full \
