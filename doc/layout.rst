@@ -727,6 +727,13 @@ simulation or other layout runs.
      - +1646.18 / +13.47
      - 25 min / 9.1 GB
      - pass
+   * - ``ksv_out``
+     - 20,920 / 9
+     - 0 / 0
+     - +414.82 / +87.57
+     - +1382.34 / +7.85
+     - 136 min / 6.3 GB
+     - pass
 
 The glue and ``ksv_mont`` rows ran with ``PNR_CORES=2``. The ``ksv_small``
 row is from ``make pnr-resume UNIT=ksv_small PNR_CORES=6`` on an otherwise
@@ -738,6 +745,12 @@ so its 169 minutes are mostly waiting for a core. Its macro placement took
 the first, then 704, 420 and 1, and none after the fifth), at 9.5 GB.
 Detailed routing took 39 of the 50 ``ksv_mont`` minutes. Its first pass
 left 2,127 violations, and three more passes cleared them.
+
+The ``ksv_out`` row ran with ``PNR_CORES=2`` next to two whole-block
+syntheses and the CI run, on the tree with the present ``ksv_out`` RTL and
+layout wrapper (``OutDepth`` 64, ``ElemWidth`` 32). Its die is 108.5 um on a
+side at 40%. Detailed routing took 80 minutes at up to 6.4 GB, in five
+passes (3,514 violations after the first, then 341, 177, 2 and none).
 
 The other units have not reached the end of the flow. The figures below are
 the flow's worst slack over both corners at the last finished step (from
@@ -842,12 +855,8 @@ and 12.8 GB for the first pass on three threads).
 The present configuration (``OutDepth`` 64, ``ElemWidth`` 32) gives 18,630
 cells with 9 macros (8 ``fakeregfile_64x64`` and 1 ``fakeregfile_128x64``)
 in the synthesis step of the layout flow (``make -f $FLOW_HOME/Makefile
-DESIGN_CONFIG=syn/layout/config.mk UNIT=ksv_out BUILD=full synth``). It has
-not been laid out. At 40% its die will be about 111 um on a side instead of
-143 um, scaled by the square root of the synthesized area (4,489 against
-7,418 um2), with the same 2,693 port bits, so the pin placer will fill
-about 59% of its slots instead of 46%. That is an estimate from the earlier
-run's 5,896 slots, not a measurement.
+DESIGN_CONFIG=syn/layout/config.mk UNIT=ksv_out BUILD=full synth``), and
+``make pnr UNIT=ksv_out`` laid it out (the results table above).
 
 The ``ksv_gather`` layout configuration stays above 40,000 cells. Its
 synthesis step (the flow target ``synth`` of ``make pnr UNIT=ksv_gather``,

@@ -183,23 +183,23 @@ database step. They are read from the run's ``summary.txt``.
      - 1 min 3 s
      - 2.7 GB
    * - ``make synth BUILD=lite``
-     - 1,176,444
-     - 62 min 52 s
-     - 2.9 GB
-     - 2 min 23 s
-     - 5.3 GB
+     - 1,538,090
+     - 64 min 21 s
+     - 3.7 GB
+     - 8 min 47 s
+     - 6.7 GB
    * - ``make synth BUILD=full``
-     - 1,831,704
-     - 108 min 50 s
-     - 4.4 GB
-     - 6 min 50 s
-     - 8.3 GB
+     - 2,351,900
+     - 75 min 1 s
+     - 5.4 GB
+     - 4 min 58 s
+     - 10.0 GB
 
 The ``ksv_out`` run before instance caching, on the earlier RTL, mapped
 each of the 16 stages of its multiplier on its own, four to six minutes
-each, and reached +755.4 ps. Yosys itself peaked at 1.6 GB for the whole
-lite block and 1.8 GB for the full one, and ABC took 2,178 s and 2,505 s of
-their time. The whole block fits the machine in both builds, so we do not
+each, and reached +755.4 ps. The two whole-block runs ran side by side, on
+a machine shared with a layout router and a CI run, with the area script.
+The whole block fits the machine in both builds, so we do not
 synthesize it unit by unit for the figures. ``make synth BUILD=<build>`` runs
 the same synthesis as ``make synth UNIT=ksv_top_syn BUILD=<build>`` and then
 prints its row.
@@ -399,9 +399,11 @@ The mapping below was read from the elaborated design (slang, both builds).
 
 The full build holds 274 macros (200 fakeregfile_128x64, 10
 fakeregfile_64x64, 60 fakeregfile_32x46 and 4 fakeram7_256x256) and the lite
-build 163 (112, 5, 42 and 4), counted from this table. The whole-block
-syntheses below were run with the miss buffer of ``ksv_coef`` in place, which
-added two fakeregfile_64x64 macros to each build. Every array without a build named is in both.
+build 163 (112, 5, 42 and 4), counted from this table for the RTL with the
+128-row ring and the miss buffer of ``ksv_coef``. The table has not been
+brought up to date for the 256-row ring, the 512-row queues of
+``ksv_struct`` and the removed miss buffer. The whole-block syntheses below
+count 324 macros (full) and 213 (lite) in their netlists. Every array without a build named is in both.
 
 The unit testbench ``dv/unit/ksv_ram`` instantiates the wrappers at each of
 these shapes and checks them against a reference array, with a read and a
@@ -484,20 +486,20 @@ Area includes the macros.
      - worst hold slack (ps)
    * - whole block (full)
      - ``make synth BUILD=full``
-     - 1,831,704
-     - 305,545
-     - 276
-     - +316.0
-     - ``u_top.u_gather.u_return.line_ret_line_o[0]`` to the write address
-       of a witness-cache data macro
+     - 2,351,900
+     - 366,823
+     - 324
+     - +287.9
+     - ``u_top.u_coef.u_fill.state_q[25]`` to a tag flop of way 1 of the
+       coefficient cache
      - -2.3
    * - whole block (lite)
      - ``make synth BUILD=lite``
-     - 1,176,444
-     - 197,274
-     - 165
-     - +378.5
-     - ``u_top.u_coef.u_fill.state_q[25]`` to a tag flop of way 2 of the
+     - 1,538,090
+     - 246,169
+     - 213
+     - +377.2
+     - ``u_top.u_coef.u_fill.state_q[31]`` to a tag flop of way 1 of the
        coefficient cache
      - -2.3
    * - ``ksv_coef``
@@ -613,28 +615,22 @@ Area includes the macros.
        count)
      - +38.4
 
-Both whole-block rows are for the present RTL. The full run shared the
-machine with six layout runs, which is why it took longer than the 99
-minutes of an earlier full run. That earlier run, on the RTL before three
-later changes (the stream ``tlast`` gated with ``tvalid`` in
-``ksv_out_stream``, the landing slots of ``ksv_struct`` and the sets of
-``ksv_coef`` sized from the configuration, and the dropped base bits below
-their alignments in ``ksv_regs``), gave 1,828,410 cells and +210.1 ps, with
-its worst path in the last reduction stage of ``ksv_small``. On that RTL the
-lite block gave 1,175,021 cells and +367.8 ps. The ``ksv_regs`` rows of both builds and the ``ksv_struct`` row were run
-again on the present RTL. The ``ksv_struct`` netlist at full size came out
-as before, because its slot count follows the configuration only at other
-sizes. The ``ksv_coef`` row is for the present RTL, without the miss
-buffer. Both ``ksv_out`` rows are for the present RTL with
-the hierarchy kept (the lite build gave 8,222 cells and +1,290.7 ps flat on
-the earlier RTL).
+Both whole-block rows are for the present RTL, run with the area script.
+Earlier runs with the speed script, on the RTL with the 128-row ring and the
+miss buffer of ``ksv_coef``, gave 1,831,704 cells and +316.0 ps (full) and
+1,176,444 cells and +378.5 ps (lite). The ``ksv_regs`` rows of both builds
+and the ``ksv_struct`` row were run again on the RTL of their units. The
+``ksv_coef`` row is for the present RTL. Both ``ksv_out`` rows are for the
+RTL before ``ElemWidth`` governed its buffers, with the hierarchy kept (the
+lite build gave 8,222 cells and +1,290.7 ps flat on earlier RTL).
 
 The worst hold slack of the whole block is a ``ksv_small`` result flop that
 drives the write data of an intake macro of ``ksv_acc`` directly, as in
-``ksv_coef`` below. The worst setup path of the full block runs from the
-line register of the witness-cache return to the write address of the
-cache's data RAM, whose low address bits drive 64 macros, as in the
-``ksv_gather`` run (+316.0 ps there).
+``ksv_coef`` below. The worst setup path of both builds runs from the fill
+state of ``ksv_coef`` to a tag flop of its lookup, as in the lite run with
+the speed script. The witness-cache return path, which was the worst of the
+full build with the speed script (+316.0 ps in the ``ksv_gather`` run), is
+no longer among the five worst endpoints.
 
 The ``ksv_mont`` row is for the wrapper with the hierarchy kept and holds
 for both builds. An earlier flat run at the module's defaults (a one-bit

@@ -106,39 +106,42 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | nonzeros per cycle, one entry per row in A, B and C, 300 cycles | at least 0.75 | 0.758 (full), 0.757 (lite) | `make test` (`top_full_rate_one_entry`, `top_lite_rate_one_entry`) |
 | the same at 200 cycles | at least 0.85 | 0.933 (full and lite) | `make test` (`top_full_rate_one_entry_200`, `top_lite_rate_one_entry_200`) |
 | nonzeros per cycle, 2^16 rows of one entry in A only, 200 cycles | at least 0.85 | 0.912 (full and lite) | `make test` (`top_full_rate_one_a_200`, `top_lite_rate_one_a_200`) |
-| line coverage of `rtl/`, unit and top-level tests of both builds | at least 90% | 99.4% (1,999 of 2,011) | `make coverage` |
-| branch coverage of `rtl/` | at least 90% | 99.1% (658 of 664) | `make coverage` |
+| line coverage of `rtl/`, unit and top-level tests of both builds | at least 90% | 99.0% (2,022 of 2,043) | `make coverage` |
+| branch coverage of `rtl/` | at least 90% | 98.8% (660 of 668) | `make coverage` |
 | cover points of the test plan hit | all | 117 of 118, one excluded as unreachable with its reason | `make coverage` |
 | formal proofs | all pass | 15 of 15 runs pass: 7 proofs unbounded, 3 bounded (depth 12, 12 and 14), 5 cover runs | `make formal` |
 | Murphi models of the gather and fill protocols | no error or deadlock | none in any: 983,816 states (gather messages), 513,601 (lookup pipeline), 1,699,848 (fill messages) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | see the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont` and `ksv_small` pass, the others not finished (see the layout table and known issues) | `make pnr UNIT=<unit>` |
+| worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small` and `ksv_out` pass, the others not laid out at their present configurations (see the layout table and known issues) | `make pnr UNIT=<unit>` |
 | gate-level test of the lite whole-block netlist, synthesized from the RTL before the fill overlap and the 256-row ring | reset from X leaves every control output known, one top-level test passes | 13 of 13 control outputs known for 500 cycles, the `tiny_montgomery` case matches in 508 cycles (both in Icarus), the Verilator top-level test not run (see known issues) | `make gl BUILD=lite GL_ARGS="--only xreset"`, `make gl BUILD=lite GL_ARGS="--only case"` |
-| `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 16 min 31 s beside a three-thread layout router at 12 GB. Its test step used 69 CPU minutes (1,821 s of builds and 2,335 s of tests, as the runner prints them). The CPU time of formal and mutants was not measured. The whole run took 991 s on 8 cores, so it used at most 132 CPU minutes, about 66 minutes on 2 cores. No run with nothing else on the machine was made | `.ci/run` |
+| `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 17 min 52 s at low priority beside the full whole-block synthesis, a layout router and a gate-level run. It used 107 CPU minutes (6,026 s user and 407 s system, from `/usr/bin/time`), so about 54 minutes on 2 cores if nothing waits. No run with nothing else on the machine was made | `.ci/run` |
 
 | unit | build | cells | macros | worst setup slack | make target |
 |---|---|---|---|---|---|
-| whole block | full | 1,831,704 | 276 | +316 ps (earlier RTL, see known issues) | `make synth BUILD=full` |
-| whole block | lite | 1,176,444 | 165 | +378 ps (earlier RTL, see known issues) | `make synth BUILD=lite` |
+| whole block | full | 2,351,900 | 324 | +288 ps | `make synth BUILD=full` |
+| whole block | lite | 1,538,090 | 213 | +377 ps | `make synth BUILD=lite` |
 | `ksv_regs` | full | 29,310 | 14 | +759 ps | `make synth UNIT=ksv_regs BUILD=full` |
 | `ksv_regs` | lite | 25,667 | 14 | +838 ps | `make synth UNIT=ksv_regs BUILD=lite` |
-| `ksv_struct` | full | 71,799 | 36 | +858 ps | `make synth UNIT=ksv_struct BUILD=full` |
-| `ksv_coef` | both | 142,786 | 4 | +883 ps | `make synth UNIT=ksv_coef BUILD=full` |
-| `ksv_acc` | both | 126,963 | 60 | +679 ps (128 open rows, see known issues) | `make synth UNIT=ksv_acc BUILD=full` |
-| `ksv_gather` | full | 223,107 | 118 | +316 ps | `make synth UNIT=ksv_gather BUILD=full` |
-| `ksv_gather` | lite | 100,386 | 30 | +735 ps | `make synth UNIT=ksv_gather BUILD=lite` |
+| `ksv_struct` | full | 71,799 | 36 | +858 ps (earlier RTL, see known issues) | `make synth UNIT=ksv_struct BUILD=full` |
+| `ksv_coef` | both | 143,296 | 4 | +941 ps | `make synth UNIT=ksv_coef BUILD=full` |
+| `ksv_acc` | both | 259,233 | 108 | +891 ps (earlier RTL, see known issues) | `make synth UNIT=ksv_acc BUILD=full` |
+| `ksv_gather` | full | 223,107 | 118 | +316 ps (earlier RTL, see known issues) | `make synth UNIT=ksv_gather BUILD=full` |
+| `ksv_gather` | lite | 100,386 | 30 | +735 ps (earlier RTL, see known issues) | `make synth UNIT=ksv_gather BUILD=lite` |
 | `ksv_small` | both | 115,132 | 0 | +353 ps | `make synth UNIT=ksv_small BUILD=full` |
 | `ksv_mont` | both | 563,903 | 0 | +853 ps | `make synth UNIT=ksv_mont BUILD=lite` |
-| `ksv_out` | full | 571,390 | 44 | +755 ps | `make synth UNIT=ksv_out BUILD=full` |
-| `ksv_out` | lite | 9,127 | 21 | +1,233 ps | `make synth UNIT=ksv_out BUILD=lite` |
+| `ksv_out` | full | 571,390 | 44 | +755 ps (earlier RTL, see known issues) | `make synth UNIT=ksv_out BUILD=full` |
+| `ksv_out` | lite | 9,127 | 21 | +1,233 ps (earlier RTL, see known issues) | `make synth UNIT=ksv_out BUILD=lite` |
 | glue (`ksv_rst_sync`, `ksv_axi_rd_mux`) | both | 1,567 | 0 | +1,363 ps | `make synth UNIT=ksv_glue BUILD=full` |
 
 The whole block is synthesized as one run with the config and SDC of the
 unit runs, keeping its hierarchy so that the 16 identical stages of each
-Montgomery multiplier are mapped once (`doc/synthesis.rst`). The lite build
-took 63 minutes. The full build took 116 minutes on a machine shared with
-layout runs and peaked at 8.3 GB in its timing step.
+Montgomery multiplier are mapped once, and with the flow's area mapping
+script, because the speed script did not finish the 256-row lane table of
+`ksv_acc` (`doc/synthesis.rst`). On a machine shared with a layout router
+and a CI run, the lite build took 64 minutes and its timing step 9, and the
+full build 75 minutes and 5, peaking at 10.0 GB in its timing step. Hold
+slack after synthesis is -2.3 ps in both builds (known issues).
 `make synth BUILD=<build>` runs the same synthesis and prints its row. The
 synthesis figures come from the timing step after synthesis, with ideal
 clocks.
@@ -152,6 +155,7 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 | `ksv_regs` | `NumContexts` 2 | 30,662 / 14 | 0 / 0 | +585 / +80 | +1,358 / +19 | `make pnr UNIT=ksv_regs` |
 | `ksv_mont` | `ElemWidth` 32 | 15,302 / 0 | 0 / 0 | +552 / +92 | +1,595 / +46 | `make pnr UNIT=ksv_mont` |
 | `ksv_small` | `ElemWidth` 48 | 26,490 / 0 | 0 / 0 | +635 / +37 | +1,646 / +13 | `make pnr-resume UNIT=ksv_small` (a full rerun, see `doc/layout.rst`) |
+| `ksv_out` | `OutDepth` 64, `ElemWidth` 32 | 20,920 / 9 | 0 / 0 | +415 / +88 | +1,382 / +8 | `make pnr UNIT=ksv_out` |
 
 The other units have not passed layout (see known issues). Their layout
 configurations change these fields of the full build's configuration:
@@ -191,20 +195,19 @@ is reported and does not fail `make test`.
   with the 128-row ring 0.444 and 0.328. Without the ring limit the unit
   streams these rows at one entry per cycle at 200 and 300 cycles
   (`struct_rate_one_a_300` and others).
-- The two whole-block rows of the synthesis table were run with the miss
-  buffer of `ksv_coef`, the 128-row ring and the 256-row open queue of
-  `ksv_struct`, which the present RTL no longer has, and have not been
-  rerun. The `ksv_acc` row is for the 128-row ring.
-  `make synth UNIT=ksv_acc BUILD=full` at 256 rows was still in ABC
-  technology mapping after more than two hours, and a run with the
-  hierarchy kept spent over 80 minutes on `ksv_acc_lanes` alone, so the
-  256-row `ksv_acc` has no synthesis figure and it is not known whether its
-  256-slot merge search meets 2.5 ns (`doc/ksv_acc.rst`). The lane table
-  and pending counters now use decoded slots, which takes `ksv_acc_lanes`
-  from 48,696 multiplexers to 1,684 before mapping, but the rerun of
-  `make synth UNIT=ksv_acc BUILD=full` was still in ABC after 90 minutes. The `ksv_struct` row is for
-  the full build only, because the lite run was not repeated. The other rows
-  are for the present RTL.
+- Some unit rows of the synthesis table are of earlier RTL and have not
+  been rerun: `ksv_acc` (with the lane table before it was updated through
+  decoded slots, and before the adder moved to 32-bit pieces), `ksv_gather`
+  (before the tag picks used `ksv_pick_first`), `ksv_struct` (before its
+  beat width followed the bus type) and `ksv_out` (before `ElemWidth`
+  governed its buffers). For `ksv_out` a one-off Yosys equivalence check
+  outside the make targets showed the same logic before and after, and the
+  others passed every test but were not checked for equivalence. The
+  `ksv_struct` row is for the full build only. The whole-block rows are of
+  the present RTL. A run of `make synth UNIT=ksv_acc BUILD=full` on the
+  present RTL of `ksv_acc` with the speed script, before the area script was
+  chosen, was still in ABC mapping after 90 minutes, and the run was lost when the machine's disk filled, so a
+  speed-mapped 256-row `ksv_acc` has no figure.
 - The hierarchical runs rely on the slang frontend's instance caching, which
   the frontend marks experimental, to share one module among the stages of a
   multiplier. A random simulation of the shared stage against its RTL, a
@@ -215,51 +218,33 @@ is reported and does not fail `make test`.
   there a combinational path that crosses two units is not timed as one path.
   The whole-block run times such paths.
 - After synthesis, flops that drive macro pins directly show negative hold
-  slack at the fast corner, -2.3 ps in the whole block, left to the hold
-  repair after clock tree synthesis.
+  slack at the fast corner, -2.3 ps in both whole-block builds, left to the
+  hold repair after clock tree synthesis.
 - The low write and read address bits of the witness-cache data RAM each
   drive 64 macros, so the +316 ps margin of `ksv_gather` depends on how that
   net is buffered.
 - The simulation models of the macros hold read data between reads and
   return the old contents on a read of the address written in the same
   cycle. The fake macros' Liberty files state neither.
-- `make pnr` passes for the glue, `ksv_regs`, `ksv_mont` and `ksv_small`
-  only (`doc/layout.rst`). The detailed router needs about 0.3 MB per
-  instance, so `ksv_gather`, `ksv_acc` and `ksv_struct` (60,000 to 71,000
-  instances) each need about 18 to 22 GB of the machine's 24 GB, and
-  `ksv_coef` (91,000, at its earlier size) about 27 GB, more than the machine has. `ksv_out` in
-  its earlier layout configuration (`OutDepth` 16, 42,183 instances)
-  reached global routing at +508 ps setup and +10 ps hold, and its detailed
-  router had left 8,406 violations after its first pass and was still
-  running at 13.6 GB when it was stopped. Its present configuration
-  synthesizes to 18,630 cells and has not been laid out. `ksv_gather` and `ksv_acc` were stopped in global routing, after the
-  clock tree at +568 and +39 ps setup and +20 ps hold, and `ksv_struct` and
-  `ksv_coef` in global placement, to leave memory for the routers. An
-  earlier `ksv_gather` router was stopped by the kernel at 13.7 GB. These
-  `ksv_gather` runs were of its earlier layout configuration (16 tags at
-  full element width). The `ksv_acc` layout configuration gave 48,570 cells
-  at 144-bit elements, and at 130 bits the synthesis step of the layout flow
-  gives 43,777, still above 40,000. Its three largest modules synthesize
-  there to 16,362, 10,236 and 7,763 cells and each passes the floorplan and
-  a pin placement check, but the rest of the unit (about 9,400 cells) has no
-  run of its own, so only the whole-unit run covers it. None of these has
-  been laid out (`doc/layout.rst`). The present `ksv_gather` layout
-  configuration, the smallest that keeps every RAM of the unit in its kind
-  of part, synthesizes to 47,315 cells, above the 40,000 up to which a block
-  is laid out whole (`doc/layout.rst`). The `ksv_struct` layout
-  configuration with its 128-bit beat synthesizes to 39,276 cells, and has
-  not been laid out. The +39 ps setup margin of `ksv_acc` after the clock tree is thin. Its
-  likely path, a lane bank read into a 64-bit carry chain, now adds 32 bits
-  per stage, and the layout has not been rerun (`doc/ksv_acc.rst`).
-- `ksv_coef` stays above 40,000 cells at every size that we synthesized
-  with its data RAMs in macros. Its layout configuration synthesizes to 51,119 cells
-  (72,745 before the element width followed `ElemWidth`), and it has not
-  been laid out. In a hierarchical synthesis `ksv_coef_lookup` (21,347)
-  and `ksv_coef_fill` with its read queue (27,906) are each below 40,000.
-  The module runs of `ksv_coef` and `ksv_gather` have passed synthesis and
-  floorplan only, and they leave out the logic of each unit outside its
-  largest modules, which is laid out only in the whole-unit runs
-  (`doc/layout.rst`).
+- `make pnr` passes for the glue, `ksv_regs`, `ksv_mont`, `ksv_small` and
+  `ksv_out` only (`doc/layout.rst`). `ksv_struct`, `ksv_coef`, `ksv_gather`,
+  `ksv_acc` and the eight module runs have not been laid out at their
+  present configurations. The synthesis step of the layout flow gives
+  39,276 cells for `ksv_struct`, 43,777 for `ksv_acc`, 47,754 for
+  `ksv_gather` and 51,119 for `ksv_coef`. The last three stay above 40,000
+  at every size that we synthesized with their RAMs in the same kind of
+  part as in the full build, so their largest modules have runs of their
+  own (7,763 to 25,414 cells), which have passed synthesis, floorplan and a
+  pin placement check only. The rest of each of those units (about 9,400
+  cells of `ksv_acc`, 6,000 of `ksv_coef` and 14,000 of `ksv_gather`) is in
+  no module run, because the flow could not read back a netlist with the
+  modules as black boxes, so the whole-unit runs stay in `make pnr`. At about
+  0.3 MB per instance their detailed routers need 13 to 16 GB, an estimate
+  from the finished runs. Earlier runs at larger configurations stopped
+  before detailed routing: `ksv_gather` and `ksv_acc` after the clock tree
+  at +568 and +39 ps setup. The thin `ksv_acc` margin is likely a lane bank
+  read into a 64-bit carry chain of the adder, which now adds 32 bits per
+  stage, and it has not been laid out again (`doc/ksv_acc.rst`).
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
   add, so the carry select between pieces is not laid out. It first appears
