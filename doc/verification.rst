@@ -1018,13 +1018,10 @@ Results
 ~~~~~~~
 
 The lite netlist of the present RTL was written by ``make synth
-BUILD=lite``. It holds 538,634 cells and 82 macros in 51 modules, which
-elaborate to 1,176,279 cells and 165 macros. We ran ``make gl BUILD=lite
-NETLIST=<copy>`` on the shared machine, one check at a time, with the runner
-as it was before the steps of the memory section: a separate testbench and
-compile for each check, the platform's cell models unchanged and the
-netlist as written. The present runner has not been run on a whole-block
-netlist, because none existed on the machine when it was written.
+BUILD=lite``. It holds 718,177 cells and 78 macros in 51 modules, which
+elaborate to 1,537,877 cells and 213 macros. We ran ``make gl BUILD=lite
+GL_ARGS="--memory-limit 20"`` once, on a machine with no other large job,
+and it took 13 min 22 s and peaked at 15.2 GB.
 
 .. list-table::
    :header-rows: 1
@@ -1033,33 +1030,44 @@ netlist, because none existed on the machine when it was written.
    * - check
      - result
      - time and peak memory
-   * - reset test, lite (``GL_ARGS="--only xreset --memory-limit 13"``)
+   * - Icarus compile, lite
+     - both checks in one image
+     - 212 s and 14.8 GB (the runner estimated 14.7 GB)
+   * - reset test, lite
      - passes: all 13 control outputs are known in every one of the 500
        cycles after reset
-     - Icarus compile 163 s and 11.4 GB, simulation 351 s and 4.6 GB
-   * - case test, lite (``GL_ARGS="--only case --memory-limit 13"``)
-     - passes: the default case (44 APB operations, 3 beats on each stream
-       and the completion record) matched, 508 cycles after reset of which
-       the last 200 are the idle wait for extra beats
-     - Icarus compile 176 s and 11.4 GB, simulation 350 s and 4.6 GB
-   * - top-level test, lite (``GL_ARGS="--only top --memory-limit 10"``)
-     - not run, because its Verilator build did not finish
-     - the first Verilator pass peaks at 6.2 GB and keeps that memory
-       while the hierarchical blocks are built, two at a time at 3 GB or
-       more each. After 549 s the machine ran out of memory and the kernel
-       ended the build (on the netlist of the RTL before ``tlast`` was
-       gated, which is the same size)
+     - 274 s and 6.1 GB
+   * - case test, lite
+     - passes: the default case (44 APB operations, 3 beats on each stream,
+       9 and 13 reads on the two ports, and the completion record) matched,
+       485 cycles after reset
+     - 303 s and 6.1 GB
+   * - top-level test, lite (``GL_ARGS="--only top"``)
+     - not run, because its Verilator build of an earlier lite netlist ran
+       out of memory
+     - the first Verilator pass peaked at 6.2 GB and kept that memory while
+       the hierarchical blocks were built, two at a time at 3 GB or more
+       each, and after 549 s the kernel ended the build
    * - every check, full
-     - not run
-     - the full netlist holds 649,787 cells in 60 modules, 1,828,134
-       elaborated, by the runner's count. Its compile was estimated at
-       17.7 GB with the old runner, which left too little of the shared
-       machine, and at 15.8 to 16.7 GB with the present one
+     - fails: the Icarus compile ran out of memory at the 21 GB address
+       limit (``make gl BUILD=full GL_ARGS="--memory-limit 21"``, ``realloc()
+       ran out of memory`` in ``ivl``), so neither check ran
+     - 332 s and 21.5 GB resident when it stopped, against the runner's
+       estimate of 22.4 GB. The full netlist holds 839,545 cells and 189
+       macros in 60 modules, which elaborate to 2,351,576 cells and 324
+       macros. The machine has 24 GB, so the full build's gate-level checks
+       need a larger machine or less memory per cell
+
+Earlier runs of each check alone, on a lite netlist of the RTL with the
+128-row ring (1,176,279 elaborated cells) and with the runner before the
+steps of the memory section, passed too, with compiles of 11.4 GB and
+simulations of 4.6 GB.
 
 The same case passes on the RTL in Verilator in the same 508 cycles.
 
 The full build's case has run only on the RTL in Verilator, with the
-commands above. It passed in 527 cycles after reset on the RTL of that time
+commands above, because the full netlist does not compile in this machine's
+memory. It passed in 527 cycles after reset on the RTL of that time
 and in 523 on the present RTL. With copies of its files that expect
 ``CMP_CHECK_ROW`` to read 3, or ``CMP_INFO`` to read without
 ``CHECK_FAIL``, it failed on that register.

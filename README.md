@@ -114,7 +114,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small` and `ksv_out` pass, the others not laid out at their present configurations (see the layout table and known issues) | `make pnr UNIT=<unit>` |
-| gate-level test of the lite whole-block netlist, synthesized from the RTL before the fill overlap and the 256-row ring | reset from X leaves every control output known, one top-level test passes | 13 of 13 control outputs known for 500 cycles, the `tiny_montgomery` case matches in 508 cycles (both in Icarus), the Verilator top-level test not run (see known issues) | `make gl BUILD=lite GL_ARGS="--only xreset"`, `make gl BUILD=lite GL_ARGS="--only case"` |
+| gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles (both in Icarus). Full: not run, because its Icarus compile ran out of memory at 21.5 GB of the machine's 24 GB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
 | `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 17 min 52 s at low priority beside the full whole-block synthesis, a layout router and a gate-level run. It used 107 CPU minutes (6,026 s user and 407 s system, from `/usr/bin/time`), so about 54 minutes on 2 cores if nothing waits. No run with nothing else on the machine was made | `.ci/run` |
 
 | unit | build | cells | macros | worst setup slack | make target |
@@ -321,9 +321,12 @@ is reported and does not fail `make test`.
 - The drain check at a record (`expect_drained`) covers only reads issued
   before the last status poll that did not see the record, so a read the
   finished job issued in its last 16 or so cycles is not checked.
-- Only the lite whole-block netlist has been through `make gl`, and there
-  only the Icarus checks: the reset test and one generated case of three
-  rows (`tiny_montgomery`) pass. The Verilator top-level check ran out of
-  the machine's 24 GB while building the 1.18 million elaborated cells and
-  has never run, so `make gl` leaves it out unless `GL_ARGS=--verilator` is
-  given, and prints that it was not run (`doc/verification.rst`).
+- `make gl BUILD=full` fails: the Icarus compile of the full whole-block
+  netlist (2,351,576 elaborated cells) ran out of memory at 21.5 GB, so its
+  reset test and its case (`tiny_check_standard`, with a table coefficient
+  and the checker) have run only on the RTL in Verilator. The lite netlist
+  passes the reset test and its case of three rows (`tiny_montgomery`) in
+  Icarus. The Verilator top-level check ran out of the machine's 24 GB while
+  building an earlier lite netlist and has never run, so `make gl` leaves it
+  out unless `GL_ARGS=--verilator` is given, and prints that it was not run
+  (`doc/verification.rst`).
