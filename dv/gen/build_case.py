@@ -940,6 +940,109 @@ def sc_coef_miss_stress(case, args):
     case.after_place = lambda: [f() for f in injects]
 
 
+def sc_ring_kill(case, args):
+    """One-entry rows in A keep all 256 ring slots open with the next row's open offered and its
+    entry landed, until a witness read returns SLVERR for a row inside the ring. The kill then
+    meets the offered open of the row one ring above the head. With --flow hold_stream stream B
+    holds the head at row 36 and the failing read is that of row 200. Otherwise witness reads
+    take --latency cycles and row 10 fails while row 0, on the Montgomery path, still waits."""
+    hold = args.flow == "hold_stream"
+    latency = args.latency
+    case.knob(lat_min0=50, lat_max0=50, lat_min1=latency, lat_max1=latency, reorder=0,
+              interleave=0, arready_pct=100, sink_pct=100)
+    case.flow = "hold_stream" if hold else "jobs"
+    rng = case.rng
+    p = BLS12_381_R
+    case.contexts[0] = p
+    rows, wit_len, table_len = args.rows, 4096, 8
+    fail_row = 200 if hold else 10
+    marker_col = wit_len - 2  # the only entry on the last witness line
+    per_row = [[], [[] for _ in range(rows)], [[] for _ in range(rows)]]
+    for r in range(rows):
+        col = rng.randrange(wit_len - 64)
+        if r == fail_row:
+            per_row[0].append([(marker_col, small_word(3))])
+        elif r < fail_row and not hold:
+            per_row[0].append([(col, table_word(r % table_len))])
+        else:
+            per_row[0].append([(col, perf_word(rng, list(range(table_len))))])
+    job = build_job(case, p, rows, wit_len, per_row, table_len=table_len)
+    # a clean job after it, on every slot of the ring
+    per_row = random_rows(case, 300, 512, [1, 2], 0.25, list(range(table_len)))
+    build_job(case, p, 300, 512, per_row, table_len=table_len)
+    case.after_place = lambda: case.err_lines.__setitem__(
+        (1, (job.witness_base + 32 * marker_col) & ~63), SLVERR)
+
+
+def sc_coef_bypass(case, args):
+    """Runs of entries on one table index, one per cycle, so that entries reach the coefficient
+    lookup in each cycle around the index's fill return and before its line is written. Each
+    run keeps to one witness line. The counters flow checks that every entry counted as a
+    coefficient miss read its own element and was neither a hit nor a merge."""
+    case.knob(lat_min0=60, lat_max0=60, lat_min1=200, lat_max1=200, reorder=0, interleave=0,
+              arready_pct=100, sink_pct=100, coef_miss_reads=1)
+    case.flow = "regs_counters"
+    rng = case.rng
+    p = BLS12_381_R
+    case.contexts[0] = p
+    runs, run_rows = 6, 24
+    rows, wit_len, table_len = runs * run_rows, 1024, 64
+    per_row = [[], [], []]
+    for r in range(rows):
+        run = r // run_rows
+        for m in range(3):
+            per_row[m].append([(64 * run + rng.randrange(2), table_word(8 * run)) for _ in range(2)])
+    build_job(case, p, rows, wit_len, per_row, table_len=table_len)
+    build_job(case, p, 0, 64, [[], [], []], table_len=8)
+
+def sc_fill_wait(case, args):
+    """Table fills slower than witness reads, so pending entries fill every tag and wait for
+    their fills, many of them on one fill register. Port 0 answers in 800 to 1,600 cycles and
+    port 1 in 50 to 120. Job 1 is clean, job 2 fails the fill of an index first named in row
+    150, job 3 fails the witness read of a pending entry in row 100 while its fill is out, and
+    job 4 runs on the 64-bit modulus."""
+    case.knob(lat_min0=800, lat_max0=1600, lat_min1=50, lat_max1=120, reorder=1, interleave=1,
+              arready_pct=100, sink_pct=90, max_cycles=2_000_000)
+    rng = case.rng
+    case.contexts[0] = BLS12_381_R
+    case.contexts[1] = P64
+    wit_len = table_len = 1 << 16
+    values = rng.sample(range(table_len), 40)
+    taken = set(values)
+
+    def fresh_index():
+        while True:
+            t = rng.randrange(table_len)
+            if t not in taken and t ^ 1 not in taken:
+                taken.update((t, t ^ 1))
+                return t
+
+    def rows_of(rows):
+        return random_rows(case, rows, wit_len - 64, [2, 3, 4], 0.9, values)
+
+    injects = []
+    build_job(case, BLS12_381_R, 300, wit_len, rows_of(300), table_len=table_len)
+
+    per_row = rows_of(300)
+    t = fresh_index()
+    for r in (150, 151, 170, 220):
+        per_row[r % 3][r].append((rng.randrange(wit_len - 64), table_word(t)))
+    job = build_job(case, BLS12_381_R, 300, wit_len, per_row, table_len=table_len, mont=0)
+    injects.append(lambda job=job, t=t: case.err_lines.__setitem__(
+        (0, (job.table_base + 32 * t) & ~63), SLVERR))
+
+    per_row = rows_of(300)
+    t = fresh_index()
+    marker_col = wit_len - 2
+    per_row[1][100].append((marker_col, table_word(t)))
+    per_row[0][130].append((rng.randrange(wit_len - 64), table_word(t)))
+    job = build_job(case, BLS12_381_R, 300, wit_len, per_row, table_len=table_len)
+    injects.append(lambda job=job: case.err_lines.__setitem__(
+        (1, (job.witness_base + 32 * marker_col) & ~63), DECERR))
+
+    build_job(case, P64, 200, wit_len, rows_of(200), table_len=table_len, ctx_index=1, mont=0)
+    case.after_place = lambda: [f() for f in injects]
+
 def sc_line_race(case, args):
     """Both elements of one 64-byte witness line, the second asked for by another row while the
     first one's read is pending. Witness reads take 300 cycles and structure reads 50, so entries
@@ -1521,6 +1624,7 @@ SCENARIOS = {
     "iface_strobe": sc_iface_strobe, "iface_moduli": sc_iface_moduli,
     "iface_shared_fail": sc_iface_shared_fail, "iface_top_address": sc_iface_top_address,
     "iface_top_end": sc_iface_top_end,
+    "ring_kill": sc_ring_kill, "coef_bypass": sc_coef_bypass, "fill_wait": sc_fill_wait,
 }
 
 

@@ -1339,6 +1339,19 @@ module ksv_tb_top;
       end else begin
         counter_bounds(name, value, "WIT_READS", exp.witness_elems, exp.nonzeros);
       end
+      // coefficient misses read their own element
+      if (knob("coef_miss_reads", 0) != 0) begin
+        longint others = longint'(value["CACHE_LOOKUPS"]) - longint'(value["CACHE_HITS"]) -
+                         longint'(value["CACHE_MERGES"]);
+        if (value["WIT_READS"] < value["COEF_MISSES"]) begin
+          tb_error($sformatf("%s: PERF_WIT_READS %0d below PERF_COEF_MISSES %0d", name,
+                             value["WIT_READS"], value["COEF_MISSES"]));
+        end
+        if (Cfg.WitnessCache && others < longint'(value["COEF_MISSES"])) begin
+          tb_error($sformatf("%s: %0d cache lookups neither hit nor merged, below PERF_COEF_MISSES %0d",
+                             name, others, value["COEF_MISSES"]));
+        end
+      end
     end
     $display("%s: CYCLES %0d NONZEROS %0d WIT_READS %0d CACHE_LOOKUPS %0d CACHE_HITS %0d CACHE_MERGES %0d COEF_LOOKUPS %0d COEF_MISSES %0d OUT_STALLS %0d",
              name, value["CYCLES"], value["NONZEROS"], value["WIT_READS"], value["CACHE_LOOKUPS"], value["CACHE_HITS"],
