@@ -945,7 +945,9 @@ def sc_ring_kill(case, args):
     entry landed, until a witness read returns SLVERR for a row inside the ring. The kill then
     meets the offered open of the row one ring above the head. With --flow hold_stream stream B
     holds the head at row 36 and the failing read is that of row 200. Otherwise witness reads
-    take --latency cycles and row 10 fails while row 0, on the Montgomery path, still waits."""
+    take --latency cycles and row 10 fails while row 0, on the Montgomery path, still waits.
+    With --where pointer row 600 also holds a decreasing pointer, which the opener reaches
+    before the kill, because the open queue runs 512 rows ahead of the ring."""
     hold = args.flow == "hold_stream"
     latency = args.latency
     case.knob(lat_min0=50, lat_max0=50, lat_min1=latency, lat_max1=latency, reorder=0,
@@ -967,6 +969,10 @@ def sc_ring_kill(case, args):
         else:
             per_row[0].append([(col, perf_word(rng, list(range(table_len))))])
     job = build_job(case, p, rows, wit_len, per_row, table_len=table_len)
+    if args.where == "pointer":
+        # a decreasing pointer far ahead, which the opener finds before the kill
+        ptr = job.matrices[0].indptr
+        ptr[601] = ptr[600] - 1
     # a clean job after it, on every slot of the ring
     per_row = random_rows(case, 300, 512, [1, 2], 0.25, list(range(table_len)))
     build_job(case, p, 300, 512, per_row, table_len=table_len)
