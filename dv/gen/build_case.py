@@ -1049,6 +1049,24 @@ def sc_fill_wait(case, args):
     build_job(case, P64, 200, wit_len, rows_of(200), table_len=table_len, ctx_index=1, mont=0)
     case.after_place = lambda: [f() for f in injects]
 
+def sc_woken_stream(case, args):
+    """One row of 20,000 table entries in A, in blocks of 40 on a fresh index each. Fills take
+    150 cycles and witness reads 50, so nearly every entry is pending and waits for its fill,
+    and each fill wakes about 40 tags at once. The woken tags are then the main source of the
+    ksv_mont dispatcher and their set never empties, while the lowest free tag is reused first.
+    The top-level bind checks that every woken tag leaves within its bound."""
+    case.knob(lat_min0=150, lat_max0=150, lat_min1=50, lat_max1=50, reorder=0, interleave=0,
+              arready_pct=100, sink_pct=100, max_cycles=2_000_000)
+    rng = case.rng
+    p = BLS12_381_R
+    case.contexts[0] = p
+    wit_len = table_len = 1 << 16
+    blocks, block = 500, 40
+    indices = rng.sample(range(table_len), blocks)
+    row = [(rng.randrange(wit_len), table_word(indices[k // block])) for k in range(blocks * block)]
+    per_row = [[row, [(3, small_word(5))]], [[], []], [[], []]]
+    build_job(case, p, 2, wit_len, per_row, table_len=table_len)
+
 def sc_line_race(case, args):
     """Both elements of one 64-byte witness line, the second asked for by another row while the
     first one's read is pending. Witness reads take 300 cycles and structure reads 50, so entries
@@ -1630,7 +1648,7 @@ SCENARIOS = {
     "iface_strobe": sc_iface_strobe, "iface_moduli": sc_iface_moduli,
     "iface_shared_fail": sc_iface_shared_fail, "iface_top_address": sc_iface_top_address,
     "iface_top_end": sc_iface_top_end,
-    "ring_kill": sc_ring_kill, "coef_bypass": sc_coef_bypass, "fill_wait": sc_fill_wait,
+    "ring_kill": sc_ring_kill, "coef_bypass": sc_coef_bypass, "fill_wait": sc_fill_wait, "woken_stream": sc_woken_stream,
 }
 
 
