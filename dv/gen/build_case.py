@@ -944,7 +944,7 @@ def sc_ring_kill(case, args):
     """One-entry rows in A keep all 256 ring slots open with the next row's open offered and its
     entry landed, until a witness read returns SLVERR for a row inside the ring. The kill then
     meets the offered open of the row one ring above the head. With --flow hold_stream stream B
-    holds the head at row 36 and the failing read is that of row 200. Otherwise witness reads
+    holds the head near row 36 and the failing read is that of row 200. Otherwise witness reads
     take --latency cycles and row 10 fails while row 0, on the Montgomery path, still waits.
     With --where pointer row 600 also holds a decreasing pointer, which the opener reaches
     before the kill, because the open queue runs 512 rows ahead of the ring."""
@@ -1004,9 +1004,9 @@ def sc_coef_bypass(case, args):
 def sc_fill_wait(case, args):
     """Table fills slower than witness reads, so pending entries fill every tag and wait for
     their fills, many of them on one fill register. Port 0 answers in 800 to 1,600 cycles and
-    port 1 in 50 to 120. Job 1 is clean, job 2 fails the fill of an index first named in row
-    150, job 3 fails the witness read of a pending entry in row 100 while its fill is out, and
-    job 4 runs on the 64-bit modulus."""
+    port 1 in 50 to 120. Job 1 is clean and uses 12 of the values, job 2 fails the fill of an
+    index first named in row 150, job 3 fails the witness read of a pending entry in row 100
+    while its fill is out, and job 4 runs on the 64-bit modulus."""
     case.knob(lat_min0=800, lat_max0=1600, lat_min1=50, lat_max1=120, reorder=1, interleave=1,
               arready_pct=100, sink_pct=90, max_cycles=2_000_000)
     rng = case.rng
@@ -1023,11 +1023,12 @@ def sc_fill_wait(case, args):
                 taken.update((t, t ^ 1))
                 return t
 
-    def rows_of(rows):
-        return random_rows(case, rows, wit_len - 64, [2, 3, 4], 0.9, values)
+    def rows_of(rows, pool=values):
+        return random_rows(case, rows, wit_len - 64, [2, 3, 4], 0.9, pool)
 
     injects = []
-    build_job(case, BLS12_381_R, 300, wit_len, rows_of(300), table_len=table_len)
+    # twelve values, so that every cold lookup merges into an open fill and no miss stalls
+    build_job(case, BLS12_381_R, 300, wit_len, rows_of(300, values[:12]), table_len=table_len)
 
     per_row = rows_of(300)
     t = fresh_index()
