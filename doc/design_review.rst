@@ -7,36 +7,45 @@ plan and reported the faults below, each with a failing case. The plan was
 fixed before the RTL was written. A second reading of the plan against the
 requirements, after the RTL was written, found DR10 to DR12. When a table
 miss stopped parking its entry and the ring grew to 256 rows, the changed
-plan was read once more, which found DR13 and DR14. The last column
-names the tests and runs that cover each finding, with the result of each
-when it was last run on the current RTL, by ``make test`` (every test on its
-own seed) and by ``make model``. A rate is given with the target that its
-test checks.
+plan was read once more, which found DR13, DR14 and two budget corrections.
+
+The covering tests are named as they appear in the test manifests, and the
+formal runs as ``harness:task`` of ``make formal``. The result column gives
+the outcome of one run of every named test on the present RTL with
+``python3 dv/run_tests.py -k``, each on the seed derived from its name as in
+``make test``, and of the named formal runs alone. Model results are those of
+``make model``. A rate is given with the threshold that its test checks.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 30 8 30 26
+   :widths: 5 25 7 25 24 14
 
    * - id
      - failing case
      - severity
      - fix
      - covered by
+     - result
    * - DR1
      - A witness-cache lookup reads line 700 as pending one cycle before its
        primary tag returns. The primary dispatches and is freed with no
        waiter on record, and the lookup then links to the freed tag, so it
-       reads another entry's element or never becomes ready. ksv_coef has
-       the same race on a fill register.
+       reads another entry's element or never becomes ready. ``ksv_coef``
+       has the same race on a fill register.
      - high
      - Returns, frees and earlier lookups are writers inside the lookup
        bypass. A link is counted when the state is read. A primary or fill
        register is freed only when no waiter and no lookup in flight holds
        it.
-     - ``make model`` (``gather_pipe``, no error or deadlock in 513,601
-       states), the unit tests ``gather_cache_starve`` and ``coef_fill_race``
-       (pass), and the top-level tests ``top_full_dr1_return_race_50``,
-       ``top_full_dr1_return_race_143`` and their lite copies (pass)
+     - ``make model`` (``gather_pipe``). The unit tests
+       ``gather_cache_window`` (a second and a third access to a primary's
+       line in each cycle around its return), ``gather_cache_starve`` (the
+       lookup waits for a tag past the primary's return and dispatch),
+       ``coef_fill_race`` and ``coef_bypass_sweep`` (a matching lookup in
+       each cycle around a fill return). The top-level tests
+       ``top_full_dr1_return_race_50``, ``top_full_dr1_return_race_143``,
+       ``top_lite_dr1_return_race_50`` and ``top_lite_dr1_return_race_143``.
+     - ``gather_pipe``: @MODEL gather_pipe@. Every test passes.
    * - DR2
      - Row 45 parks on a cold table miss, row 55 becomes primary for column
        c, and row 45 links to it after its fill returns. Row 52 has an
@@ -47,20 +56,31 @@ test checks.
        dispatched or discarded by its own row, and a primary is freed only
        after its own entry and every waiter are done. An error reports the
        lowest row among the primary and its waiters.
-     - ``make model`` (``gather_msg``, no error or deadlock in 983,816
-       states), the unit tests ``gather_cache_dr2`` and ``gather_lite_dr2``
-       (pass) and the top-level tests ``top_full_dr2_kill_waiter`` and
-       ``top_lite_dr2_kill_waiter`` (pass)
+     - ``make model`` (``gather_msg``). The unit tests ``gather_cache_dr2``
+       (a row 45 waiter linked to a row 55 primary held for 300 cycles, row
+       52 out of range, and the primary's read failing in alternate jobs)
+       and ``gather_lite_dr2``. The top-level tests
+       ``top_full_dr2_kill_waiter`` and ``top_lite_dr2_kill_waiter``. Since
+       a table miss no longer parks its entry, entries reach ``ksv_gather``
+       in row order and a pending entry never links, so the top-level jobs
+       cannot link a waiter below its primary's row. They check a kill
+       between rows that share a column, and only the unit testbench builds
+       the case itself.
+     - ``gather_msg``: @MODEL gather_msg@. Every test passes.
    * - DR3
-     - Job 1 (255-bit modulus) ends on an error in row 500 and leaves rows
-       500 to 627 open. Job 2 (64-bit modulus) opens row 116 in slot 116 and
-       adds to job 1's partial sum.
+     - Job 1 (255-bit modulus) ends on an error in row 500 and leaves the
+       rows from 500 on open. Job 2 (64-bit modulus) opens row 116 in slot
+       116 and adds to job 1's partial sum.
      - high
      - Opening a slot clears all of its state.
-     - the unit test ``acc_kill_then_new_modulus``, the top-level tests
-       ``top_full_dr3_error_new_modulus`` and ``top_lite_dr3_error_new_modulus``,
+     - The unit test ``acc_kill_then_new_modulus``, the top-level tests
+       ``top_full_dr3_error_new_modulus`` and
+       ``top_lite_dr3_error_new_modulus`` (SLVERR on the last beat of a
+       1 KiB entry burst in the middle of row 500 of a 700-row job, then a
+       300-row job on the 64-bit modulus through every slot of the ring),
        and ``tb_selftest_dr3`` for the memory and reference models on the
-       same case (pass)
+       same case.
+     - Every test passes.
    * - DR4
      - With the check enabled, an error at row 0 means no row is released,
        and a checker that waits for row N - 1 never finishes. N = 0 hangs
@@ -68,19 +88,21 @@ test checks.
      - high
      - The checker is done when it has checked every row below
        min(kill_row, N), and it joins the idle condition.
-     - the top-level tests ``top_full_dr4_check_kill`` (error at row 0 with
-       the check enabled) and ``top_full_rows_zero`` (N = 0 with the check
-       enabled), both pass. Their lite copies ``top_lite_dr4_check_kill``
-       and ``top_lite_rows_zero`` run the same jobs without a checker and
-       pass.
+     - The top-level tests ``top_full_dr4_check_kill`` (an error at row 0 of
+       four kinds and a job of N = 0, all with the check enabled) and
+       ``top_full_rows_zero`` (N = 0 with the check enabled). Their lite
+       copies ``top_lite_dr4_check_kill`` and ``top_lite_rows_zero`` run the
+       same jobs without a checker.
+     - Every test passes.
    * - DR5
      - On banded rows a cache of 2,048 one-element lines hits about 89.5%,
        below the 90% target, because merges count as misses.
      - high
      - 1,024 lines of 64 bytes filled by one beat, with a 32-byte read when
        the second element lies past the witness end.
-     - the top-level test ``top_full_perf_banded_cache`` (94.0% hits against
-       90%, and 0.973 nonzeros per cycle against 0.95, pass)
+     - The top-level test ``top_full_perf_banded_cache``.
+     - 92.9% hits against 90%, and 0.980 nonzeros per cycle against 0.95.
+       Passes.
    * - DR6
      - 512 table values at random indices of a 2^20-entry table miss 21% in a
        direct-mapped cache, and eight fill registers cap the mixed workload
@@ -91,12 +113,15 @@ test checks.
        fill registers and a 64-entry miss buffer. The miss buffer was later
        removed, when a missed entry began to leave at once with its fill
        number (DR13, DR14).
-     - the unit test ``coef_stride_1024`` (no misses after warm-up, pass),
-       the top-level tests ``top_full_dr6_table_stride`` and
-       ``top_lite_dr6_table_stride`` (pass), and the performance tests
-       ``top_full_perf_mixed`` and ``top_lite_perf_mixed`` (0.977 nonzeros per
-       cycle against 0.85, pass) and ``top_full_perf_table_only`` and
-       ``top_lite_perf_table_only`` (0.494 against 0.45, pass)
+     - The unit test ``coef_stride_1024`` (miss rate after warm-up at most
+       0.5%), the top-level tests ``top_full_dr6_table_stride`` and
+       ``top_lite_dr6_table_stride``, and the performance tests
+       ``top_full_perf_mixed``, ``top_lite_perf_mixed``,
+       ``top_full_perf_table_only`` and ``top_lite_perf_table_only``, whose
+       512 values sit at random indices.
+     - ``coef_stride_1024`` misses 0 of 12,000 lookups after warm-up.
+       Mixed 0.983 in both builds against 0.85, table only 0.494 in both
+       against 0.45. Every test passes.
    * - DR7
      - A return write and a hit copy land in one witness RAM bank in the same
        cycle with RREADY tied high, so one write is lost. The two dispatch
@@ -105,10 +130,11 @@ test checks.
      - A hit takes no tag and goes through a hit FIFO of its path. The
        witness and context RAMs have two 1R1W copies, one per dispatcher,
        which every write updates.
-     - the top-level tests ``top_full_dr7_banded_returns`` and
-       ``top_lite_dr7_banded_returns`` (pass). The port assertions on the
-       witness and context RAMs of ``ksv_gather`` are active in every
-       top-level test, and none fired in these runs.
+     - The top-level tests ``top_full_dr7_banded_returns`` and
+       ``top_lite_dr7_banded_returns``, with the assertion ``p_ram_ports``
+       of ``ksv_gather_dispatch`` (one RAM read per dispatcher and cycle),
+       which is active in every top-level test.
+     - Both pass and the assertion did not fire.
    * - DR8
      - A standard-domain job of one-entry rows with the check enabled needs
        MontMul(Az, Bz) and MontMul(Cz, 1) per row, 4 cycles of the checker's
@@ -116,10 +142,12 @@ test checks.
      - medium
      - The checker's accumulator is preloaded with p - Cz, so one product
        per row gives zero exactly when the row is satisfied.
-     - the top-level test ``top_full_dr8_standard_checker`` (0.934 nonzeros
-       per cycle with the check on and 0.939 with it off, against the test's
-       0.75, pass), ``top_full_check_fail`` and ``top_lite_check_fail``, and
-       the unit tests ``out_check_mont`` and ``out_check_std`` (pass)
+     - The top-level test ``top_full_dr8_standard_checker`` (the job with
+       the check on and again with it off), ``top_full_check_fail`` and
+       ``top_lite_check_fail`` (failing rows in both domains), and the unit
+       tests ``out_check_mont`` and ``out_check_std``.
+     - 0.934 nonzeros per cycle with the check on and 0.939 with it off,
+       against the test's 0.75. Every test passes.
    * - DR9
      - The first row needs a pointer, entry, table and witness read in series
        (about 880 cycles), and 512 cold table misses cost about 8,000 cycles
@@ -129,17 +157,23 @@ test checks.
        both. Since a miss no longer parks its entry, the entry's witness
        read overlaps the fill, so the first row waits for the later of the
        two rather than both in series.
-     - the performance tests, which count each job from its push to its
-       completion interrupt. ``perf_mixed`` (0.983), ``perf_table_only``
-       (0.494), ``rate_long_row`` (0.966), ``rate_wide_rows`` (0.966),
-       ``rate_one_entry`` at 300 cycles (0.758 full, 0.757 lite, against
-       0.75) and ``rate_one_entry_200`` (0.933) pass in both builds, and
-       ``top_full_perf_mixed_varied`` (0.898),
-       ``top_full_rate_long_row_window`` (0.970) and
-       ``top_full_rate_wide_rows_window`` (0.967) pass. ``rate_one_a_200``
-       (0.912 against 0.85) passes in both builds. It gave 0.813 while the
-       open queue of ``ksv_struct`` held 256 rows, because rows then opened
-       in the 256-row ring before their entries had landed.
+     - The performance tests, which count each job from its push to its
+       completion interrupt. In both builds ``top_full_perf_mixed``,
+       ``top_lite_perf_mixed``, ``top_full_perf_table_only``,
+       ``top_lite_perf_table_only``, ``top_full_rate_long_row``,
+       ``top_lite_rate_long_row``, ``top_full_rate_wide_rows``,
+       ``top_lite_rate_wide_rows``, ``top_full_rate_one_entry`` and
+       ``top_lite_rate_one_entry`` (300 cycles),
+       ``top_full_rate_one_entry_200``, ``top_lite_rate_one_entry_200``,
+       ``top_full_rate_one_a_200`` and ``top_lite_rate_one_a_200``. In the
+       full build ``top_full_perf_mixed_varied``,
+       ``top_full_rate_long_row_window`` and
+       ``top_full_rate_wide_rows_window``.
+     - Against 0.85 unless given, the same in both builds unless given:
+       mixed 0.983, table only 0.494 (0.45), long row 0.966, wide rows
+       0.966, one entry 0.758 full and 0.757 lite (0.75), one entry at 200
+       cycles 0.933, one entry in A 0.912. Varied 0.898, long row window
+       0.970 (0.95), wide rows window 0.967 (0.95). Every test passes.
    * - DR10
      - Column 0 misses and its primary reads the 64-byte beat of elements 0
        and 1. Before the return, column 1 links to that primary. If the
@@ -151,12 +185,13 @@ test checks.
        the whole beat at the primary's tag. Every entry selects its half by
        its own column bit 0. The RTL already did this when the case was
        checked.
-     - the unit test ``gather_cache_merge_half`` (both orders, both paths,
+     - The unit test ``gather_cache_merge_half`` (both orders, both paths,
        a 32-byte read at the witness end, a line replaced before the
-       waiter's dispatch) and the top-level test ``top_full_line_race``
-       (pass). A copy with the return writing only its own element failed
+       waiter's dispatch) and the top-level test ``top_full_line_race``. A
+       copy with the return writing only its own element failed
        ``gather_cache_merge_half`` when the finding was checked. That copy
        is not among the mutants of ``make mutants`` and was not run again.
+     - Both pass.
    * - DR11
      - On uniform columns almost every lookup allocates, and an allocating
        miss writes line state twice, pending at lookup and valid at return.
@@ -167,12 +202,14 @@ test checks.
        lookup and return update ports, inside the lookup bypass. The tag and
        primary array is written only on allocation. The RTL already did
        this when the case was checked.
-     - the unit test ``gather_cache_miss_stream`` (one lookup per cycle with
-       a return in almost every cycle) and the top-level test
-       ``top_full_perf_mixed`` (0.977 nonzeros per cycle, pass). A copy with
+     - The unit test ``gather_cache_miss_stream`` (20,000 lookups on uniform
+       columns with a return in most cycles, at least 0.95 lookups per
+       cycle) and the top-level test ``top_full_perf_mixed``. A copy with
        the allocation waiting for a free write port dropped the unit test to
        0.52 lookups per cycle when the finding was checked. That copy is not
        among the mutants of ``make mutants`` and was not run again.
+     - 1.000 lookups per cycle, with an allocation and a return in 16,297
+       of 20,000 cycles. Mixed 0.983 against 0.85. Both pass.
    * - DR12
      - Job 5 has 20 rows and all of them are already in the stalled output
        buffers, with ``tlast`` on row 19, when software aborts. The abort
@@ -185,10 +222,13 @@ test checks.
        released when it enters the output buffers, and an abort after the
        last release reports at or above N and is ignored, so the job ends OK
        with ``tlast``.
-     - the top-level tests ``top_full_abort_released``,
+     - The top-level tests ``top_full_abort_released``,
        ``top_full_abort_other_id``, ``top_full_abort_at_job_end``,
-       ``top_full_abort_drain`` and their lite copies, and the unit tests
-       ``regs_abort``, ``acc_abort`` and ``out_abort`` (pass)
+       ``top_full_abort_drain``, ``top_lite_abort_released``,
+       ``top_lite_abort_other_id``, ``top_lite_abort_at_job_end`` and
+       ``top_lite_abort_drain``, and the unit tests ``regs_abort``,
+       ``acc_abort`` and ``out_abort``.
+     - Every test passes.
 
 Fill overlap and the 256-row ring
 ---------------------------------
@@ -200,16 +240,19 @@ changed so that a missed entry leaves ``ksv_coef`` at once with its fill
 number and generation, its witness read overlaps the fill, and the ring of
 open rows grew from 128 to 256. The changed plan was read once more, and the
 fill protocol was model-checked (``fill_msg``) before the RTL was trusted.
+The same reading corrected two budgets, B1 and B2. The review gave them no
+severity, and we rate them low because the targets hold by its own figures.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 30 8 30 26
+   :widths: 5 25 7 25 24 14
 
    * - id
      - failing case
      - severity
      - fix
      - covered by
+     - result
    * - DR13
      - Every tag is busy, so entry e (row 7, table index 12) allocates fill
        register 0 while it is held inside ``ksv_coef``. The fill returns
@@ -224,12 +267,18 @@ fill protocol was model-checked (``fill_msg``) before the RTL was trusted.
        failed allocation still inside ``ksv_coef`` is dropped there. An
        entry already offered to ``ksv_gather`` leaves pending and is
        discarded there on the failed result.
-     - the unit tests ``coef_dr13_slverr`` and ``coef_dr13_decerr``, the
-       top-level tests ``top_full_coef_miss_stress`` and
-       ``top_lite_coef_miss_stress``, in which the failing fill's beat goes
-       out with all 256 witness reads outstanding and the allocating entry's
-       element unread, and ``make model`` (``fill_msg``, a cover of the
-       case). All pass.
+     - The unit tests ``coef_dr13_slverr`` and ``coef_dr13_decerr`` (the
+       allocating entry and a join held in the lookup FIFO behind a stalled
+       output when the error returns), ``gather_cache_fill_fail`` and
+       ``gather_lite_fill_fail`` (pending tags of a failed fill discarded
+       around the kill). The top-level tests ``top_full_coef_miss_stress``
+       and ``top_lite_coef_miss_stress``, in which the memory holds the
+       failing fill's beat until all 256 witness reads are outstanding and
+       checks that the allocating entry's element is still unread. Also
+       ``make model`` (``fill_msg``, a cover of the case).
+     - Every test passes. The failing beats of jobs 1 and 2 went out with
+       256 reads outstanding and the element unread, in both builds.
+       ``fill_msg``: @MODEL fill_msg@.
    * - DR14
      - Tag 17 (fill register 3, generation 1) returns and reads buffer entry
        3, which still holds generation 0. Fill 3 generation 1 arrives in the
@@ -240,11 +289,15 @@ fill protocol was model-checked (``fill_msg``) before the RTL was trusted.
      - The fill arrival is a writer inside the return pipeline's bypass.
        ``ksv_gather`` reads the buffer and links the tag in one cycle, and
        compares the result being written in that cycle.
-     - ``make model`` (``fill_msg``, no error or deadlock in 1,699,848
-       states, and a copy without the bypass deadlocks), the unit tests
-       ``gather_cache_fill_window`` and ``gather_lite_fill_window``, which
-       land the fill in each cycle around a return, and the formal run
-       ``tags:fill`` (``p_wait_before_fill``, unbounded). All pass.
+     - ``make model`` (``fill_msg``, and a copy without the bypass, which
+       deadlocks). The unit tests ``gather_cache_fill_window`` and
+       ``gather_lite_fill_window``, which land the fill in each cycle around
+       a return. The formal runs ``tags:fill`` (``p_wait_before_fill``,
+       unbounded) and ``tags:fillcover`` (a fill reaching the buffer in the
+       cycle a return checks it).
+     - Both unit tests pass, each with one return meeting its fill as it
+       arrives and 10 waiting per job. ``tags:fill`` PASS by k-induction
+       at k = 4, ``tags:fillcover`` PASS. ``fill_msg``: @MODEL fill_msg@.
    * - MC1
      - Found by ``fill_msg``. The fill of row 0 fails and its register is
        freed while the failed result is still on its way to ``ksv_gather``.
@@ -257,26 +310,51 @@ fill protocol was model-checked (``fill_msg``) before the RTL was trusted.
        affects only rows at or above a reported row, so no output was wrong,
        but it breaks the rule that a tag uses only its own allocation's
        result.
-     - ``make model`` (``fill_msg``), the ``ksv_coef`` assertion that a
-       register's result is sent before it is freed, and the ``ksv_gather``
-       assertion that a result arrives only when no entry of the previous
-       allocation is left. All pass.
+     - ``make model`` (``fill_msg``), the assertions ``p_free_after_result``
+       of ``ksv_coef_fill`` and ``p_result_after_release`` of
+       ``ksv_gather``, active in every unit and top-level test that holds
+       the unit, and the tests that reuse a number, ``coef_reuse_late``,
+       ``gather_cache_fill_reuse`` and ``gather_lite_fill_reuse``. No test
+       replays the three failed allocations of the counterexample.
+     - The three tests pass and no assertion fired. ``fill_msg``:
+       @MODEL fill_msg@.
+   * - B1
+     - A pending-coefficient entry reads its own element and bypasses the
+       witness cache, about 2,500 per banded job rather than the 512 the
+       plan counted, so the banded hit rate falls from about 94% to about
+       93%.
+     - low
+     - None needed, because the 90% target holds.
+     - The top-level test ``top_full_perf_banded_cache``.
+     - 92.9% hits against 90%. Passes.
+   * - B2
+     - At the table-only target a fill register is held about 520 cycles as
+       the normal case, with about 10 of 16 busy.
+     - low
+     - None needed while the table-only target holds. The register count
+       grows if it misses.
+     - The top-level tests ``top_full_perf_table_only`` and
+       ``top_lite_perf_table_only``.
+     - 0.494 in both builds against 0.45. Both pass.
 
-Findings of the tests at the edges of the specification
--------------------------------------------------------
+Findings of the tests
+---------------------
 
-The top-level tests added at the edges of the specification found one
-fault in the RTL, which is fixed.
+Two faults in the RTL were found by top-level tests after the RTL was
+written, and both are fixed. RT1 was found by the tests added at the edges of
+the specification, and RT2 by a rate test of one-entry rows in a single
+matrix.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 30 8 30 26
+   :widths: 5 25 7 25 24 14
 
    * - id
      - failing case
      - severity
      - fix
      - covered by
+     - result
    * - RT1
      - Software writes bases with bits below their alignment set, which the
        specification says the engine ignores. With ``table_base`` 17 bytes
@@ -288,7 +366,27 @@ fault in the RTL, which is fixed.
        on the same assertion. Low bits of ``witness_base`` are ignored as
        specified.
      - low
-     - fixed. ``ksv_regs`` clears the base bits below each alignment when
-       it stages a job, so no unit sees them.
-     - ``top_full_unaligned_bases`` and ``top_lite_unaligned_bases`` (pass,
-       ``make test``)
+     - ``ksv_regs`` clears the base bits below each alignment when it
+       stages a job, so no unit sees them.
+     - The top-level tests ``top_full_unaligned_bases`` and
+       ``top_lite_unaligned_bases`` (one job each with low bits in the
+       witness, table, row-pointer and entry bases).
+     - Both pass.
+   * - RT2
+     - 2^16 rows of one entry in A only, at 200 cycles of latency, ran at
+       0.813 nonzeros per cycle against 0.85 while the open queue of
+       ``ksv_struct`` held 256 rows, one ring. With the ring of ``ksv_acc``
+       full, rows waited in the open queue and the pointer stream led the
+       next open only by those rows, so the entry burst of a block left
+       about 150 cycles before its first row opened. The first rows of
+       each block then held their ring slots until their beat landed.
+     - medium
+     - The open queue and the emitter queue of ``ksv_struct`` hold twice
+       the ring (512 rows), so entry bursts leave more than one latency
+       ahead of the opens.
+     - The top-level tests ``top_full_rate_one_a_200`` and
+       ``top_lite_rate_one_a_200``. The unit test ``struct_ring_one_a``
+       of the same rows is a listed known issue, because the ring model of
+       its testbench keeps each row 280 cycles after the row's last entry,
+       which holds the unit below its threshold.
+     - 0.912 in both builds against 0.85. Both pass.
