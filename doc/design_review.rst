@@ -11,9 +11,9 @@ plan was read once more, which found DR13, DR14 and two budget corrections.
 
 The covering tests are named as they appear in the test manifests, and the
 formal runs as ``harness:task`` of ``make formal``. The result column gives
-the outcome of one run of every named test on the present RTL with
-``python3 dv/run_tests.py -k``, each on the seed derived from its name as in
-``make test``, and of the named formal runs alone. Model results are those of
+the outcome of one run of every named test on the present RTL by the runner
+of ``make test`` (``python3 dv/run_tests.py -k``), each on the seed derived
+from its name, and of the named formal runs alone. Model results are those of
 ``make model``. A rate is given with the threshold that its test checks.
 
 .. list-table::
@@ -390,3 +390,4 @@ matrix.
        its testbench keeps each row 280 cycles after the row's last entry,
        which holds the unit below its threshold.
      - 0.912 in both builds against 0.85. Both pass.
+       ``struct_ring_one_a`` fails as listed, at 0.863 against 0.951.
