@@ -45,7 +45,7 @@ from its name, and of the named formal runs alone. Model results are those of
        each cycle around a fill return). The top-level tests
        ``top_full_dr1_return_race_50``, ``top_full_dr1_return_race_143``,
        ``top_lite_dr1_return_race_50`` and ``top_lite_dr1_return_race_143``.
-     - ``gather_pipe``: @MODEL gather_pipe@. Every test passes.
+     - ``gather_pipe``: no error or deadlock, 513,601 states (``make model``). Every test passes.
    * - DR2
      - Row 45 parks on a cold table miss, row 55 becomes primary for column
        c, and row 45 links to it after its fill returns. Row 52 has an
@@ -66,7 +66,7 @@ from its name, and of the named formal runs alone. Model results are those of
        cannot link a waiter below its primary's row. They check a kill
        between rows that share a column, and only the unit testbench builds
        the case itself.
-     - ``gather_msg``: @MODEL gather_msg@. Every test passes.
+     - ``gather_msg``: no error or deadlock, 983,816 states (``make model``). Every test passes.
    * - DR3
      - Job 1 (255-bit modulus) ends on an error in row 500 and leaves the
        rows from 500 on open. Job 2 (64-bit modulus) opens row 116 in slot
@@ -278,7 +278,7 @@ severity, and we rate them low because the targets hold by its own figures.
        ``make model`` (``fill_msg``, a cover of the case).
      - Every test passes. The failing beats of jobs 1 and 2 went out with
        256 reads outstanding and the element unread, in both builds.
-       ``fill_msg``: @MODEL fill_msg@.
+       ``fill_msg``: no error or deadlock, 1,699,848 states (``make model``).
    * - DR14
      - Tag 17 (fill register 3, generation 1) returns and reads buffer entry
        3, which still holds generation 0. Fill 3 generation 1 arrives in the
@@ -297,7 +297,7 @@ severity, and we rate them low because the targets hold by its own figures.
        cycle a return checks it).
      - Both unit tests pass, each with one return meeting its fill as it
        arrives and 10 waiting per job. ``tags:fill`` PASS by k-induction
-       at k = 4, ``tags:fillcover`` PASS. ``fill_msg``: @MODEL fill_msg@.
+       at k = 4, ``tags:fillcover`` PASS. ``fill_msg``: no error or deadlock, 1,699,848 states (``make model``).
    * - MC1
      - Found by ``fill_msg``. The fill of row 0 fails and its register is
        freed while the failed result is still on its way to ``ksv_gather``.
@@ -317,7 +317,7 @@ severity, and we rate them low because the targets hold by its own figures.
        ``gather_cache_fill_reuse`` and ``gather_lite_fill_reuse``. No test
        replays the three failed allocations of the counterexample.
      - The three tests pass and no assertion fired. ``fill_msg``:
-       @MODEL fill_msg@.
+       no error or deadlock, 1,699,848 states (``make model``).
    * - B1
      - A pending-coefficient entry reads its own element and bypasses the
        witness cache, about 2,500 per banded job rather than the 512 the
