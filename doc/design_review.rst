@@ -391,3 +391,103 @@ matrix.
        which holds the unit below its threshold.
      - 0.912 in both builds against 0.85. Both pass.
        ``struct_ring_one_a`` fails as listed, at 0.863 against 0.951.
+
+Reading before release
+----------------------
+
+Before the release the changed plan (no parked table misses, the 256-row
+ring, the 512-row queues of ``ksv_struct`` and the tag picks) was read once
+more against the requirements, by a reader who had not worked on it and did
+not read the RTL. It found one fault, visible only in the counters and the
+read size. The other cases below were worked through and hold, and each now
+has a top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 25 7 25 24 14
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - result
+   * - RV1
+     - Table index t misses and takes fill register 0. A later entry on t
+       reaches the last lookup stage in the cycle its fill returns, or
+       before the line is written. It takes the element from the register
+       and leaves ``ksv_coef`` as a hit, so in the full build it uses the
+       witness cache and can hit, merge or make a 64-byte read, while
+       ``COEF_MISSES`` counts it as a miss. The specification says that an
+       entry whose table coefficient missed reads its own element with
+       ``ARSIZE`` 5 and is never a hit or a merge. One job of 864 entries
+       showed ``COEF_MISSES`` 318 against ``WIT_READS`` 296.
+     - low
+     - None yet. The outputs are correct. Either the specification is
+       reworded so that the rule covers only entries that leave
+       ``ksv_coef`` pending, or ``ksv_gather`` gives such entries their
+       own read. Listed in the known issues.
+     - The top-level tests ``top_full_coef_bypass_counters`` and
+       ``top_lite_coef_bypass_counters``.
+     - Full fails (known issue), lite passes.
+   * - RV2
+     - The ring holds rows 0 to 255 with row 256 offered. A witness SLVERR
+       for row 10 returns after 2,000 cycles, or for row 200 with stream B
+       held so that the head stays near row 36. The kill lands while the
+       head row is below it.
+     - none
+     - None needed. ``ksv_acc`` takes and drops the offered open, and the
+       rows below the kill and the next job are correct.
+     - The top-level tests ``top_*_ring_kill_late``,
+       ``top_*_ring_kill_hold``, ``top_*_ring_kill_pointer_ahead`` and
+       ``top_*_ring_hold_pointer_ahead`` in both builds.
+     - All pass.
+   * - RV3
+     - A table fill and the witness read of the same entry return in either
+       order, with all 256 tags waiting on fills and all 16 fill registers
+       busy.
+     - none
+     - None needed. The buffer check with the compare against the arriving
+       result (DR14) orders the two, and a fill is issued when its register
+       is taken, without waiting for a tag.
+     - The top-level tests ``top_full_fill_wait`` and ``top_lite_fill_wait``
+       (tags full for 748 and 569 cycles), and ``top_*_coef_miss_stress``
+       for the fill-first order.
+     - All pass.
+   * - RV4
+     - An abort, or a witness DECERR on a pending entry in row 100, while
+       fills of 800 to 1,600 cycles are outstanding.
+     - none
+     - None needed. A kill never frees a fill register, and the job waits
+       until ``ksv_coef`` is idle.
+     - The top-level tests ``top_full_abort_slow_fills`` and
+       ``top_lite_abort_slow_fills``, and job 3 of ``top_*_fill_wait``.
+     - All pass.
+   * - RV5
+     - A second miss on the same index joins the open register, or is
+       served from it after its return, and a second fill into the same set
+       picks its way when it writes.
+     - none
+     - None needed. The hold count, and the rule that a register stays busy
+       while a lookup in the last two stages carries its index, cover it.
+     - Job 1 of ``top_*_fill_wait`` (19,500 joins) and
+       ``top_*_coef_miss_stress``.
+     - All pass.
+   * - RV6
+     - A 20,000-entry row of pending entries wakes about 40 tags per fill
+       and keeps them queued for 40,000 cycles, so a lowest-first pick
+       could starve a high tag.
+     - none
+     - None needed. The free-tag pick is lowest-first, which cannot starve
+       a request, and woken tags are served round-robin.
+     - The top-level tests ``top_full_woken_stream`` and
+       ``top_lite_woken_stream``, with the wait bound of the fill checks
+       bound in, and the formal run ``tags:fill``.
+     - All pass.
+
+The reading also recomputed the budgets at 200 cycles of latency. About 184
+of the 256 tags are in flight at the mixed-coefficient target, and all of
+them at the table-only target, where ``ksv_mont`` sets the rate. The ring
+holds about 82 busy rows with one entry per row in each matrix, 21 with four
+per row, and about 247 with one entry in A only (0.912 measured). At the
+table-only target about 8 of the 16 fill registers are busy.
