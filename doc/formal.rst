@@ -376,12 +376,11 @@ because the internal reset had not yet reached any flop. The testbench now
 starts ``rst_n`` high and lowers it at 1 ns, so that the asynchronous reset
 sees an edge, and the RAM wrapper assertions are held off during reset.
 
-The fill properties were compiled into both top-level builds with
-``verilator --lint-only`` but have not run in a top-level test. In this tree
-``ksv_coef`` still sends every table entry with its value and no fill
-result, so they hold there without being exercised. They run under random
-stimulus in ``fv_tags_random``, whose harness sends pending entries and fill
-results by the rules above.
+The fill properties are bound with the other gather checks, so every
+top-level test runs them on the pending entries and fill results that
+``ksv_coef`` sends. They also run under random stimulus in
+``fv_tags_random``, whose harness sends pending entries and fill results by
+the rules above.
 
 Planted faults
 --------------

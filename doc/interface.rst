@@ -64,9 +64,10 @@ as type parameters. ``ksv_top_syn`` gives the same ports flat.
 
 Two builds are shipped. The full build has the witness cache and the
 satisfiability checker, and the lite build has neither. Register ``CAPS``
-tells which build is present. Apart from ``CAPS``, the checker result and
-the cache counters, the two builds behave the same at the ports, so the
-outputs and every status are identical.
+tells which build is present. The builds differ at the ports in ``CAPS``,
+the checker result, the cache counters, the size and number of the witness
+reads on port 1 (and so ``WIT_READS``) and in timing. The output streams
+and every status are identical.
 
 Memory formats
 --------------
@@ -406,7 +407,8 @@ the record write, both included.
    * - ``COEF_MISSES``
      - table lookups whose element was not in the coefficient cache
    * - ``OUT_STALLS``
-     - cycles in which a stream holds ``tvalid`` high with ``tready`` low
+     - cycles in which at least one stream holds ``tvalid`` high with
+       ``tready`` low. A cycle counts once however many streams are stalled
 
 The hit rate is ``CACHE_HITS / CACHE_LOOKUPS``. A merged access counts as a
 miss. The cache counters read 0 in the lite build.

@@ -713,11 +713,9 @@ Known limits
   margin depends on how synthesis buffers that net.
 - The unit testbench checks the rate of each path alone, not the rate
   targets of the whole engine, which are left to the top-level tests.
-- The fill pairing has been run only in the unit testbench, against the
-  testbench's model of the fill side of ``ksv_coef``. No top-level test
-  sends pending entries yet.
-- The tag harness of ``make formal`` ties off the fill result inputs, so the
-  proofs say nothing about waiting, woken or pending tags.
+- The fill checks of ``make formal`` are proved by k-induction only without
+  the witness cache (``tags:fill``), at 4 tags. With the cache they are
+  bounded (``tags:fillcache``, depth 12), see ``doc/formal.rst``.
 - A tag discarded for a failed fill or a kill still takes a ``ksv_mont``
   dispatch slot, so a failed fill with many tags delays that path by two
   cycles per tag. A tag of a failed fill whose read is still in flight

@@ -150,7 +150,13 @@ Verification
 
 ``dv/unit/ksv_regs`` runs the generated sweep against the RTL in both
 builds, then directed cases written from the interface specification with
-the other units mocked by the testbench:
+the other units mocked by the testbench. The sweep comes from the same
+register table as the header and the register map, so it would agree with
+a wrong row of the table. The directed cases are written from the prose of
+the specification to catch such a row, as "The Specification Is Data"
+advises (section "The Trap: The Test That Agrees with the Design").
+
+The cases are:
 
 .. list-table::
    :header-rows: 1

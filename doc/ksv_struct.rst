@@ -373,10 +373,9 @@ The 64-bit paths are split as follows:
   and the entries leave through register slices.
 
 The whole unit was synthesized with its RAMs on the platform's macros by
-``make synth UNIT=ksv_struct BUILD=full`` on the present RTL, with the
-68-bit stream positions, the 512-row open queue and the 256-row ring in
-the configuration. The
-figures are from the post-synthesis timing report at the slow corner with
+``make synth UNIT=ksv_struct BUILD=full``, with the 68-bit stream positions,
+the 512-row open queue and the 256-row ring in the configuration, on the
+RTL before the beat width followed the bus type. The figures are from the post-synthesis timing report at the slow corner with
 the 2.5 ns clock, before placement. After the two RRESP paths the worst
 endpoint is a limit addition (``job_i`` to ``u_fetch.p2_low_q``) at +938 ps,
 and every endpoint beyond the five worst has at least +951 ps.

@@ -247,10 +247,10 @@ above the set bits. The tag and data RAMs and the valid and pseudo-LRU
 flops are S deep. At 256 sets this is the fold and the 12-bit tag of
 ``ksv_coef.rst``.
 
-The unit tests simulate 16 and 8 slots and 256 and 32 sets (builds
-``struct_layout`` and ``ksv_coef_lines128``). The reduced builds run the
-functional cases only, because the rate and hit-rate limits of the other
-cases are set for the full sizes.
+The unit tests simulate 16 and 8 slots and 256, 64 and 32 sets (builds
+``struct_layout``, ``ksv_coef_layout`` and ``ksv_coef_lines128``). The
+reduced builds run the functional cases only, because the rate and hit-rate
+limits of the other cases are set for the full sizes.
 
 Common blocks
 -------------

@@ -147,8 +147,9 @@ the decision, by the allocation or the join, and the register is freed by
 the rule given under the decisions below. The return pipeline reads the
 fill buffer when the witness returns and links the tag in a later step. A
 fill arrival between the two sets the return's fill-seen bit, which is the
-bypass of the plan, and the link then sends the tag to the ready queue. An
-arrival wakes every tag linked to its number and generation.
+bypass that fixes DR14 of the design review, and the link then sends the
+tag to the ready queue. An arrival wakes every tag linked to its number and
+generation.
 
 Messages that a state does not expect are errors where they happen. These are
 a count given back to a register that the entry does not hold, a result out
@@ -373,8 +374,9 @@ The gather models settled these rules, which the RTL follows.
   dispatcher discards it, so the lowest row among the primary and its waiters
   is among the reports.
 
-The fill model needed the rules below. The RTL of the fill protocol was
-being written when they were checked, so no RTL follows them yet.
+The fill model needed the rules below. They were checked while the RTL of
+the fill protocol was being written. The tests and assertions that cover
+them are named under DR13, DR14 and MC1 of the design review.
 
 - The count is taken at the lookup decision that assigns the number, by the
   allocation or by a join. It covers the entry until ``ksv_gather`` releases
@@ -388,9 +390,9 @@ being written when they were checked, so no RTL follows them yet.
 - A register is freed only when its line is written or its fill failed, its
   count is zero, no lookup between its cache read and its decision has its
   index, and its result has been written into the fill buffer of
-  ``ksv_gather``. The plan does not have the last term. A result path of
-  fixed latency meets it when the free follows the fill return by at least
-  that latency.
+  ``ksv_gather``. The free rule first reviewed did not have the last term
+  (MC1 of the design review). A result path of fixed latency meets it when
+  the free follows the fill return by at least that latency.
 - Results of one number therefore reach ``ksv_gather`` one at a time and in
   allocation order, and a result overwrites only a result whose entries are
   all released.
@@ -442,8 +444,8 @@ alternate jobs fails that read. ``gather_cache_window`` sends a second and a
 third access to a primary's line in every cycle from before to after its
 return.
 
-With the free rule as the plan gives it, the fill model found one case that
-breaks its checks. The register was freed when its line was written or its
+With the free rule as it was first reviewed, the fill model found one case
+that breaks its checks. The register was freed when its line was written or its
 fill failed, its count was zero and no lookup was in flight, while its
 result could still be on its way to ``ksv_gather``. The case appeared once a
 report lowered the kill row in a later step, because it needs two
@@ -474,5 +476,10 @@ row, and that row never completes, so the case gives no wrong output and no
 hang. It does break the rule that a tag is dispatched only with the result
 of its own allocation, which an assertion in ``ksv_gather`` would check. The
 free rule now waits until the result is in the fill buffer (see the
-decisions above), and the run in the table has no error. No testbench case
-of the fill protocol exists yet, because its RTL is not written.
+decisions above), and the run in the table has no error. In the RTL the
+assertion ``p_free_after_result`` of ``ksv_coef_fill`` checks that a
+register is freed only after its result was sent, and
+``p_result_new_generation`` of ``ksv_gather_fill`` that a result never
+arrives while the buffer holds one of the same number and generation. The
+design review (MC1) names these assertions and the model run as the cover
+of this case, and no test that drives the six steps above.

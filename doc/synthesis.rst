@@ -504,12 +504,12 @@ Area includes the macros.
      - -2.3
    * - ``ksv_coef``
      - ``make synth UNIT=ksv_coef BUILD=full``
-     - 142,786
-     - 30,435
+     - 143,296
+     - not recorded
      - 4
-     - +882.6
-     - ``job_i[428]`` (a table base bit, input port) to the fill read queue
-     - +33.1
+     - +941.1
+     - not recorded
+     - +23.5
    * - ``ksv_regs``
      - ``make synth UNIT=ksv_regs BUILD=full``
      - 29,310
@@ -553,30 +553,29 @@ Area includes the macros.
      - +30.8
    * - ``ksv_acc``
      - ``make synth UNIT=ksv_acc BUILD=full``
-     - 126,963
-     - 30,771
-     - 60
-     - +679.0
-     - ``job_i[467]`` to a lane bank macro (input port to the bank write
-       data)
-     - +21.4
+     - 259,233
+     - not recorded
+     - 108
+     - +890.7
+     - ``kill_row_i`` (input port) to a lane bank
+     - not recorded
    * - ``ksv_gather``
      - ``make synth UNIT=ksv_gather BUILD=full``
-     - 179,944
-     - 56,454
+     - 223,107
+     - not recorded
      - 118
      - +316.0
-     - ``u_return.line_ret_line_o[0]`` to the write address of a cache data
+     - the return line register to the write address of a cache data
        macro (the address fans out to all 64 tiles)
-     - +30.1
+     - +30.2
    * - ``ksv_gather`` (lite)
      - ``make synth UNIT=ksv_gather BUILD=lite``
-     - 50,662
-     - 15,036
+     - 100,386
+     - not recorded
      - 30
-     - +711.7
-     - ``u_mont_dispatch.u_ready_fifo.rd_ptr_q[1]`` to
-       ``u_mont_dispatch.d1_decerr_q`` (ready queue to the dispatch stage)
+     - +735.0
+     - the ready queue read pointer of the ``ksv_mont`` dispatcher through
+       the per-tag fill select into the dispatch register
      - +13.8
    * - ``ksv_small``
      - ``make synth UNIT=ksv_small BUILD=full``
@@ -619,10 +618,16 @@ Both whole-block rows are for the present RTL, run with the area script.
 Earlier runs with the speed script, on the RTL with the 128-row ring and the
 miss buffer of ``ksv_coef``, gave 1,831,704 cells and +316.0 ps (full) and
 1,176,444 cells and +378.5 ps (lite). The ``ksv_regs`` rows of both builds
-and the ``ksv_struct`` row were run again on the RTL of their units. The
-``ksv_coef`` row is for the present RTL. Both ``ksv_out`` rows are for the
-RTL before ``ElemWidth`` governed its buffers, with the hierarchy kept (the
-lite build gave 8,222 cells and +1,290.7 ps flat on earlier RTL).
+were run again on the RTL of their unit, and the ``ksv_coef`` row is for the
+present RTL. Five unit rows are of earlier RTL: ``ksv_struct`` before its
+beat width followed the bus type, ``ksv_acc`` before the lane table was
+updated through decoded slots and before the adder moved to 32-bit pieces
+(see Mapping script), ``ksv_modadd`` before that adder change, and both
+``ksv_gather`` rows before the tag picks used ``ksv_pick_first``. The
+figures marked as not recorded were not kept from those runs. Both
+``ksv_out`` rows are for the RTL before ``ElemWidth`` governed its buffers,
+with the hierarchy kept (the lite build gave 8,222 cells and +1,290.7 ps
+flat on earlier RTL).
 
 The worst hold slack of the whole block is a ``ksv_small`` result flop that
 drives the write data of an intake macro of ``ksv_acc`` directly, as in
@@ -639,9 +644,10 @@ from ``piece_sum_q[65]`` to ``result_o[255]``. ``ksv_modadd`` has no wrapper
 and its target is unchanged.
 
 With the coefficient data on fakeram7_256x256 macros, ``ksv_coef`` meets
-the clock by 882.6 ps and needs no RTL change. Its worst path starts at an
-input port with its 500 ps input delay and runs through the fill address
-addition into the read queue. An earlier run with the miss buffer gave
+the clock by 941.1 ps and needs no RTL change. Before the element width
+followed ``ElemWidth`` it gave 142,786 cells and +882.6 ps, on a path from
+an input port with its 500 ps input delay through the fill address
+addition into the read queue (``doc/ksv_coef.rst``). An earlier run with the miss buffer gave
 161,640 cells and +922.6 ps, with its worst hold slack (-1.9 ps) on a flop
 that drives a macro's write data directly. The ``ksv_regs`` setup margin is
 +759.4 ps on the present RTL, against +1,091.1 ps before the base masking,

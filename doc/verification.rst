@@ -1,7 +1,7 @@
 Verification
 ============
 
-The engine is verified by simulation in Verilator, by SymbiYosys proofs at
+We check the engine by simulation in Verilator, by SymbiYosys proofs at
 reduced sizes (``doc/formal.rst``) and by mutation of the RTL. Every
 simulation is a self-checking SystemVerilog testbench. Expected values come
 from a transaction-level reference model with wide integers, from wide
@@ -41,13 +41,15 @@ build, and every simulation starts from random initial register values
      - full, lite, 2 contexts
      - register access, queues, sequencing and kill row, see ``doc/ksv_regs.rst``
    * - ``dv/unit/ksv_struct``
-     - one
+     - 16 slots, the layout configuration (8 slots, 128-bit beat), a
+       256-bit beat
      - pointer and entry fetch, row interleave, errors, see ``doc/ksv_struct.rst``
    * - ``dv/unit/ksv_coef``
-     - one
+     - 1,024 lines, 128 lines, 64-bit elements, the layout configuration
      - coefficient cache, fill registers and their results and releases, see ``doc/ksv_coef.rst``
    * - ``dv/unit/ksv_gather``
-     - with and without the witness cache
+     - with and without the witness cache, and the layout fields (64 tags,
+       33-bit elements) on the layout's 128-bit beat and on the 512-bit beat
      - tags, witness cache, dispatch, see ``doc/ksv_gather.rst``
    * - ``dv/unit/ksv_mont``
      - 256, 96, 64 and 32 bits
@@ -59,10 +61,11 @@ build, and every simulation starts from random initial register values
      - 256-bit and 64-bit
      - the modular adder against wide integers and galois
    * - ``dv/unit/ksv_acc``
-     - 256 and 8 open rows
+     - 256 and 8 open rows, the layout configuration, ``ksv_acc_lanes``
+       alone
      - lanes, merges, release order, kill and abort, see ``doc/ksv_acc.rst``
    * - ``dv/unit/ksv_out``
-     - full, lite, and both at 16 entries and 32 bits
+     - full, lite, and both at 64 entries and 32 bits
      - streams, shared admission and the checker, see ``doc/ksv_out.rst``
    * - ``dv/unit/ksv_ram``
      - one
@@ -96,8 +99,10 @@ rule:
 - Short functions without a loop may stay inline.
 
 Tasks out of line read and write the module's variables, which Verilator
-reports as IMPURE. The warning is turned off in ``ksv_tb_top`` because such
-accesses simulate correctly. Each task is then its own C++ function, and the
+reports as IMPURE. The warning is turned off in ``ksv_tb_top``. That such
+accesses simulate correctly rests on the suite passing with unchanged
+results after the change and on small examples, not on the tool's
+documentation. Each task is then its own C++ function, and the
 largest testbench function has about 1,300 lines.
 
 The flows that time a job (``perf_job``, ``abort_end`` and ``counted_job``)
@@ -178,9 +183,12 @@ which AXI allows.
 Top-level test groups
 ---------------------
 
-Every top-level test runs in the full and in the lite build under the same
-name after its ``top_full_`` or ``top_lite_`` prefix. The case builder's own
-seed is fixed in the manifest for each test.
+A top-level test runs in the full and in the lite build under the same
+name after its ``top_full_`` or ``top_lite_`` prefix. Six run in the full
+build only: ``perf_banded_cache``, ``perf_mixed_varied``, ``line_race``,
+``rate_long_row_window``, ``rate_wide_rows_window`` and
+``errors_last_beat``. The case builder's own seed is fixed in the manifest
+for each test.
 
 .. list-table::
    :header-rows: 1
@@ -195,9 +203,12 @@ seed is fixed in the manifest for each test.
      - the corner cases of the requirements: empty matrices, a duplicated
        column in one row, a row longer than all 256 tags, -1 against a zero
        element
-   * - ``errors_row0``, ``errors_mid``, ``errors_last``, ``two_errors``
+   * - ``errors_row0``, ``errors_mid``, ``errors_last``, ``two_errors``,
+       ``errors_last_beat``
      - every error kind at row 0, in mid-job and on the last row, the status
-       and row of the record, the rows emitted before the error
+       and row of the record, the rows emitted before the error. In
+       ``errors_last_beat`` the entry beat with the DECERR holds only the
+       last row's entries
    * - ``dr1_*`` to ``dr8_*``
      - the failing cases of the design review, one test each
    * - ``domains``, ``check_fail``, ``rows_zero``
@@ -213,6 +224,19 @@ seed is fixed in the manifest for each test.
    * - ``perf_mixed``, ``perf_table_only``, ``perf_banded_cache``
      - the rate targets of the requirements on 2^14-row matrices, and the
        witness-cache hit rate (full build only for the banded case)
+   * - ``perf_mixed_varied``, ``rate_long_row``, ``rate_wide_rows``
+     - the first target's coefficients at 200 cycles of latency on other row
+       shapes, at least 0.85 nonzeros per cycle: 2^14 rows of 0 to 8
+       entries, one row of 32,768 entries per matrix, and 50 rows of 256 to
+       1,024 entries
+   * - ``rate_long_row_window``, ``rate_wide_rows_window``
+     - the same long and wide rows with the columns of row r in a
+       1,024-element window that moves by 16 per row, at least 0.95 nonzeros
+       per cycle with the witness cache
+   * - ``line_race``
+     - both elements of one witness line, the second asked for by another
+       row while the first one's read is pending, with 300-cycle witness
+       reads and 50-cycle structure reads
    * - ``rate_one_entry``
      - one entry per row in A, B and C over 2^14 rows with the first target's
        coefficients at 300 cycles of latency, at least 0.75 nonzeros per
@@ -491,6 +515,18 @@ nonzero in any test of either build, counting the unit testbenches.
      - each coefficient kind (small, table) dispatched to its multiplier
        from a returned read, from a cache hit and from a merged waiter, and
        a dispatch held for lack of intake credit
+   * -
+     - ``cov_fill_buffered``, ``cov_fill_bypass``, ``cov_fill_wait``,
+       ``cov_fill_wake``, ``cov_fill_wake_several``,
+       ``cov_fill_wake_failed``
+     - a pending tag's return that finds its fill result in the buffer,
+       meets it arriving in the same cycle, or must wait, a wake, a wake of
+       several tags in one cycle, a wake by a failed result
+   * -
+     - ``cov_release_lookup``, ``cov_release_dispatch``,
+       ``cov_release_both``
+     - a fill release from the lookup (an entry dropped before its tag),
+       from the dispatcher, and from both in one cycle
    * - ``ksv_cover_small.sv``
      - ``cov_coef_zero``, ``cov_coef_positive``, ``cov_coef_minus_one``,
        ``cov_coef_negative``, ``cov_coef_max``, ``cov_coef_min``
@@ -505,7 +541,9 @@ nonzero in any test of either build, counting the unit testbenches.
        ``cov_only_a_held``, ``cov_only_c_held``, ``cov_release_held``,
        ``cov_tlast``
      - each 32-row output buffer full, backpressure on each stream, on one
-       stream alone, release held by admission, TLAST sent
+       stream alone, release held by admission, TLAST sent.
+       ``cov_release_held`` is excluded as unreachable, because ``ksv_acc``
+       offers a row only while ``ksv_out`` has room
    * -
      - ``cov_pass_mont``, ``cov_fail_mont``, ``cov_pass_standard``,
        ``cov_fail_standard``, ``cov_input_full``
@@ -634,16 +672,17 @@ total CPU time over two cores.
      - the chain above on 8 cores, and all CPU time over two cores on 2,
        against limits of 30 min and 2 hours
 
-The table is the estimate made before the targets were complete. The last
-clean ``.ci/run`` of the whole ``make ci`` on a clone with an empty HOME took
-42 min 59 s of wall time on 8 cores, with a four-thread detailed router of
+The table is the estimate made before the targets were complete. The
+README gives the latest clean ``.ci/run``. An earlier clean ``.ci/run`` of
+the whole ``make ci`` on a clone with an empty HOME took 42 min 59 s of
+wall time on 8 cores, with a four-thread detailed router of
 ``make pnr`` on the same machine for all of it. In that run ``test`` took
 2,481 s (6,390 s of build CPU time and 1,861 s of test CPU time) with
 ``formal`` (617 s) and ``mutants`` (455 s on 8 jobs) beside it, ``elab``
 58 s, ``lint`` 13 s and ``coverage`` 11 s. The whole run took 165 minutes
 of CPU time (159 user and 7 system), or about 83 minutes on 2 cores by the
-rule above. An earlier clean run of the same targets, with lighter load on
-the machine, took 28 min 21 s and about 180 minutes of CPU time.
+rule above. A run before that, with lighter load on the machine, took
+28 min 21 s and about 180 minutes of CPU time.
 In that run the two top-level builds, whose testbench still had its tasks
 inlined into one C++ function, set the wall time of ``test``.
 

@@ -43,8 +43,8 @@ ports, one row of each per transfer, on one 400 MHz clock.
 
 The specification is `doc/interface.rst`. The unit contracts are in
 `doc/microarchitecture.rst`, `doc/design_review.rst` lists the faults found
-in the plan and by the tests, with the tests that cover them, and `doc/verification.rst` is the
-test plan.
+by the design review and by the tests, with the tests that cover them, and
+`doc/verification.rst` is the test plan.
 
 ## Layout
 
@@ -74,11 +74,12 @@ any of its targets fails.
 | `make mutants` | 30 deliberate one-line RTL faults, each applied to a copy of the tree and run against its test (`doc/mutants.rst`) |
 | `make model` | the Murphi models (`doc/models.rst`), outside CI |
 | `make synth` | synthesis and timing of the whole block, `BUILD=full` or `lite`, or of one unit with `UNIT=` (`doc/synthesis.rst`), outside CI |
-| `make pnr` | layout of every unit at its reduced configuration and of the largest modules of `ksv_coef` and `ksv_gather`, or one run with `UNIT=` (`doc/layout.rst`), outside CI |
+| `make pnr` | layout of every unit at its reduced configuration and of the largest modules of `ksv_coef`, `ksv_gather` and `ksv_acc`, or one run with `UNIT=` (`doc/layout.rst`), outside CI |
 | `make gl` | on the `ksv_top_syn` netlist of `make synth` (`BUILD=full` or `lite`, or `NETLIST=`): the reset test from X and a generated top-level case in Icarus, and with `GL_ARGS=--verilator` also a top-level test of `make test` in Verilator, which is not run by default because it ran out of memory on the 24 GB machine (`doc/verification.rst`), outside CI |
 
 `.ci/run` installs ccache and the Python packages, checks that every tool
-of every target is present, runs `make ci` and fails if no test passed.
+of every target is present, runs `make ci` and fails if no test passed or
+any test outside the known issues failed.
 
 Each test runs the simulator on its own seed, derived from the CRC-32 of its
 name, which its result line prints. `python3 dv/run_tests.py -k NAME` runs the tests
@@ -271,9 +272,10 @@ is reported and does not fail `make test`.
   files have been run only on a stand-in netlist, and the clock-gate cells
   have no model.
 - The top-level tests check `OUT_STALLS` and `CYCLES` only within bounds.
-  The specification does not say whether a cycle in which several streams
-  are stalled counts once or once per stream, and the start and record
-  cycles that bound `CYCLES` are not seen at the ports. The
+  `OUT_STALLS` counts a cycle once however many streams are stalled, but
+  the tests accept any count from the cycles with a stalled stream up to the
+  sum over the three streams. The start and record cycles that bound
+  `CYCLES` are not seen at the ports. The
   testbench's reference model computes every row of a job, so a job of
   2^32 - 1 rows runs in a test only when an abort or an error ends it early.
 - In `make formal` the row release check (depth 14), the witness-cache
@@ -290,6 +292,12 @@ is reported and does not fail `make test`.
   with two (`doc/formal.rst`).
 - The cycle-by-cycle Murphi model of the cache lookup covers one path and
   one line. A copy with four entries did not finish within ten minutes.
+- The counterexample that the fill model found in the first free rule of a
+  fill register (MC1 in `doc/design_review.rst`) has no test that drives
+  its steps. The model run and two RTL assertions (`p_free_after_result` of
+  `ksv_coef_fill` and `p_result_new_generation` of `ksv_gather_fill`), which
+  run in every test of the two units and of the top level, are its only
+  cover.
 - The `_LO`/`_HI` counter shadow across a carry is tested only in the
   `ksv_regs` unit testbench.
 - After a kill, `ksv_struct` stops entry reads within three cycles once no
