@@ -95,31 +95,24 @@ Choosing the catching test
 Each mutant names the cheapest test we found that kills it. We ran the tests
 of the mutant's own unit testbench in order of their clean run time and took
 the first one that failed, on the RTL of the draw and at the old fixed seed.
-The run below confirms every kill on the current RTL with each test's own
-seed. Unit testbenches build in well under the time of a
-top-level build, and none of the drawn lines needed the top level.
+The run below confirms every kill on the present RTL with each test's own
+seed. Unit testbenches build in well under the time of a top-level build,
+and none of the drawn lines needed the top level.
 
 Results
 -------
 
-The results below are from one ``make mutants JOBS=2``, run before the
-last three RTL changes (``tlast`` gated with ``tvalid``, the configured sizes
-of ``ksv_struct`` and ``ksv_coef``, the base masking in ``ksv_regs``). It
-passed, and every catching test passed on the clean tree. The ``make ci``
-run of ``doc/verification.rst`` ran the target again on the present RTL.
+The results below are from one ``make mutants JOBS=2`` on the present RTL.
+It passed, and every catching test passed on the clean tree.
 
-The ``ksv_coef`` rows changed after that run, when the miss buffer was
-removed. Rows 15 and 24 lost their lines and were drawn again from the
-``ksv_coef`` files, as the table file describes. m15 now makes a miss stall
-even when it merges or takes the bypass, and m24 counts at most one of the
-releases and give-backs that reach one fill register in a cycle. ``make
-mutants`` runs every row and has no selection, so the five ``ksv_coef``
-rows were run by hand with the functions of ``dv/mutants/mutants.py``, each
-on its own copy of the tree against its test, after a clean run of each
-test. All five were killed: m09, m12 and m30 by ``coef_smoke``, m15 by an
-assertion of ``ksv_coef_fill`` in ``coef_full_stall``, and m24 by the cycle
-watchdog of ``coef_drain_first``, because the register is never freed. The
-whole target has not been run since.
+The ``ksv_coef`` rows changed when the miss buffer was removed. Rows 15 and
+24 lost their lines and were drawn again from the ``ksv_coef`` files, as the
+table file describes, so these two lines were not drawn with the others.
+m15 now makes a miss stall even when it merges or takes the bypass, and m24
+counts at most one of the releases and give-backs that reach one fill
+register in a cycle. m15 is killed by an assertion of ``ksv_coef_fill`` in
+``coef_full_stall``, and m24 by the cycle watchdog of ``coef_drain_first``,
+because the register is never freed.
 
 .. list-table::
    :header-rows: 1
@@ -215,13 +208,14 @@ Equivalent, waived and surviving mutants
 Run time
 --------
 
-Compiling the testbenches is nearly all of the cost. A run with an empty
-``build/mutants/`` (cold compiler cache) took 989 s of wall time at
-``JOBS=2`` on a shared machine with a load of about 20 on 8 cores, and 962
-CPU seconds in all. Of those, the 29 mutant builds took
+Compiling the testbenches is nearly all of the cost. The run of the results
+above started with an empty ``build/mutants/`` (cold compiler cache) and
+took 559 s of wall time at ``JOBS=2`` on a shared machine with a load of 12
+to 16 on 8 cores, and 941 CPU seconds in all (806 s user, 135 s system,
+from ``/usr/bin/time``). An earlier cold run, at a load of about 20, took
+989 s of wall time and 962 CPU seconds. Of those, the 29 mutant builds took
 646 s, their simulations 33 s, the proof about 20 s, and the seven clean
-builds and the runner took the rest. The run of the results above found part
-of the cache filled and took 710 s of wall time and 687 CPU seconds.
+builds and the runner took the rest.
 
 .. list-table::
    :header-rows: 1
@@ -230,10 +224,10 @@ of the cache filled and took 710 s of wall time and 687 CPU seconds.
      - value
      - how it was found
    * - wall time at ``JOBS=2``, loaded machine, cold cache
-     - 989 s
+     - 559 s
      - measured, ``make mutants JOBS=2``
    * - CPU time, cold cache
-     - 962 s
+     - 941 s
      - measured, same run
    * - wall time on 2 free cores
      - about 8 min

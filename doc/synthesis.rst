@@ -647,9 +647,9 @@ With the coefficient data on fakeram7_256x256 macros, ``ksv_coef`` meets
 the clock by 941.1 ps and needs no RTL change. Before the element width
 followed ``ElemWidth`` it gave 142,786 cells and +882.6 ps, on a path from
 an input port with its 500 ps input delay through the fill address
-addition into the read queue (``doc/ksv_coef.rst``). An earlier run with the miss buffer gave
-161,640 cells and +922.6 ps, with its worst hold slack (-1.9 ps) on a flop
-that drives a macro's write data directly. The ``ksv_regs`` setup margin is
+addition into the read queue (``doc/ksv_coef.rst``). An earlier run with
+the miss buffer gave 161,640 cells and +922.6 ps, with its worst hold slack
+(-1.9 ps) on a flop that drives a macro's write data directly. The ``ksv_regs`` setup margin is
 +759.4 ps on the present RTL, against +1,091.1 ps before the base masking,
 and its worst path is still an APB input to the job queue. We have not
 examined why it moved.
