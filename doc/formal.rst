@@ -161,13 +161,13 @@ The progress properties count only the cycles in which the unit can move.
 Results
 -------
 
-All figures were measured by one ``make formal JOBS=2`` on the shared
-machine (8 cores at a load average near 14, so each run had well under one
-core). The time is the wall time of each run. The whole target took
-8 min 22 s with two runs at a time. It was not measured on an idle machine
-or with 8 jobs. There its wall time is bounded below by the longest run,
-``tags:fillcover``. The process time that sby reports over all 15 runs is
-546 s, and 205 s of it is spent in the three fill runs.
+All figures were measured by one ``make formal JOBS=2`` on the present
+RTL, on the shared machine (8 cores at a load average of 12 to 16, so each
+run had less than one core). The time is the wall time of each run. The
+whole target took 4 min 30 s with two runs at a time. It was not measured
+on an idle machine or with 8 jobs. There its wall time is bounded below by
+the longest run, ``tags:fillcover``. The process time that sby reports over
+all 15 runs is 424 s, and 180 s of it is spent in the three fill runs.
 
 .. list-table::
    :header-rows: 1
@@ -185,13 +185,13 @@ or with 8 jobs. There its wall time is bounded below by the longest run,
      - smtbmc yices
      - unbounded, k-induction at k = 4
      - pass
-     - 32 s
+     - 44 s
    * - ``tags:cache``
      - the same checks with the witness cache, waiters and claims included
      - smtbmc yices
      - BMC, depth 12
      - pass
-     - 69 s
+     - 90 s
    * - ``tags:fill``
      - the tag checks with pending entries and fill results of numbers 0 and
        1: waits only after its own read and before its own fill, woken once
@@ -201,34 +201,34 @@ or with 8 jobs. There its wall time is bounded below by the longest run,
      - smtbmc bitwuzla
      - unbounded, k-induction at k = 4
      - pass
-     - 34 s
+     - 41 s
    * - ``tags:fillcache``
      - the same with the witness cache
      - smtbmc bitwuzla
      - BMC, depth 12
      - pass
-     - 53 s
+     - 50 s
    * - ``rows:order``
      - rows leave from 0 in order, each once, only after they were opened,
        below the row count and the kill row
      - smtbmc yices
      - unbounded, k-induction at k = 4
      - pass
-     - 18 s
+     - 10 s
    * - ``rows:values``
      - Az, Bz and Cz below the modulus, with every intake entry, partial sum,
        adder stage and output entry below it
      - smtbmc bitwuzla
      - unbounded, k-induction at k = 2
      - pass
-     - 192 s
+     - 63 s
    * - ``rows:release``
      - a row leaves the ring only when all three matrices are closed and
        every counted product has arrived
      - smtbmc bitwuzla
      - BMC, depth 14
      - pass
-     - 128 s
+     - 39 s
    * - ``out:prove``
      - each stream sends every admitted row once, in order, below the
        modulus, TLAST exactly on the job's last row, and a beat within 2
@@ -236,23 +236,23 @@ or with 8 jobs. There its wall time is bounded below by the longest run,
      - smtbmc bitwuzla
      - unbounded, k-induction at k = 2
      - pass
-     - 28 s
+     - 8 s
    * - ``modadd:prove8``
      - every sum equals (a + b) mod p and the metadata follows it, Width 8
      - abc pdr
      - unbounded
      - pass
-     - 9 s
+     - 3 s
    * - ``modadd:prove16``
      - the same at Width 16
      - smtbmc yices
      - unbounded, k-induction at k = 6
      - pass
-     - 4 s
+     - 2 s
 
 Each harness has a cover run, which must reach every cover point. The
-cover runs took 34 s (tags), 228 s (tags with fills), 160 s (rows), 11 s
-(output streams) and 2 s (adder).
+cover runs took 39 s (tags), 124 s (tags with fills), 20 s (rows), 5 s
+(output streams) and 1 s (adder).
 
 - ``tags:cover`` (depth 17): all 4 tags in flight, both dispatchers done in
   one cycle, an AR with the whole pool owned, and a returned tag waiting more

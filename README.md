@@ -305,7 +305,9 @@ is reported and does not fail `make test`.
   emitted, which no unit of the block reports, still lets entry reads run up
   to the last checked row until the emitter reaches it.
 - Two mutants are waived (m11, m19) and m20 is shown equivalent by a
-  SymbiYosys proof rather than by eqy (`doc/mutants.rst`).
+  SymbiYosys proof rather than by eqy. The lines of m15 and m24 were drawn
+  a second time, from the `ksv_coef` files only, after their first lines
+  left with the miss buffer (`doc/mutants.rst`).
 - The memory model accepts a 32-byte witness read in the full build for
   any column that an entry with a table coefficient names, because the ports
   do not show which coefficient lookups missed. Such a read for an entry
