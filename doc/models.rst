@@ -479,7 +479,7 @@ free rule now waits until the result is in the fill buffer (see the
 decisions above), and the run in the table has no error. In the RTL the
 assertion ``p_free_after_result`` of ``ksv_coef_fill`` checks that a
 register is freed only after its result was sent, and
-``p_result_new_generation`` of ``ksv_gather_fill`` that a result never
-arrives while the buffer holds one of the same number and generation. The
+``p_result_after_release`` of ``ksv_gather`` that a result arrives only
+when no entry of the previous allocation of its number is left. The
 design review (MC1) names these assertions and the model run as the cover
 of this case, and no test that drives the six steps above.

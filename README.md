@@ -295,8 +295,8 @@ is reported and does not fail `make test`.
 - The counterexample that the fill model found in the first free rule of a
   fill register (MC1 in `doc/design_review.rst`) has no test that drives
   its steps. The model run and two RTL assertions (`p_free_after_result` of
-  `ksv_coef_fill` and `p_result_new_generation` of `ksv_gather_fill`), which
-  run in every test of the two units and of the top level, are its only
+  `ksv_coef_fill` and `p_result_after_release` of `ksv_gather`), which run
+  in the tests of their units and in every top-level test, are its only
   cover.
 - The `_LO`/`_HI` counter shadow across a carry is tested only in the
   `ksv_regs` unit testbench.
