@@ -149,10 +149,10 @@ descriptor as written to the registers, by these rules:
 
 On a case of up to 40,000 nonzeros, other than ``rows_max``, the case
 builder also computes every job's status, rows, sums and check result in
-its own field model and writes them to ``expect.txt``. It uses galois for the BLS12-381 scalar field
-and the prime 2^64 - 59, and Python integers for other moduli. Before the
-design runs, ``cross_check_model`` compares the reference model with these
-results and fails the test on any difference.
+its own field model and writes them to ``expect.txt``. It uses galois for
+the BLS12-381 scalar field and the prime 2^64 - 59, and Python integers for
+other moduli. Before the design runs, ``cross_check_model`` compares the
+reference model with these results and fails the test on any difference.
 
 Memory model
 ------------
