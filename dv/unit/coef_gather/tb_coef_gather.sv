@@ -428,6 +428,7 @@ module tb_coef_gather;
   int unsigned     cov_woken;  // third allocation's tag woken by its own result
   int unsigned     cov_head_drop;
   int unsigned     cov_head_kill;
+  int unsigned     cov_head_return;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -453,6 +454,7 @@ module tb_coef_gather;
       if (u_coef.give_back && (u_coef.lookup_head.row == 2)) begin
         if (u_coef.head_killed) cov_head_kill++;
         else cov_head_drop++;
+        if (u_coef.u_fill.ret_valid_q && u_coef.u_fill.ret_err_q) cov_head_return++;
       end
       if (u_gather.u_fill.ret_i && (allocs.size() == 3)
           && (u_gather.u_fill.ret_fill_i == allocs[2].fill)
@@ -600,6 +602,8 @@ module tb_coef_gather;
     int unsigned     gap_second;
     int unsigned     gap_third;
     int unsigned     link_release;
+    int unsigned     fillers;
+    int unsigned     first_hold;
     int unsigned     fill_delay;
     logic      [1:0] resp_first;
     logic      [1:0] resp_second;
@@ -616,6 +620,8 @@ module tb_coef_gather;
     gap_third    = (round * 7 + 5) % 16;
     hold_link    = ((round / 16) % 2) == 1;
     link_release = 2 * (round % 4);
+    fillers      = 1 + (round / 4) % 3;
+    first_hold   = ((round / 2) % 4 == 3) ? 200 : 24;
     same_index   = (round % 5) == 1;
     late_witness = (round % 6) == 5;
     fill_delay   = (round % 3 == 0) ? 2 : ((round % 3 == 1) ? 40 : 150);
@@ -633,12 +639,14 @@ module tb_coef_gather;
     wit_latency[base+3]       = 12;
     wit_latency[base+6]       = 60;
 
-    // First allocation, by row 2. With the link held, the entry waits in the
-    // lookup FIFO behind three small entries and is dropped there, on its
-    // failure or on the kill that follows the report.
+    // First allocation, by row 2. With the link held and one small entry
+    // ahead, the entry waits in the output slice and leaves pending. With two
+    // or three ahead, it waits in the lookup FIFO and is dropped there, on its
+    // failure or on the kill that follows the report. With two it is the FIFO
+    // head when its failed return arrives.
     if (hold_link) begin
       link_block = 1'b1;
-      for (int i = 0; i < 3; i++) begin
+      for (int i = 0; i < fillers; i++) begin
         send_small(0, matrix, base + 8 + col_t'(i));
       end
     end
@@ -647,7 +655,7 @@ module tb_coef_gather;
     if (!second_read) begin
       fail("row 2 did not read its table element");
     end
-    wait_cycles(24);
+    wait_cycles(first_hold);
     back_first = now() + 2;
     u_mem.release_at(index_first, back_first);
     u_mem.hold[index_first] = 1'b1;
@@ -763,11 +771,12 @@ module tb_coef_gather;
              rounds_third_dropped);
     $display("cover: third tag over the second result %0d, over its own %0d, woken %0d",
              cov_previous_result, cov_own_result, cov_woken);
-    $display("cover: first entry dropped at the FIFO head on its failed fill %0d, on the kill %0d",
-             cov_head_drop, cov_head_kill);
+    $display("cover: first entry dropped at the FIFO head on its failed fill %0d, on the kill %0d, in the return cycle %0d",
+             cov_head_drop, cov_head_kill, cov_head_return);
     if ((mc1_rounds < 16) || (min_idle_second > 1) || (min_idle_third != 0)
         || (cov_previous_result == 0) || (cov_own_result == 0) || (cov_woken == 0)
-        || (cov_head_drop == 0) || (cov_head_kill == 0) || (rounds_second_dropped == 0)
+        || (cov_head_drop == 0) || (cov_head_kill == 0) || (cov_head_return == 0)
+        || (rounds_second_dropped == 0)
         || (rounds_third_dropped == 0)) begin
       fail("the rounds did not reach every case of the sequence");
     end
