@@ -474,5 +474,50 @@ row, and that row never completes, so the case gives no wrong output and no
 hang. It does break the rule that a tag is dispatched only with the result
 of its own allocation, which an assertion in ``ksv_gather`` would check. The
 free rule now waits until the result is in the fill buffer (see the
-decisions above), and the run in the table has no error. No testbench case
-of the fill protocol exists yet, because its RTL is not written.
+decisions above), and the run in the table has no error.
+
+The RTL cannot form this sequence. A fill result leaves ``ksv_coef`` in the
+cycle after the fill return, with no backpressure and with the generation
+taken at the return, and a register is freed no earlier than the cycle in
+which its result is on ``fill_result_o``. A later allocation of the register
+must wait for a fill of its own, so its result never overtakes an earlier
+one.
+
+``coef_gather_full_mc1`` and ``coef_gather_lite_mc1`` replay the case on
+``ksv_coef`` and ``ksv_gather`` joined at their fill interface
+(``dv/unit/coef_gather``). Each of 96 rounds is a job of three rows, in
+which rows 2, 1 and 0 miss on fill register 0 in turn. The fills of rows 2
+and 1 fail with SLVERR or DECERR, and row 0 takes the same or another index
+with an OKAY fill. The rows run downwards, because a report lowers the kill
+row within two cycles and only a row below every report can still allocate.
+Row 0 must then be emitted, so a tag that took another allocation's result
+would show as a missing or wrong pair. The rounds vary these points:
+
+- the gap from each failed return to the next lookup, over 16 cycles;
+- a held link between the units, so that row 2 waits in the output slice
+  and leaves pending, or waits in the lookup FIFO and is dropped there on
+  its failure (also in the return cycle) or on the kill;
+- the witness read of row 2, returned 300 cycles late in some rounds so
+  that its tag keeps the register;
+- the fill result of row 0, before or after its witness read returns.
+
+Every pair and every report is checked, and rows 2 and 1 must each be
+reported with the code of the fill they allocated or met. The test also
+fails unless at least 16 rounds allocate the register three times with the
+first and third generations equal, unless the second allocation follows its
+free by one cycle and the third comes in the first free cycle in some
+round, and unless the tag of row 0 once returns while the buffer holds the
+failed result of the second allocation.
+
+A top-level version is not possible. ``ksv_struct`` sends rows in order, and
+the kill follows the first report by at most two cycles, long before a
+second fill of the register can return, so no third allocation by a live
+row can follow in the same job.
+
+We applied to a copy of the RTL a one-line fault that frees a failed
+register at its fill return once its count is zero, a cycle before the
+design does and before its result is sent. Both tests fail on the
+``p_free_rule`` assertion of ``ksv_coef_fill``, in round 16, whose first
+entry is dropped at the FIFO head in the return cycle. Built without
+assertions, both pass, because the result still leaves in the next cycle
+with its own generation and no pair or report changes.

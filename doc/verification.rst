@@ -49,6 +49,10 @@ build, and every simulation starts from random initial register values
    * - ``dv/unit/ksv_gather``
      - with and without the witness cache
      - tags, witness cache, dispatch, see ``doc/ksv_gather.rst``
+   * - ``dv/unit/coef_gather``
+     - with and without the witness cache
+     - ``ksv_coef`` and ``ksv_gather`` joined at the fill interface, replaying
+       the fill model's reuse counterexample, see ``doc/models.rst``
    * - ``dv/unit/ksv_mont``
      - 256, 96, 64 and 32 bits
      - Montgomery products, see ``doc/ksv_mont.rst``

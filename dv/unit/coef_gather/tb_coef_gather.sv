@@ -421,6 +421,14 @@ module tb_coef_gather;
   } alloc_t;
 
   alloc_t          allocs        [$];
+
+  // Three allocations of one register, the third with the first's generation
+  function automatic bit one_register();
+    return (allocs.size() == 3) && (allocs[0].fill == allocs[1].fill)
+        && (allocs[1].fill == allocs[2].fill) && (allocs[0].gen == allocs[2].gen)
+        && (allocs[0].gen != allocs[1].gen);
+  endfunction
+
   longint unsigned freed_at      [NumCoefFills];
   logic            was_busy      [NumCoefFills];
   int unsigned     cov_previous_result;  // third allocation's tag returned over the second's result
@@ -456,7 +464,7 @@ module tb_coef_gather;
         else cov_head_drop++;
         if (u_coef.u_fill.ret_valid_q && u_coef.u_fill.ret_err_q) cov_head_return++;
       end
-      if (u_gather.u_fill.ret_i && (allocs.size() == 3)
+      if (u_gather.u_fill.ret_i && one_register()
           && (u_gather.u_fill.ret_fill_i == allocs[2].fill)
           && (u_gather.u_fill.ret_gen_i == allocs[2].gen)) begin
         if (u_gather.u_fill.ret_ready_o) begin
@@ -466,7 +474,7 @@ module tb_coef_gather;
           cov_previous_result++;
         end
       end
-      if (u_gather.u_fill.arrive_q && (allocs.size() == 3)
+      if (u_gather.u_fill.arrive_q && one_register()
           && (u_gather.u_fill.arrival_q.fill == allocs[2].fill)
           && (u_gather.u_fill.arrival_q.gen == allocs[2].gen)
           && ((u_gather.u_fill.match & u_gather.u_fill.wait_q) != '0)) begin
@@ -611,6 +619,7 @@ module tb_coef_gather;
     matrix_e         matrix;
     longint unsigned back_first;
     longint unsigned back_second;
+    bit              first_read;
     bit              second_read;
     bit              third_read;
     bit              second_sent;
@@ -651,8 +660,8 @@ module tb_coef_gather;
       end
     end
     send_table(2, matrix, base + 1, index_first, 1'b0);
-    wait_read(index_first, 1, 2, second_read);
-    if (!second_read) begin
+    wait_read(index_first, 1, 2, first_read);
+    if (!first_read) begin
       fail("row 2 did not read its table element");
     end
     wait_cycles(first_hold);
@@ -734,10 +743,7 @@ module tb_coef_gather;
       fail($sformatf("round %0d: row 0 was not dispatched with its own element", round));
     end
 
-    if ((allocs.size() == 3) && (allocs[0].fill == allocs[1].fill)
-        && (allocs[1].fill == allocs[2].fill) && (allocs[0].gen == allocs[2].gen)
-        && (allocs[0].gen != allocs[1].gen) && (allocs[0].row == 2) && (allocs[1].row == 1)
-        && (allocs[2].row == 0)) begin
+    if (one_register() && (allocs[0].row == 2) && (allocs[1].row == 1) && (allocs[2].row == 0)) begin
       mc1_rounds++;
       if (allocs[1].idle_cycles < min_idle_second) min_idle_second = allocs[1].idle_cycles;
       if (allocs[2].idle_cycles < min_idle_third) min_idle_third = allocs[2].idle_cycles;

@@ -330,3 +330,9 @@ is reported and does not fail `make test`.
   building an earlier lite netlist and has never run, so `make gl` leaves it
   out unless `GL_ARGS=--verilator` is given, and prints that it was not run
   (`doc/verification.rst`).
+- The replay of the fill model's reuse counterexample
+  (`coef_gather_full_mc1`, `coef_gather_lite_mc1`) sees a fill register
+  freed at its fill return, before its result is sent, only through the
+  `p_free_rule` assertion. Such a free changes no pair or report in the RTL,
+  because the result still leaves in the next cycle with its own generation,
+  so the testbench's own checks pass on it (`doc/models.rst`).
