@@ -314,9 +314,14 @@ severity, and we rate them low because the targets hold by its own figures.
        of ``ksv_coef_fill`` and ``p_result_after_release`` of
        ``ksv_gather``, active in every unit and top-level test that holds
        the unit, and the tests that reuse a number, ``coef_reuse_late``,
-       ``gather_cache_fill_reuse`` and ``gather_lite_fill_reuse``. No test
-       replays the three failed allocations of the counterexample.
-     - The three tests pass and no assertion fired. ``fill_msg``:
+       ``gather_cache_fill_reuse`` and ``gather_lite_fill_reuse``. The
+       replays ``coef_gather_full_mc1`` and ``coef_gather_lite_mc1`` join
+       ``ksv_coef`` and ``ksv_gather``, and rows 2, 1 and 0 allocate fill
+       register 0 in turn, the first two fills failing, over 96 rounds of
+       swept timing.
+     - Every test passes and no assertion fired. A copy of the RTL that
+       frees a failed register at its fill return fails both replays, on
+       the assertion ``p_free_rule`` only (known issues). ``fill_msg``:
        no error or deadlock, 1,699,848 states (``make model``).
    * - B1
      - A pending-coefficient entry reads its own element and bypasses the

@@ -292,12 +292,6 @@ is reported and does not fail `make test`.
   with two (`doc/formal.rst`).
 - The cycle-by-cycle Murphi model of the cache lookup covers one path and
   one line. A copy with four entries did not finish within ten minutes.
-- The counterexample that the fill model found in the first free rule of a
-  fill register (MC1 in `doc/design_review.rst`) has no test that drives
-  its steps. The model run and two RTL assertions (`p_free_after_result` of
-  `ksv_coef_fill` and `p_result_after_release` of `ksv_gather`), which run
-  in the tests of their units and in every top-level test, are its only
-  cover.
 - The `_LO`/`_HI` counter shadow across a carry is tested only in the
   `ksv_regs` unit testbench.
 - After a kill, `ksv_struct` stops entry reads within three cycles once no
@@ -340,3 +334,9 @@ is reported and does not fail `make test`.
   building an earlier lite netlist and has never run, so `make gl` leaves it
   out unless `GL_ARGS=--verilator` is given, and prints that it was not run
   (`doc/verification.rst`).
+- The replay of the fill model's reuse counterexample
+  (`coef_gather_full_mc1`, `coef_gather_lite_mc1`) sees a fill register
+  freed at its fill return, before its result is sent, only through the
+  `p_free_rule` assertion. Such a free changes no pair or report in the RTL,
+  because the result still leaves in the next cycle with its own generation,
+  so the testbench's own checks pass on it (`doc/models.rst`).
