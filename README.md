@@ -196,6 +196,16 @@ is reported and does not fail `make test`.
   with the 128-row ring 0.444 and 0.328. Without the ring limit the unit
   streams these rows at one entry per cycle at 200 and 300 cycles
   (`struct_rate_one_a_300` and others).
+- `top_full_coef_bypass_counters`: a later entry on a table index whose
+  fill register has just returned its element takes the element from the
+  register and leaves `ksv_coef` as a hit. It then goes through the witness
+  cache, where it can hit, merge or make a 64-byte read, while
+  `COEF_MISSES` counts it as a miss. The specification says that an entry
+  whose table coefficient missed reads its own element with `ARSIZE` 5 and
+  is never a hit or a merge, so the test's check that own-element reads
+  are at least `COEF_MISSES` fails (318 misses against 296 reads in one job
+  of 864 entries). The outputs are correct. The lite build, without the
+  witness cache, passes the same check (`top_lite_coef_bypass_counters`).
 - Some unit rows of the synthesis table are of earlier RTL and have not
   been rerun: `ksv_acc` (with the lane table before it was updated through
   decoded slots, and before the adder moved to 32-bit pieces), `ksv_gather`
