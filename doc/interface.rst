@@ -406,7 +406,9 @@ the record write, both included.
    * - ``COEF_MISSES``
      - table lookups whose element was not in the coefficient cache
    * - ``OUT_STALLS``
-     - cycles in which a stream holds ``tvalid`` high with ``tready`` low
+     - cycles in which at least one stream holds ``tvalid`` high with
+       ``tready`` low. Such a cycle counts once however many streams are
+       stalled in it, and also when the other streams offer no transfer
 
 The hit rate is ``CACHE_HITS / CACHE_LOOKUPS``. A merged access counts as a
 miss. The cache counters read 0 in the lite build.

@@ -112,14 +112,48 @@ changed. In a copy of the testbench whose monitor wrote the value on the
 rising edge, this check failed on every rise of ``irq_o`` in
 ``top_full_regs_irq`` and ``top_full_regs_counters``.
 
-A flow checks that a job drained its reads with ``expect_drained`` after
-``wait_records`` has seen the job's record. Records are polled every 16
-cycles, and a queued job can start in the cycle after the record and issue
-reads before the poll ends. The memory model therefore keeps the issue cycle
-of its oldest outstanding read on each port, and ``expect_drained`` fails
-when a read issued before the last poll that did not yet see the record is
-still outstanding. A read that the finished job issued between that poll and
-its record is not checked.
+The drain of reads at the end of a job is checked at the AXI ports. For
+every job the case builder writes the byte ranges of its row pointers,
+entries, witness and table, and the testbench fails a case in which two
+jobs share memory. Each read accepted on either port is given to the job
+whose ranges it touches, and a read that touches no job's ranges fails. A
+job's reads have all returned when its record is written, and the next job
+starts in the cycle after the record at the earliest. The testbench
+therefore fails when a read of one job is accepted while a read of another
+job is in flight, including a read accepted in the cycle of the other job's
+last beat. Once a flow has seen a record, no read of its job may be in
+flight. ``expect_drained`` checks this right after the poll that saw the
+record, and ``check_job`` checks it again for every job.
+
+Two cases escape these checks:
+
+- The record's cycle is not visible at any port, and records are polled
+  every 16 cycles. A read of the finished job whose last beat arrives after
+  the record but before the poll sees it is caught only when the next job
+  issues a read before that beat.
+- Two runs of the same job read the same memory, so their reads cannot be
+  told apart when one run directly follows the other. Only
+  ``iface_flush_edge`` does this, when a flush removes job 1 and job 0 runs
+  again.
+
+``OUT_STALLS`` is checked against the streams. The testbench logs every
+cycle in which at least one stream holds ``tvalid`` high with ``tready``
+low, once, under the position on its stream of the row that the first
+stalled stream offers. The rows of a job leave before its record and the
+next job starts after it, so two jobs never share the streams in time and
+the position tells the job. The counter is cleared when the next job starts,
+so it is compared with the logged cycles of a job's rows only where it can
+still be read, and it must then be equal:
+
+- after every job that runs alone, which covers ``run_one`` and most flows,
+  including the held streams of ``hold_stream`` and the abort flows;
+- after the last job of a queued run and the second job of each
+  ``abort_end`` pair;
+- in ``regs_counters`` and in every performance test.
+
+Before the counter is read, ``STATUS`` must show no job running and exactly
+one record waiting, or the test fails. Jobs with a successor already queued
+are not checked.
 
 The memory self-test ``tb_selftest_odd`` runs on a case of four rows, whose
 image has too few adjacent lines for bursts of several beats. Its
@@ -355,8 +389,8 @@ that end on an error are checked only on ``WIT_READS``, ``OUT_STALLS`` and
      - full build: lookups equal the entries, hits and merges together at
        most the lookups. Lite build: 0.
    * - ``OUT_STALLS``
-     - at least the cycles with a stalled stream and at most the sum of
-       stalled cycles over the three streams
+     - equal to the cycles in which at least one stream had ``tvalid`` high
+       and ``tready`` low, each counted once
    * - ``CYCLES``
      - at least the cycles from the first read on port 0 to the last stream
        transfer, at most the cycles from the push to the rise of ``irq_o``

@@ -213,6 +213,26 @@ def place(case, image):
             image.write_bytes(job.table_base + 32 * idx, stored.to_bytes(32, "little"))
 
 
+def spans(job):
+    """First and last byte of each array that the job may read."""
+    top = (1 << 64) - 1
+    out = []
+    if job.rows:
+        for mat in job.matrices:
+            out.append((mat.ptr_base, mat.ptr_base + 8 * len(mat.indptr) - 1))
+            low = min(mat.indptr) - mat.first
+            high = max(max(mat.indptr) - mat.first, len(mat.indices))
+            if high > low:
+                out.append((mat.entry_base + 8 * low, min(mat.entry_base + 8 * high - 1, top)))
+    if job.wit_len:
+        out.append((job.witness_base, min(job.witness_base + 32 * job.wit_len - 1, top)))
+    if job.table_len:
+        out.append((job.table_base, min(job.table_base + 32 * job.table_len - 1, top)))
+    for first, last in out:
+        assert 0 <= first <= last <= top
+    return out
+
+
 # EXPECTED RESULTS
 
 class Field:
@@ -346,6 +366,9 @@ def write_case(case, out):
                     f"{job.witness_base + low('witness'):x} {job.wit_len:x} {job.rows:x} "
                     f"{job.table_base + low('table'):x} {job.table_len:x} "
                     f"{job.ctx_index:x} {job.mont:x} {job.check:x}\n")
+        for k, job in enumerate(case.jobs):
+            for first, last in spans(job):
+                f.write(f"span {k} {first:x} {last:x}\n")
         f.write("end\n")
     if use_galois:
         with open(out / "expect.txt", "w") as f:

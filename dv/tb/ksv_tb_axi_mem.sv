@@ -18,7 +18,6 @@ module ksv_tb_axi_mem
     int unsigned     beats;
     int unsigned     size;
     longint unsigned due;
-    longint unsigned issued;
     int unsigned     sent;
   } burst_t;
 
@@ -310,7 +309,6 @@ module ksv_tb_axi_mem
       ready_cycles = 0;
       ar_waiting = 1'b0;
       outstanding[Port] = 0;
-      oldest_issue[Port] = '1;
       if (Port == 0) fill_holds = 0;
       fill_busy = knob("fill_error_busy", 0);
       fill_jobs = knob("fill_error_jobs", -1);
@@ -347,7 +345,6 @@ module ksv_tb_axi_mem
         b.beats = int'(req_i.ar.len) + 1;
         b.size  = req_i.ar.size;
         b.due   = cycle + lat_min[Port] + $urandom_range(lat_max[Port] - lat_min[Port]);
-        b.issued = cycle;
         b.sent  = 0;
         bursts.push_back(b);
         if (Port == 1) begin
@@ -394,12 +391,6 @@ module ksv_tb_axi_mem
       end
 
       next.ar_ready = ($urandom_range(99) < arready_pct);
-      begin
-        longint unsigned oldest;
-        oldest = '1;
-        foreach (bursts[i]) if (bursts[i].issued < oldest) oldest = bursts[i].issued;
-        oldest_issue[Port] = oldest;
-      end
       rsp_o <= next;
     end
   end

@@ -114,7 +114,6 @@ package ksv_tb_pkg;
   beat_t           stream_q[3][$];
   longint unsigned stream_count[3];
   int unsigned     outstanding[2];
-  longint unsigned oldest_issue[2];  // issue cycle of the oldest outstanding read, all ones if none
   int unsigned     fill_holds;  // failed table reads that port 0 holds back for port 1
 
   // FIELD ARITHMETIC
@@ -311,6 +310,27 @@ package ksv_tb_pkg;
   int unsigned  perf_target_milli;
   int unsigned  perf_hit_pct;
 
+  // Arrays each job may read, from the builder, which places the arrays of different jobs apart
+  typedef struct {
+    int              job;
+    longint unsigned first;
+    longint unsigned last;
+  } span_t;
+
+  span_t read_spans[$];
+
+  // Job whose arrays a read touches, -1 for none and -2 for more than one
+  function automatic int read_owner(longint unsigned first, longint unsigned last);
+    int owner = -1;
+    foreach (read_spans[i]) begin
+      if (first <= read_spans[i].last && read_spans[i].first <= last) begin
+        if (owner >= 0 && owner != read_spans[i].job) return -2;
+        owner = read_spans[i].job;
+      end
+    end
+    return owner;
+  endfunction
+
   // builder results for the galois cross-check
   ksv_tb_result expected[$];
 
@@ -380,6 +400,11 @@ package ksv_tb_pkg;
           desc.check_en = f[14][0];
           jobs.push_back(desc);
         end
+        "span": begin
+          span_t span;
+          code = $fscanf(fd, "%d %h %h", span.job, span.first, span.last);
+          read_spans.push_back(span);
+        end
         default: begin
           tb_error({"case.txt: unknown keyword ", word});
           break;
@@ -428,6 +453,20 @@ package ksv_tb_pkg;
       $fclose(fd);
     end
     apply_knobs();
+
+    // reads can be told apart by job only while no two jobs share memory
+    foreach (read_spans[i]) begin
+      if (read_spans[i].job < 0 || read_spans[i].job >= jobs.size() || read_spans[i].last < read_spans[i].first) begin
+        tb_error($sformatf("case.txt: span %0d of job %0d is not a job's array", i, read_spans[i].job));
+      end
+      for (int j = 0; j < i; j++) begin
+        if (read_spans[j].job != read_spans[i].job && read_spans[i].first <= read_spans[j].last &&
+            read_spans[j].first <= read_spans[i].last) begin
+          tb_error($sformatf("case.txt: jobs %0d and %0d share memory at %0h", read_spans[j].job, read_spans[i].job,
+                             read_spans[i].first));
+        end
+      end
+    end
     $display("case %s: flow %s, %0d jobs, %0d image lines, %0d galois results", test_dir, flow,
              jobs.size(), mem_data.size(), expected.size());
     $display("seeds: case builder --seed %0d, simulator +verilator+seed+%0d%s", case_seed, sim_seed,

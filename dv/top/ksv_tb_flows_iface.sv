@@ -11,7 +11,7 @@
     /*verilator no_inline_task*/
     push_job(k);
     wait_records(1, job_limit(k), $sformatf("job %0d", jobs[k].job_id));
-    expect_drained($sformatf("job %0d", jobs[k].job_id));
+    finish_alone(k, $sformatf("job %0d", jobs[k].job_id));
     pop_record(rec);
     check_job(k, rec);
   endtask
@@ -60,7 +60,7 @@
     repeat (200) @(posedge clk);
     hold_sinks(1'b0);
     wait_records(1, job_limit(n - 1), "aborted job");
-    expect_drained("aborted job");
+    finish_alone(n - 1, "aborted job");
     pop_record(rec);
     if (record_status(rec) != StatusAbort) tb_error($sformatf("aborted job: status %0d", record_status(rec)));
     check_job(n - 1, rec);
@@ -191,8 +191,9 @@
       if (k == 2) push_job(2);
       wait_records(1, job_limit(k), $sformatf("job %0d", jobs[k].job_id));
 
-      // Job 1 starts in the cycle after job 0's record, so its reads may already be out.
-      if (k != 0) expect_drained($sformatf("job %0d", jobs[k].job_id));
+      // Job 1 starts in the cycle after job 0's record, which clears the counters.
+      if (k == 0) expect_drained(0, $sformatf("job %0d", jobs[k].job_id));
+      else finish_alone(k, $sformatf("job %0d", jobs[k].job_id));
       pop_record(rec);
       check_job(k, rec);
       want |= iface_irq_want(rec);
@@ -253,7 +254,7 @@
     // a partial-strobe push from the staging registers that the refused push left
     reg_write(JOB_PUSH_OFFSET, 32'h0, 1'b0, 4'b1000);
     wait_records(1, job_limit(JobDepth), "job pushed after the refusal");
-    expect_drained("job pushed after the refusal");
+    finish_alone(JobDepth, "job pushed after the refusal");
     pop_record(rec);
     check_job(JobDepth, rec);
   endtask
@@ -386,7 +387,8 @@
 
     // both records, popped back to back
     wait_records(2, job_limit(0) + job_limit(1), "jobs pushed back to back");
-    expect_drained("jobs pushed back to back");
+    expect_drained(0, "jobs pushed back to back");
+    expect_drained(1, "jobs pushed back to back");
     iface_batch_clear();
     for (int k = 0; k < 2; k++) begin
       iface_read(CMP_INFO_OFFSET, 0, 0);
@@ -462,7 +464,7 @@
       check_job(0, rec);
       if (count == 2) begin
         ran++;
-        expect_drained("job 1 after a flush that found it started");
+        finish_alone(1, "job 1 after a flush that found it started");
         pop_record(rec);
         check_job(1, rec);
       end else begin

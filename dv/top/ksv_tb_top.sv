@@ -132,32 +132,130 @@ module ksv_tb_top;
   end
 
   // TRANSFER COUNTS
-  // Port 1 reads, table reads on port 0, and stream stall cycles counted both once per cycle
-  // and once per stream, which bound PERF_OUT_STALLS whichever way it counts.
+  // A cycle with at least one stream stalled is logged once, under the place on its stream of
+  // the row that the first stalled stream offers. Jobs never share the streams in time, because
+  // a job's rows have left before its record and the next job starts after it, so the place
+  // tells the job whatever the backpressure.
   longint unsigned witness_reads;
   longint unsigned table_reads;
-  longint unsigned stall_cycles;
-  longint unsigned stream_stalls;
+  longint unsigned stall_log[longint unsigned];  // stall cycles by row place on the stream
   longint unsigned last_ar0_cycle;
   longint unsigned last_beat_cycle;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      bit stalled;
-      stalled = 1'b0;
+      int stalled;
+      stalled = -1;
       if (axi_req[1].ar_valid && axi_rsp[1].ar_ready) witness_reads++;
       if (axi_req[0].ar_valid && axi_rsp[0].ar_ready) begin
         last_ar0_cycle = cycle;
         if (axi_req[0].ar.id >= CoefIdBase) table_reads++;
       end
-      for (int s = 0; s < 3; s++) begin
-        if (axis_req[s].tvalid && !axis_rsp[s].tready) begin
-          stalled = 1'b1;
-          stream_stalls++;
-        end
+      for (int s = 2; s >= 0; s--) begin
+        if (axis_req[s].tvalid && !axis_rsp[s].tready) stalled = s;
         if (axis_req[s].tvalid && axis_rsp[s].tready) last_beat_cycle = cycle;
       end
-      if (stalled) stall_cycles++;
+      if (stalled >= 0) begin
+        if (!stall_log.exists(stream_count[stalled])) stall_log[stream_count[stalled]] = 0;
+        stall_log[stream_count[stalled]]++;
+      end
+    end
+  end
+
+  // Stall cycles of the rows that have left since the last checked job
+  function automatic longint unsigned port_stalls();
+    /*verilator no_inline_task*/
+    longint unsigned first = stream_count[0] - stream_q[0].size();
+    longint unsigned last = stream_count[0];
+    longint unsigned count = 0;
+    for (int s = 1; s < 3; s++) if (stream_count[s] > last) last = stream_count[s];
+    for (longint unsigned place = first; place < last; place++) begin
+      if (stall_log.exists(place)) count += stall_log[place];
+    end
+    return count;
+  endfunction
+
+  // READS IN FLIGHT BY JOB
+  // Every accepted read is given to the job whose arrays it touches. A job's reads have all
+  // returned at its record, and the next job starts in the cycle after the record at the
+  // earliest, so no read of one job may be accepted while a read of another is in flight.
+  // Requests are checked before the last beats of the same cycle are taken off, because a
+  // request in the cycle of another job's last beat is already too early.
+  int              flight_owner[int][$];  // by port << 8 | ARID
+  longint unsigned flight_cycle[int][$];
+  longint unsigned flight_addr[int][$];
+  int unsigned     job_reads[int];        // reads in flight by job
+
+  function automatic string job_name(int k);
+    return k >= 0 && k < jobs.size() ? $sformatf("job %0d", jobs[k].job_id) : "no job";
+  endfunction
+
+  function automatic string oldest_read(int k);
+    /*verilator no_inline_task*/
+    longint unsigned when = '1;
+    longint unsigned addr = 0;
+    int              which = 0;
+    foreach (flight_owner[key]) begin
+      for (int i = 0; i < flight_owner[key].size(); i++) begin
+        if (flight_owner[key][i] == k && flight_cycle[key][i] < when) begin
+          when = flight_cycle[key][i];
+          addr = flight_addr[key][i];
+          which = key;
+        end
+      end
+    end
+    return $sformatf("on port %0d with ARID %0d at %0h, accepted in cycle %0d", which >> 8, which & 255, addr, when);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flight_owner.delete();
+      flight_cycle.delete();
+      flight_addr.delete();
+      job_reads.delete();
+    end else begin
+      longint unsigned first;
+      longint unsigned last;
+      int              owner;
+      int              key;
+      for (int p = 0; p < 2; p++) begin
+        if (axi_req[p].ar_valid && axi_rsp[p].ar_ready) begin
+          first = axi_req[p].ar.addr;
+          last = first + (longint'(axi_req[p].ar.len) + 1) * (64'd1 << axi_req[p].ar.size) - 1;
+          owner = read_owner(first, last);
+          key = (p << 8) | int'(axi_req[p].ar.id);
+          if (owner < 0) begin
+            tb_rule_error("read_owner", $sformatf("axi%0d: read of %0h to %0h with ARID %0d lies %s", p, first, last,
+                                                  axi_req[p].ar.id, owner == -1 ? "in no job's arrays" : "in arrays of two jobs"));
+          end else begin
+            foreach (job_reads[other]) begin
+              if (other >= 0 && other != owner && job_reads[other] != 0) begin
+                tb_rule_error($sformatf("drain_%0d_%0d", other, owner),
+                              $sformatf("axi%0d: read of %0h by %s accepted while %0d reads of %s are in flight, the oldest %s",
+                                        p, first, job_name(owner), job_reads[other], job_name(other), oldest_read(other)));
+              end
+            end
+          end
+          if (!job_reads.exists(owner)) job_reads[owner] = 0;
+          job_reads[owner]++;
+          flight_owner[key].push_back(owner);
+          flight_cycle[key].push_back(cycle);
+          flight_addr[key].push_back(first);
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (axi_rsp[p].r_valid && axi_req[p].r_ready && axi_rsp[p].r.last) begin
+          key = (p << 8) | int'(axi_rsp[p].r.id);
+          if (!flight_owner.exists(key) || flight_owner[key].size() == 0) begin
+            tb_error($sformatf("axi%0d: last beat on ARID %0d with no read of that ID in flight", p, axi_rsp[p].r.id));
+          end else begin
+            job_reads[flight_owner[key][0]]--;
+            void'(flight_owner[key].pop_front());
+            void'(flight_cycle[key].pop_front());
+            void'(flight_addr[key].pop_front());
+          end
+        end
+      end
     end
   end
 
@@ -262,6 +360,7 @@ module ksv_tb_top;
       stream_q[s].delete();
       stream_count[s] = 0;
     end
+    stall_log.delete();
     @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
@@ -279,24 +378,15 @@ module ksv_tb_top;
     count = field(status, STATUS_CMPQ_COUNT_LSB, STATUS_CMPQ_COUNT_WIDTH);
   endtask
 
-  // A queued job can start in the cycle after the record and issue reads before the poll
-  // that sees the record ends, so only reads issued before the last poll that did not see
-  // it are certain to belong to the finished job.
-  longint unsigned short_poll_cycle;
-
   // Poll until count records wait, failing on a hang or a time-out
   task automatic wait_records(int unsigned count, longint unsigned limit, string what);
     /*verilator no_inline_task*/
     longint unsigned start = cycle;
-    longint unsigned poll;
     int unsigned     have = 0;
-    short_poll_cycle = 0;
     activity();
     forever begin
-      poll = cycle;
       cmpq_count(have);
       if (have >= count) break;
-      short_poll_cycle = poll;
       if (cycle - last_activity > 40000) begin
         logic [31:0] status;
         reg_read(STATUS_OFFSET, status);
@@ -431,6 +521,8 @@ module ksv_tb_top;
     bit              finished;
     longint unsigned limit = '1;
 
+    expect_drained(k, $sformatf("job %0d", d.job_id));
+
     // An aborted job reports at or below the note's high row, so the model need not run past it.
     // This keeps jobs of 2^32 - 1 rows short.
     if (abort_note.exists(k) && abort_note[k].high != '1) limit = abort_note[k].high + 1;
@@ -485,13 +577,44 @@ module ksv_tb_top;
              rec.check_row);
   endtask
 
-  task automatic expect_drained(string what);
-    /*verilator no_inline_task*/
-    if (oldest_issue[0] <= short_poll_cycle || oldest_issue[1] <= short_poll_cycle) begin
-      tb_error($sformatf("%s: record written with reads outstanding (%0d on port 0, %0d on port 1, the oldest issued in cycles %0d and %0d, before the poll of cycle %0d)",
-                         what, outstanding[0], outstanding[1], oldest_issue[0], oldest_issue[1],
-                         short_poll_cycle));
+  // Once the record of job k has been seen, no read of job k may be in flight. No later run of
+  // the same job may have started, because its reads could not be told apart.
+  function automatic void expect_drained(int k, string what);
+    if (job_reads.exists(k) && job_reads[k] != 0) begin
+      tb_error($sformatf("%s: record seen with %0d reads of %s in flight, the oldest %s", what, job_reads[k],
+                         job_name(k), oldest_read(k)));
     end
+  endfunction
+
+  // OUT_STALLS of the job whose rows are the unchecked ones on the streams. Every earlier job
+  // must have been checked and popped, and no job may have started since its record, because
+  // a start clears the counter. Its record must then be the only one, with no job running.
+  task automatic expect_out_stalls(string what);
+    /*verilator no_inline_task*/
+    longint unsigned value;
+    longint unsigned seen;
+    logic [31:0]     status;
+    reg_read(STATUS_OFFSET, status);
+    if (status[STATUS_BUSY_LSB] || field(status, STATUS_CMPQ_COUNT_LSB, STATUS_CMPQ_COUNT_WIDTH) != 1) begin
+      tb_error($sformatf("%s: STATUS %08h, so another job may have started and PERF_OUT_STALLS cannot be checked",
+                         what, status));
+      return;
+    end
+    read_counter(PERF_OUT_STALLS_LO_OFFSET, value);
+    seen = port_stalls();
+    if (value != seen) begin
+      tb_error($sformatf("%s: PERF_OUT_STALLS %0d, but the streams showed %0d cycles with TVALID high and TREADY low on at least one stream",
+                         what, value, seen));
+    end else begin
+      $display("%s: PERF_OUT_STALLS %0d, as seen on the streams", what, value);
+    end
+  endtask
+
+  // Checks of a job that ran alone, once its record has been seen
+  task automatic finish_alone(int k, string what);
+    /*verilator no_inline_task*/
+    expect_drained(k, what);
+    expect_out_stalls(what);
   endtask
 
   task automatic finish_test();
@@ -518,7 +641,7 @@ module ksv_tb_top;
     record_t rec;
     push_job(k);
     wait_records(1, job_limit(k), $sformatf("job %0d", jobs[k].job_id));
-    expect_drained($sformatf("job %0d", jobs[k].job_id));
+    finish_alone(k, $sformatf("job %0d", jobs[k].job_id));
     pop_record(rec);
     check_job(k, rec);
   endtask
@@ -543,6 +666,8 @@ module ksv_tb_top;
         pushed++;
       end
       wait_records(1, job_limit(done), $sformatf("queued job %0d", jobs[done].job_id));
+      if (done == jobs.size() - 1) finish_alone(done, $sformatf("queued job %0d", jobs[done].job_id));
+      else expect_drained(done, $sformatf("queued job %0d", jobs[done].job_id));
       pop_record(rec);
       check_job(done, rec);
       done++;
@@ -583,6 +708,7 @@ module ksv_tb_top;
     push_job(k);
     start = host.last_access_cycle;
     wait_records(1, job_limit(k) * 4, "performance job");
+    finish_alone(k, name);
     if (irq_rise_cycle <= start) tb_error("irq_o did not rise for the performance job");
     cycles = irq_rise_cycle - start;
     exp = ksv_tb_model::run(jobs[k], contexts[jobs[k].context_idx]);
@@ -617,7 +743,7 @@ module ksv_tb_top;
     wait_rows(4, 1'b0, "abort");
     abort_running_job(0);
     wait_records(1, job_limit(0), "aborted job");
-    expect_drained("aborted job");
+    finish_alone(0, "aborted job");
     pop_record(rec);
     if (field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH) != StatusAbort) begin
       tb_error($sformatf("abort while running: status %0d", field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH)));
@@ -650,7 +776,7 @@ module ksv_tb_top;
     if (stream_count[0] != 0) tb_error("stream A moved while held");
     hold_sinks(1'b0);
     wait_records(1, job_limit(0), "abort at the error row");
-    expect_drained("abort at the error row");
+    finish_alone(0, "abort at the error row");
     pop_record(rec);
     check_job(0, rec);
 
@@ -662,7 +788,7 @@ module ksv_tb_top;
     repeat (200) @(posedge clk);
     hold_sinks(1'b0);
     wait_records(1, job_limit(1), "abort below the error row");
-    expect_drained("abort below the error row");
+    finish_alone(1, "abort below the error row");
     pop_record(rec);
     status = field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH);
     if (status != StatusAbort || rec.row > OutDepth) begin
@@ -707,7 +833,7 @@ module ksv_tb_top;
       repeat (200) @(posedge clk);
       hold_sinks(1'b0);
       wait_records(1, job_limit(k), "job aborted after its last release");
-      expect_drained("job aborted after its last release");
+      finish_alone(k, "job aborted after its last release");
       pop_record(rec);
       check_job(k, rec);
     end
@@ -742,7 +868,8 @@ module ksv_tb_top;
     // the queued job may start its reads as soon as the record is written
     for (int k = 0; k < 2; k++) begin
       wait_records(1, job_limit(k), $sformatf("job %0d after aborts of other ids", jobs[k].job_id));
-      if (k == 1) expect_drained("aborts of other ids");
+      if (k == 1) finish_alone(1, "aborts of other ids");
+      else expect_drained(0, "aborts of other ids");
       pop_record(rec);
       check_job(k, rec);
     end
@@ -762,7 +889,7 @@ module ksv_tb_top;
     wait_rows(stream_count[0] + 2, 1'b0, "abort with a strobed id");
     abort_running_job(3, abort_word({8'hA5, jobs[3].job_id[7:0]}), 4'b0101);
     wait_records(1, job_limit(3), "job aborted with a strobed id");
-    expect_drained("abort with a strobed id");
+    finish_alone(3, "abort with a strobed id");
     pop_record(rec);
     if (record_status(rec) != StatusAbort) begin
       tb_error($sformatf("abort with ABORT_JOB[15:8] unstrobed: status %0d, expected ABORT", record_status(rec)));
@@ -783,7 +910,7 @@ module ksv_tb_top;
       if (stream_count[0] != push_count[k][0]) tb_error("a row left before the abort at row 0");
       abort_running_job(k);
       wait_records(1, job_limit(k), "job aborted at row 0");
-      expect_drained("job aborted at row 0");
+      finish_alone(k, "job aborted at row 0");
       pop_record(rec);
       if (record_status(rec) != StatusAbort || rec.row != 0) begin
         tb_error($sformatf("job %0d aborted before any release: status %0d row %0d, expected ABORT at row 0",
@@ -832,7 +959,8 @@ module ksv_tb_top;
       abort_running_job(0);
       write_cycle = host.last_access_cycle - 1;
       wait_records(2, 2 * job_limit(0), "pair with an abort at the end");
-      expect_drained("pair with an abort at the end");
+      expect_drained(0, "pair with an abort at the end");
+      expect_drained(1, "pair with an abort at the end");
       offset = longint'(write_cycle) - longint'(irq_rise_cycle);
       if (offset < earliest) earliest = offset;
       if (offset > latest) latest = offset;
@@ -840,6 +968,7 @@ module ksv_tb_top;
       $display("abort of job %0d about %0d cycles from its record: status %0d row %0d", jobs[0].job_id, offset,
                record_status(rec), rec.row);
       check_job(0, rec);
+      expect_out_stalls("job after a pair's abort at the end");
       pop_record(rec);
       check_job(1, rec);
       clear_irq(32'h7);
@@ -863,7 +992,7 @@ module ksv_tb_top;
     abort_running_job(0);
     reg_write(JOB_PUSH_OFFSET, 32'h1);
     wait_records(1, job_limit(0), "aborted job");
-    expect_drained("aborted job");
+    expect_drained(0, "aborted job");
     pop_record(rec);
     if (field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH) != StatusAbort) begin
       tb_error($sformatf("abort before a push: status %0d", field(rec.info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH)));
@@ -873,7 +1002,8 @@ module ksv_tb_top;
     // the queued job and the pushed one run untouched
     for (int k = 1; k < 3; k++) begin
       wait_records(1, job_limit(k), $sformatf("job %0d after the abort", jobs[k].job_id));
-      expect_drained($sformatf("job %0d after the abort", jobs[k].job_id));
+      if (k == 2) finish_alone(k, $sformatf("job %0d after the abort", jobs[k].job_id));
+      else expect_drained(k, $sformatf("job %0d after the abort", jobs[k].job_id));
       pop_record(rec);
       check_job(k, rec);
     end
@@ -899,7 +1029,7 @@ module ksv_tb_top;
 
     // the running job completes
     wait_records(1, job_limit(0), "running job with ENABLE clear");
-    expect_drained("running job with ENABLE clear");
+    finish_alone(0, "running job with ENABLE clear");
     pop_record(rec);
     check_job(0, rec);
 
@@ -921,7 +1051,7 @@ module ksv_tb_top;
 
     reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
     wait_records(1, job_limit(1), "queued job after ENABLE");
-    expect_drained("queued job after ENABLE");
+    finish_alone(1, "queued job after ENABLE");
     pop_record(rec);
     check_job(1, rec);
     for (int k = 2; k < jobs.size(); k++) run_one(k);
@@ -981,6 +1111,7 @@ module ksv_tb_top;
     $display("stream B held: A and C stopped after %0d rows", a_mid);
     sink_hold[1] = 1'b0;
     wait_records(1, job_limit(0), "job after the hold");
+    finish_alone(0, "job after the hold");
     pop_record(rec);
     check_job(0, rec);
     for (int k = 1; k < jobs.size(); k++) run_one(k);
@@ -1002,6 +1133,8 @@ module ksv_tb_top;
     for (int k = 0; k < JobDepth; k++) begin
       record_t rec;
       wait_records(1, job_limit(k), $sformatf("queued job %0d", k));
+      if (k == JobDepth - 1) finish_alone(k, $sformatf("queued job %0d", k));
+      else expect_drained(k, $sformatf("queued job %0d", k));
       pop_record(rec);
       check_job(k, rec);
     end
@@ -1062,6 +1195,7 @@ module ksv_tb_top;
     wait_rows(1, 1'b0, "flush while running");
     reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_FLUSH_MASK);
     wait_records(1, job_limit(0), "running job across a flush");
+    finish_alone(0, "running job across a flush");
     pop_record(rec);
     check_job(0, rec);
     beats = stream_count[0];
@@ -1095,6 +1229,7 @@ module ksv_tb_top;
     for (int k = 0; k <= CmpDepth; k++) begin
       record_t rec;
       wait_records(1, job_limit(k), $sformatf("record %0d", k));
+      if (k == CmpDepth) finish_alone(k, "job started after a pop");
       pop_record(rec);
       check_job(k, rec);
     end
@@ -1249,7 +1384,7 @@ module ksv_tb_top;
     repeat (200) @(posedge clk);
     hold_sinks(1'b0);
     wait_records(1, job_limit(0), "abort of a job of 2^32 - 1 rows");
-    expect_drained("abort of a job of 2^32 - 1 rows");
+    finish_alone(0, "abort of a job of 2^32 - 1 rows");
     pop_record(rec);
     if (record_status(rec) != StatusAbort || rec.row > OutDepth) begin
       tb_error($sformatf("job of 2^32 - 1 rows: status %0d row %0d, expected ABORT at or below row %0d",
@@ -1290,8 +1425,6 @@ module ksv_tb_top;
     longint unsigned again[string];
     longint unsigned reads_before = witness_reads;
     longint unsigned table_before = table_reads;
-    longint unsigned stalls_before = stall_cycles;
-    longint unsigned stream_stalls_before = stream_stalls;
     longint unsigned push_cycle;
     longint unsigned first_ar;
     longint unsigned reads;
@@ -1304,13 +1437,13 @@ module ksv_tb_top;
     while (last_ar0_cycle < push_cycle && cycle <= push_cycle + 100) @(posedge clk);
     first_ar = last_ar0_cycle >= push_cycle ? last_ar0_cycle : push_cycle;
     wait_records(1, job_limit(k), name);
-    expect_drained(name);
+    expect_drained(k, name);
     read_counters(12'(k % 4), value);
     reads = witness_reads - reads_before;
     fills = table_reads - table_before;
 
     counter_bounds(name, value, "WIT_READS", reads, reads);
-    counter_bounds(name, value, "OUT_STALLS", stall_cycles - stalls_before, stream_stalls - stream_stalls_before);
+    counter_bounds(name, value, "OUT_STALLS", port_stalls(), port_stalls());
     if (irq_rise_cycle <= push_cycle) tb_error($sformatf("%s: irq_o did not rise", name));
     if (jobs[k].num_rows == 0) begin
       counter_bounds(name, value, "CYCLES", 1, irq_rise_cycle - push_cycle + 2);
