@@ -44,7 +44,7 @@ def read_case(path):
             jobs.append([int(w, 16) for w in words[1:16]])
         elif key == "errline":
             errlines.append(line)
-        elif key not in ("seed", "flow", "perf"):
+        elif key not in ("seed", "flow", "perf", "span"):
             raise SystemExit(f"{path}/case.txt: unknown keyword {key}")
     if errlines:
         raise SystemExit(f"{path}: the case injects bus errors, which the gate-level memory does not model")
