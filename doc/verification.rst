@@ -125,12 +125,21 @@ last beat. Once a flow has seen a record, no read of its job may be in
 flight. ``expect_drained`` checks this right after the poll that saw the
 record, and ``check_job`` checks it again for every job.
 
+The record sets ``IRQ_STATUS.DONE``, so where ``DONE`` is enabled and clear
+when a job is pushed, the first rise of ``irq_o`` after the push follows
+that job's record. There every read of the job must have returned its last
+beat before the cycle that first samples ``irq_o`` high. This check runs in
+the performance tests, in ``regs_counters``, for the first job of each
+``abort_end`` pair and for job 0 of each ``iface_flush_edge`` pair.
+
 Two cases escape these checks:
 
 - The record's cycle is not visible at any port, and records are polled
   every 16 cycles. A read of the finished job whose last beat arrives after
   the record but before the poll sees it is caught only when the next job
-  issues a read before that beat.
+  issues a read before that beat, or, in the flows above, when the beat
+  arrives no earlier than the rise of ``irq_o``. The specification does not
+  give the cycles from the record to that rise.
 - Two runs of the same job read the same memory, so their reads cannot be
   told apart when one run directly follows the other. Only
   ``iface_flush_edge`` does this, when a flush removes job 1 and job 0 runs
@@ -232,6 +241,10 @@ seed is fixed in the manifest for each test.
    * - ``errors_row0``, ``errors_mid``, ``errors_last``, ``two_errors``
      - every error kind at row 0, in mid-job and on the last row, the status
        and row of the record, the rows emitted before the error
+   * - ``errors_queued``
+     - every error kind in mid-job with each job queued behind the one
+       before, so that each job ends early with reads in flight and the next
+       one is ready to start, under stream backpressure
    * - ``dr1_*`` to ``dr8_*``
      - the failing cases of the design review, one test each
    * - ``domains``, ``check_fail``, ``rows_zero``

@@ -596,6 +596,8 @@ def sc_errors(case, args):
         job, inject = make_error_job(case, kind, row, rows, check=1 if args.where == "row0" else 0)
         injects.append(inject)
     case.after_place = lambda: [f() for f in injects]
+    if args.queued:
+        case.flow = "queued"
 
 
 def sc_two_errors(case, args):

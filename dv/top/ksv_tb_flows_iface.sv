@@ -458,6 +458,7 @@
       reg_read(STATUS_OFFSET, status);
       if (field(status, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH) != 0) tb_error($sformatf("STATUS %08h after a flush", status));
       wait_records(1, job_limit(0), "job 0 of a pair with a flush");
+      expect_returned_before_irq(0, start, "job 0 of a pair with a flush");
       repeat (span + 2000) @(posedge clk);
       cmpq_count(count);
       pop_record(rec);

@@ -185,6 +185,10 @@ module ksv_tb_top;
   longint unsigned flight_cycle[int][$];
   longint unsigned flight_addr[int][$];
   int unsigned     job_reads[int];        // reads in flight by job
+  longint unsigned last_return[int];      // cycle of each job's latest last beat
+  int              reading_job;           // owner of the latest read
+  longint unsigned irq_edge;              // cycle that first sampled irq_o high, on the same count
+  logic            irq_was_high;
 
   function automatic string job_name(int k);
     return k >= 0 && k < jobs.size() ? $sformatf("job %0d", jobs[k].job_id) : "no job";
@@ -213,11 +217,16 @@ module ksv_tb_top;
       flight_cycle.delete();
       flight_addr.delete();
       job_reads.delete();
+      last_return.delete();
+      reading_job = -1;
+      irq_was_high = 1'b0;
     end else begin
       longint unsigned first;
       longint unsigned last;
       int              owner;
       int              key;
+      if (irq === 1'b1 && !irq_was_high) irq_edge = cycle;
+      irq_was_high = irq === 1'b1;
       for (int p = 0; p < 2; p++) begin
         if (axi_req[p].ar_valid && axi_rsp[p].ar_ready) begin
           first = axi_req[p].ar.addr;
@@ -228,6 +237,11 @@ module ksv_tb_top;
             tb_rule_error("read_owner", $sformatf("axi%0d: read of %0h to %0h with ARID %0d lies %s", p, first, last,
                                                   axi_req[p].ar.id, owner == -1 ? "in no job's arrays" : "in arrays of two jobs"));
           end else begin
+            if (owner != reading_job && reading_job >= 0 && last_return.exists(reading_job)) begin
+              $display("%s: first read %0d cycles after the last return of %s", job_name(owner),
+                       cycle - last_return[reading_job], job_name(reading_job));
+            end
+            reading_job = owner;
             foreach (job_reads[other]) begin
               if (other >= 0 && other != owner && job_reads[other] != 0) begin
                 tb_rule_error($sformatf("drain_%0d_%0d", other, owner),
@@ -250,6 +264,7 @@ module ksv_tb_top;
             tb_error($sformatf("axi%0d: last beat on ARID %0d with no read of that ID in flight", p, axi_rsp[p].r.id));
           end else begin
             job_reads[flight_owner[key][0]]--;
+            last_return[flight_owner[key][0]] = cycle;
             void'(flight_owner[key].pop_front());
             void'(flight_cycle[key].pop_front());
             void'(flight_addr[key].pop_front());
@@ -586,6 +601,23 @@ module ksv_tb_top;
     end
   endfunction
 
+  // With DONE enabled and clear at the push of job k, the first rise of irq_o after the push
+  // follows the record of job k, so every read of job k must have returned before the cycle
+  // that first sampled irq_o high. Only the cycles from the record to that rise are not seen.
+  // A poll can see the record before irq_o rises, so the rise is awaited for a few cycles.
+  task automatic expect_returned_before_irq(int k, longint unsigned push_cycle, string what);
+    /*verilator no_inline_task*/
+    for (int i = 0; i < 16 && irq_edge <= push_cycle; i++) @(posedge clk);
+    if (irq_edge <= push_cycle) begin
+      tb_error($sformatf("%s: irq_o did not rise after the push, so the drain cannot be checked against it", what));
+    end else if (last_return.exists(k) && last_return[k] >= irq_edge) begin
+      tb_error($sformatf("%s: a read of %s returned its last beat in cycle %0d, but irq_o was high in cycle %0d after its record",
+                         what, job_name(k), last_return[k], irq_edge));
+    end else if (last_return.exists(k)) begin
+      $display("%s: last read returned %0d cycles before irq_o was first seen high", what, irq_edge - last_return[k]);
+    end
+  endtask
+
   // OUT_STALLS of the job whose rows are the unchecked ones on the streams. Every earlier job
   // must have been checked and popped, and no job may have started since its record, because
   // a start clears the counter. Its record must then be the only one, with no job running.
@@ -709,6 +741,7 @@ module ksv_tb_top;
     start = host.last_access_cycle;
     wait_records(1, job_limit(k) * 4, "performance job");
     finish_alone(k, name);
+    expect_returned_before_irq(k, start, name);
     if (irq_rise_cycle <= start) tb_error("irq_o did not rise for the performance job");
     cycles = irq_rise_cycle - start;
     exp = ksv_tb_model::run(jobs[k], contexts[jobs[k].context_idx]);
@@ -961,6 +994,7 @@ module ksv_tb_top;
       wait_records(2, 2 * job_limit(0), "pair with an abort at the end");
       expect_drained(0, "pair with an abort at the end");
       expect_drained(1, "pair with an abort at the end");
+      expect_returned_before_irq(0, start, "pair with an abort at the end");
       offset = longint'(write_cycle) - longint'(irq_rise_cycle);
       if (offset < earliest) earliest = offset;
       if (offset > latest) latest = offset;
@@ -1438,6 +1472,7 @@ module ksv_tb_top;
     first_ar = last_ar0_cycle >= push_cycle ? last_ar0_cycle : push_cycle;
     wait_records(1, job_limit(k), name);
     expect_drained(k, name);
+    expect_returned_before_irq(k, push_cycle, name);
     read_counters(12'(k % 4), value);
     reads = witness_reads - reads_before;
     fills = table_reads - table_before;
