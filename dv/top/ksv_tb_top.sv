@@ -219,6 +219,7 @@ module ksv_tb_top;
       job_reads.delete();
       last_return.delete();
       reading_job = -1;
+      irq_edge = 0;
       irq_was_high = 1'b0;
     end else begin
       longint unsigned first;
