@@ -160,9 +160,9 @@ still be read, and it must then be equal:
   ``abort_end`` pair;
 - in ``regs_counters`` and in every performance test.
 
-Before the counter is read, ``STATUS`` must show no job running and exactly
-one record waiting, or the test fails. Jobs with a successor already queued
-are not checked.
+Outside ``regs_counters``, which runs each job alone, ``STATUS`` must show
+no job running and exactly one record waiting before the counter is read,
+or the test fails. Jobs with a successor already queued are not checked.
 
 The memory self-test ``tb_selftest_odd`` runs on a case of four rows, whose
 image has too few adjacent lines for bursts of several beats. Its
