@@ -408,7 +408,8 @@ the record write, both included.
      - table lookups whose element was not in the coefficient cache
    * - ``OUT_STALLS``
      - cycles in which at least one stream holds ``tvalid`` high with
-       ``tready`` low. A cycle counts once however many streams are stalled
+       ``tready`` low. Such a cycle counts once however many streams are
+       stalled in it, and also when the other streams offer no transfer
 
 The hit rate is ``CACHE_HITS / CACHE_LOOKUPS``. A merged access counts as a
 miss. The cache counters read 0 in the lite build.

@@ -281,13 +281,13 @@ is reported and does not fail `make test`.
   two-state cell models that `make gl` writes for Verilator from the Liberty
   files have been run only on a stand-in netlist, and the clock-gate cells
   have no model.
-- The top-level tests check `OUT_STALLS` and `CYCLES` only within bounds.
-  `OUT_STALLS` counts a cycle once however many streams are stalled, but
-  the tests accept any count from the cycles with a stalled stream up to the
-  sum over the three streams. The start and record cycles that bound
-  `CYCLES` are not seen at the ports. The
-  testbench's reference model computes every row of a job, so a job of
-  2^32 - 1 rows runs in a test only when an abort or an error ends it early.
+- The top-level tests check `CYCLES` only within bounds, because the
+  start and record cycles that bound it are not seen at the ports.
+  `OUT_STALLS` is compared exactly with the stall cycles seen on the
+  streams, but only for a job whose counter can still be read, so a job
+  with a successor already queued is not checked. The testbench's
+  reference model computes every row of a job, so a job of 2^32 - 1 rows
+  runs in a test only when an abort or an error ends it early.
 - In `make formal` the row release check (depth 14), the witness-cache
   tag check (depth 12) and the tag check with pending coefficients and the
   witness cache (depth 12) are bounded. With the witness cache that depth reaches
@@ -332,9 +332,13 @@ is reported and does not fail `make test`.
   fixed latency, and check the order of the outcomes and one kept cause.
 - Structure arrays across 2^64 and entry indices of 2^61 or more are
   tested only in the `ksv_struct` unit testbench (`struct_wrap`).
-- The drain check at a record (`expect_drained`) covers only reads issued
-  before the last status poll that did not see the record, so a read the
-  finished job issued in its last 16 or so cycles is not checked.
+- The drain check cannot see the cycle of a record, which the
+  specification does not tie to a port. A read of the finished job whose
+  last beat arrives after the record but before the status poll that sees
+  it is caught only if the next job issues a read first or, where `DONE`
+  is enabled, if the beat arrives no earlier than the rise of `irq_o`. Two
+  runs of the same job back to back (`iface_flush_edge` when job 1 is
+  flushed) cannot be told apart by address.
 - `make gl BUILD=full` fails: the Icarus compile of the full whole-block
   netlist (2,351,576 elaborated cells) ran out of memory at 21.5 GB, so its
   reset test and its case (`tiny_check_standard`, with a table coefficient
