@@ -184,21 +184,23 @@ database step. They are read from the run's ``summary.txt``.
      - 2.7 GB
    * - ``make synth BUILD=lite``
      - 1,538,090
-     - 64 min 21 s
-     - 3.7 GB
-     - 8 min 47 s
-     - 6.7 GB
+     - 85 min 41 s
+     - 3.8 GB
+     - 3 min 51 s
+     - 6.9 GB
    * - ``make synth BUILD=full``
      - 2,351,900
-     - 75 min 1 s
-     - 5.4 GB
-     - 4 min 58 s
-     - 10.0 GB
+     - 91 min 15 s
+     - 5.6 GB
+     - 5 min 34 s
+     - 10.3 GB
 
 The ``ksv_out`` run before instance caching, on the earlier RTL, mapped
 each of the 16 stages of its multiplier on its own, four to six minutes
-each, and reached +755.4 ps. The two whole-block runs ran side by side, on
-a machine shared with a layout router and a CI run, with the area script.
+each, and reached +755.4 ps. The two whole-block rows are of the released
+RTL. Both runs ran side by side with the area script, on a machine shared
+with two layout runs and several simulations, and each gave the same cells,
+macros and slack as an earlier run of the same RTL.
 The whole block fits the machine in both builds, so we do not
 synthesize it unit by unit for the figures. ``make synth BUILD=<build>`` runs
 the same synthesis as ``make synth UNIT=ksv_top_syn BUILD=<build>`` and then

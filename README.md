@@ -139,9 +139,9 @@ The whole block is synthesized as one run with the config and SDC of the
 unit runs, keeping its hierarchy so that the 16 identical stages of each
 Montgomery multiplier are mapped once, and with the flow's area mapping
 script, because the speed script did not finish the 256-row lane table of
-`ksv_acc` (`doc/synthesis.rst`). On a machine shared with a layout router
-and a CI run, the lite build took 64 minutes and its timing step 9, and the
-full build 75 minutes and 5, peaking at 10.0 GB in its timing step. Hold
+`ksv_acc` (`doc/synthesis.rst`). On a machine shared with layout runs and
+simulations, the lite build took 86 minutes and its timing step 4, and the
+full build 91 minutes and 6, peaking at 10.3 GB in its timing step. Hold
 slack after synthesis is -2.3 ps in both builds (known issues).
 `make synth BUILD=<build>` runs the same synthesis and prints its row. The
 synthesis figures come from the timing step after synthesis, with ideal
