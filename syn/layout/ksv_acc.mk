@@ -9,3 +9,6 @@ export PLACE_DENSITY    = 0.50
 # The lane banks take writes from flops next to their pins, with 50 ps of library hold at
 # the fast corner. Repair to a 20 ps margin, as for ksv_gather.
 export HOLD_SLACK_MARGIN = 20
+
+# The CTS step widens the legalizer's window for the clock buffers between the bottom macros
+export PRE_CTS_TCL = $(KSV_LAYOUT)/ksv_acc_cts.tcl
