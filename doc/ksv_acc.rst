@@ -248,21 +248,101 @@ and a 2.5 ns target) on the first decoded version of ``ksv_acc_lanes``
 alone (119,590 gates) did not finish within the 50 minutes that we gave it.
 The machine was loaded, and ABC had about a fifth of a core over that time.
 
-The layout configuration was synthesized at 144 bits with the 64-bit adder
-pieces (``syn/timing.tcl`` on the synthesis step of the layout flow). The
-worst setup path runs from the modulus bits of ``job_i`` (500 ps of input
-delay) through the carry-save row and a 64-bit carry chain into the first
-adder stage, at +583 ps. The worst path between registers runs from the
-read data of a lane bank (218 ps) through the operand select, the carry-save
-row and the same carry chain, at +591 ps. After placement the operand
-buses from twelve banks add their wires to this path, and it is the likely
-source of the +39 ps after the clock tree, although the placed database was
-not examined. The carry chain filled about 1.1 ns of a stage that also holds
-the bank read, while the second stage only chains the piece carries and
-selects. ``ksv_modadd`` therefore uses 32-bit pieces, so the first stage
-adds 32 bits and the second chains nine pieces at 256 bits (five at 130).
-The layout configuration has not been synthesized by the flow since, so the
-new margin of this path is not measured.
+The layout configuration was first synthesized at 144 bits with 64-bit
+adder pieces (``syn/timing.tcl`` on the synthesis step of the layout flow).
+Its worst path between registers ran from the read data of a lane bank
+(218 ps) through the operand select, the carry-save row and a 64-bit carry
+chain into the first adder stage, at +591 ps, and a layout run of that
+configuration reached +39 ps after the clock tree. Its placed database was
+not examined. ``ksv_modadd`` now uses 32-bit pieces, so the first stage adds
+32 bits and the second chains nine pieces at 256 bits (five at 130).
+
+Layout timing
+-------------
+
+We took the present layout configuration (``NumOpenRows`` 32,
+``ElemWidth`` 130) through the layout flow to the clock tree, without
+detailed routing, on a machine shared with two whole-block syntheses and
+other layouts:
+
+.. code-block:: text
+
+    make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/layout/config.mk \
+      UNIT=ksv_acc BUILD=full WORK_HOME=$PWD/build/pnr/ksv_acc NUM_CORES=2 cts
+
+Synthesis gives 43,777 cells with 43 macros, placement 52,108 instances and
+the clock tree 55,525, of which 2,786 are hold buffers. The steps took
+43 minutes in all (synthesis 4, floorplan 12, of them 10 in macro
+placement, placement 16 and the clock tree 12), and no step used more than
+1.2 GB (global placement).
+
+The macro placer puts the 36 bank tiles and the 7 intake tiles in two rows
+along the bottom edge, a block at the left edge and a few tiles elsewhere.
+Neighbouring tiles are 4 um apart, which is just the two halos, so no
+standard-cell row is left between them. Clock tree synthesis placed the
+leaf buffers of two bottom-row groups in these gaps, the nearest free site
+was beyond the legalizer's default window (500 sites and 100 rows, 27 um
+each way), and the step stopped with DPL-0036. ``syn/layout/ksv_acc.mk``
+therefore gives the CTS step a hook (``syn/layout/ksv_acc_cts.tcl``) that
+legalizes over the whole die, and the step was run again from the placed
+database. The legalizer then moved cells by up to 53 um. At ``WC`` the clock reaches the three tiles behind the two moved
+buffers 584 to 633 ps after ``clk_i``, later than any other sink, and the
+earliest sink at 401 ps. The figures below are from that run.
+
+Slack is in ps at the 2.5 ns clock, read back from ``4_cts.odb`` with the
+Liberty files of both corners, the SDC, propagated clocks and placement
+parasitics:
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner
+     - setup
+     - hold
+   * - ``WC``
+     - +304.84
+     - +13.29
+   * - ``BC``
+     - +1018.97
+     - +17.24
+
+The CTS report (``4_cts_final.rpt``) gives +304.84 ps setup and +20.05 ps
+hold over both corners. We did not trace why its hold figure differs from
+the database read back.
+
+The worst setup path ends at a port. It runs from the head row register
+through the compare with ``num_rows`` and ``kill_row``
+(``head_below_limit`` in ``ksv_acc_rows``) and ``ring_idle_o`` to
+``idle_o``, which has 500 ps of output delay. Port delays are taken from the
+ideal clock edge, so the clock insertion delay of about 470 ps adds to every
+path from a flop to a port and comes off every path from a port to a flop.
+
+The worst path between registers is +327 ps at ``WC``. It starts at the
+slot bits of the product slice and ends at the read enable of a lane bank,
+through 29 cells, of which 21 are logic and 8 buffers:
+
+- the slot decode and the AND-OR read of the lane table
+  (``prod_hit``, ``read_entry`` of ``valid_q`` and ``free``), and the
+  matrix pick, in ``ksv_acc_lanes``;
+- the add or direct choice and the lane pick from the slot's low bits
+  (``prod_add_o``, ``first_from``, ``prod_lane_o``);
+- the operation select and the read decode of each bank in
+  ``ksv_acc_loop`` (``op_dest``, ``op_rd``, ``rd_en``), which fans out to
+  the 36 bank tiles.
+
+Two of the buffers (158 ps) are hold buffers on the slot bits, because the
+same bits are the write address of a direct write into every bank, and the
+macros need 50 ps of hold. The other endpoint groups have more margin at
+``WC``: the lane table flops +519 ps, the pending counts +415 ps, the bank
+write enables +549 ps, the first adder stage +610 ps (from the operand
+select register through the 12-way bank select, the carry-save row and a
+32-bit piece) and the second adder stage +1455 ps.
+
+Both hold figures are below the 20 ps repair margin and above zero. The
+worst hold path at ``WC`` is an intake RAM's write data from
+``mont_value_i`` (a port with 500 ps of input delay), and at ``BC`` a bank's
+write data from the adder's sum register. The margin of the setup paths is
+above 100 ps, so we have no RTL change for them.
 
 Verification
 ------------
