@@ -10,5 +10,7 @@ export PLACE_DENSITY    = 0.50
 # the fast corner. Repair to a 20 ps margin, as for ksv_gather.
 export HOLD_SLACK_MARGIN = 20
 
-# The CTS step widens the legalizer's window for the clock buffers between the bottom macros
-export PRE_CTS_TCL = $(KSV_LAYOUT)/ksv_acc_cts.tcl
+# The CTS step widens the legalizer's window for the clock buffers between the bottom
+# macros, and global routing derates the layers less than the platform does
+export PRE_CTS_TCL          = $(KSV_LAYOUT)/ksv_acc_cts.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(KSV_LAYOUT)/ksv_acc_grt.tcl
