@@ -261,7 +261,7 @@ Layout timing
 -------------
 
 We took the present layout configuration (``NumOpenRows`` 32,
-``ElemWidth`` 130) through the layout flow to the clock tree, without
+``ElemWidth`` 130) through the layout flow to global routing, without
 detailed routing, on a machine shared with two whole-block syntheses and
 other layouts:
 
@@ -269,57 +269,64 @@ other layouts:
 
     make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/layout/config.mk \
       UNIT=ksv_acc BUILD=full WORK_HOME=$PWD/build/pnr/ksv_acc NUM_CORES=2 cts
+    # then the same with grt
 
-Synthesis gives 43,777 cells with 43 macros, placement 52,108 instances and
-the clock tree 55,525, of which 2,786 are hold buffers. The steps took
-43 minutes in all (synthesis 4, floorplan 12, of them 10 in macro
-placement, placement 16 and the clock tree 12), and no step used more than
-1.2 GB (global placement).
+Synthesis gives 43,777 cells with 43 macros, placement 52,108 instances,
+the clock tree 55,525 (2,786 of them hold buffers) and global routing
+56,439. The steps took 80 minutes in all: synthesis 4, floorplan 12 (10 of
+them in macro placement), placement 16, the clock tree 12 and global
+routing 37 (15 of them in pin access). No step used more than 1.8 GB
+(global routing).
 
-The macro placer puts the 36 bank tiles and the 7 intake tiles in two rows
-along the bottom edge, a block at the left edge and a few tiles elsewhere.
-Neighbouring tiles are 4 um apart, which is just the two halos, so no
-standard-cell row is left between them. Clock tree synthesis placed the
-leaf buffers of two bottom-row groups in these gaps, the nearest free site
-was beyond the legalizer's default window (500 sites and 100 rows, 27 um
-each way), and the step stopped with DPL-0036. ``syn/layout/ksv_acc.mk``
-therefore gives the CTS step a hook (``syn/layout/ksv_acc_cts.tcl``) that
-legalizes over the whole die, and the step was run again from the placed
-database. The legalizer then moved cells by up to 53 um. At ``WC`` the clock reaches the three tiles behind the two moved
-buffers 584 to 633 ps after ``clk_i``, later than any other sink, and the
-earliest sink at 401 ps. The figures below are from that run.
+Two steps stopped at first, and ``syn/layout/ksv_acc.mk`` now gives each a
+hook:
 
-Slack is in ps at the 2.5 ns clock, read back from ``4_cts.odb`` with the
-Liberty files of both corners, the SDC, propagated clocks and placement
-parasitics:
+- The macro placer puts the 36 bank tiles and the 7 intake tiles in two
+  rows along the bottom edge, a block at the left edge and a few tiles
+  elsewhere, 4 um apart, which is just the two halos. No standard-cell row
+  is left between them. Clock tree synthesis placed the leaf buffers of two
+  bottom-row groups in these gaps, the nearest free site was beyond the
+  legalizer's default window (500 sites and 100 rows, 27 um each way), and
+  the step stopped with DPL-0036. ``syn/layout/ksv_acc_cts.tcl`` legalizes
+  the CTS step over the whole die. Cells then moved by up to 53 um, and at
+  ``WC`` the clock reaches the three tiles behind the two moved buffers
+  584 to 633 ps after ``clk_i``, later than any other sink (the earliest is
+  at 401 ps).
+- Global routing at the platform's layer adjustment of 0.25 ended with
+  5 gcells of overflow after 30 extra iterations (GRT-0116), beside the
+  left bank block and between the left die edge and the block, where
+  ``row_o`` leaves. ``syn/layout/ksv_acc_grt.tcl`` sets 0.22, as the router
+  suggested, and the route ends with no overflow after 23 iterations, at
+  23% of the tracks. That run also had ``-allow_congestion``, which has no
+  effect on a route without overflow.
+
+Slack is in ps at the 2.5 ns clock, read back from the step's database
+with the Liberty files of both corners, the SDC, propagated clocks and
+placement parasitics after the clock tree or global-route parasitics after
+global routing:
 
 .. list-table::
    :header-rows: 1
 
-   * - corner
-     - setup
-     - hold
-   * - ``WC``
-     - +304.84
-     - +13.29
-   * - ``BC``
-     - +1018.97
-     - +17.24
+   * - step
+     - ``WC`` setup / hold
+     - ``BC`` setup / hold
+   * - clock tree (``4_cts.odb``)
+     - +304.84 / +13.29
+     - +1018.97 / +17.24
+   * - global routing (``5_1_grt.odb``)
+     - +154.73 / +64.02
+     - +1007.86 / -41.19
 
-The CTS report (``4_cts_final.rpt``) gives +304.84 ps setup and +20.05 ps
-hold over both corners. We did not trace why its hold figure differs from
-the database read back.
+The CTS report (``4_cts_final.rpt``) gives +20.05 ps hold over both
+corners, against +13.29 ps read back. We did not trace the difference. After
+global routing the flow's worst slacks (``5_1_grt.json``) equal the ones
+above.
 
-The worst setup path ends at a port. It runs from the head row register
-through the compare with ``num_rows`` and ``kill_row``
-(``head_below_limit`` in ``ksv_acc_rows``) and ``ring_idle_o`` to
-``idle_o``, which has 500 ps of output delay. Port delays are taken from the
-ideal clock edge, so the clock insertion delay of about 470 ps adds to every
-path from a flop to a port and comes off every path from a port to a flop.
-
-The worst path between registers is +327 ps at ``WC``. It starts at the
-slot bits of the product slice and ends at the read enable of a lane bank,
-through 29 cells, of which 21 are logic and 8 buffers:
+The worst path between registers starts at the same slot bit of the
+product slice at both steps, +327 ps at ``WC`` after the clock tree and
++155 ps after global routing. It ends at the read enable or read address of
+a lane bank, through 28 or 29 cells, of which 20 or 21 are logic:
 
 - the slot decode and the AND-OR read of the lane table
   (``prod_hit``, ``read_entry`` of ``valid_q`` and ``free``), and the
@@ -327,22 +334,49 @@ through 29 cells, of which 21 are logic and 8 buffers:
 - the add or direct choice and the lane pick from the slot's low bits
   (``prod_add_o``, ``first_from``, ``prod_lane_o``);
 - the operation select and the read decode of each bank in
-  ``ksv_acc_loop`` (``op_dest``, ``op_rd``, ``rd_en``), which fans out to
-  the 36 bank tiles.
+  ``ksv_acc_loop`` (``op_slot``, ``op_dest``, ``op_rd``, ``rd_en``,
+  ``rd_addr``), which fans out to the bank tiles.
 
-Two of the buffers (158 ps) are hold buffers on the slot bits, because the
-same bits are the write address of a direct write into every bank, and the
-macros need 50 ps of hold. The other endpoint groups have more margin at
-``WC``: the lane table flops +519 ps, the pending counts +415 ps, the bank
-write enables +549 ps, the first adder stage +610 ps (from the operand
-select register through the 12-way bank select, the carry-save row and a
-32-bit piece) and the second adder stage +1455 ps.
+Two of its buffers (164 ps after global routing) are hold buffers on the
+slot bits, because the same bits are the write address of a direct write
+into every bank, and the macros need 50 ps of hold. After global routing
+the path also loses 135 ps to clock skew (429 ps at the slice, 294 ps at
+the bank tile). The other endpoint groups after global routing at ``WC``:
 
-Both hold figures are below the 20 ps repair margin and above zero. The
-worst hold path at ``WC`` is an intake RAM's write data from
-``mont_value_i`` (a port with 500 ps of input delay), and at ``BC`` a bank's
-write data from the adder's sum register. The margin of the setup paths is
-above 100 ps, so we have no RTL change for them.
+.. list-table::
+   :header-rows: 1
+
+   * - endpoints
+     - worst setup slack
+   * - lane table flops
+     - +420.72
+   * - pending counts
+     - +335.21
+   * - bank write enable, address and data
+     - +419.44
+   * - first adder stage, from the operand select register through the
+       12-way bank select, the carry-save row and a 32-bit piece
+     - +522.78
+   * - second adder stage
+     - +1395.32
+
+The path that the earlier run suspected, from a bank read into the adder,
+is therefore not the worst, and the setup margin is above 100 ps at both
+steps.
+
+After the clock tree the worst port paths are ``head_q`` to ``idle_o``
+(through ``head_below_limit`` and ``ring_idle_o``, 500 ps of output
+delay) and ``mont_value_i`` to the write data of an intake RAM (hold).
+Port delays are taken from the ideal clock edge, so the clock insertion
+delay of about 470 ps adds to every path from a flop to a port and comes
+off every path from a port to a flop.
+
+Hold fails after global routing at ``BC``: -41.19 ps, -165.77 ps in total.
+The ten worst endpoints are the write data of two bank tiles
+(``gen_matrix[0].gen_lane[1]`` column 0 from the adder's sum register, and
+``gen_matrix[1].gen_lane[2]`` column 1). The worst path already holds six hold buffers, and the clock reaches
+the tile 163 ps after the sum register (432 against 269 ps). The repair
+after global routing reached -38.4 ps and stopped (RSZ-0064).
 
 Verification
 ------------
