@@ -6,7 +6,7 @@ BUILDS      := full lite
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang test coverage elab regs regs-check model synth gl clean
+.PHONY: all ci lint lint-format lint-verilator lint-slang format test coverage elab regs regs-check model synth gl clean
 
 all: lint test elab
 
@@ -40,7 +40,31 @@ ci:
 	! grep -q ' FAIL ' $(CI_LOGS)/summary.txt
 
 # LINT
-lint: lint-verilator lint-slang regs-check
+lint: lint-format lint-verilator lint-slang regs-check
+
+# Verible style of rtl/, shared by the check and by make format
+FORMAT_FLAGS := .verible-format
+RTL_SOURCES  := $(wildcard rtl/*.sv rtl/macros/*.sv)
+
+# A file passes only with exit status 0 and nothing on stderr. --verify exits 0
+# on a syntax error or a missing file, so its status alone would pass them.
+lint-format:
+	@command -v verible-verilog-format >/dev/null || { echo "lint-format: verible-verilog-format not found"; exit 1; }
+	@[ -f $(FORMAT_FLAGS) ] || { echo "lint-format: $(FORMAT_FLAGS) not found"; exit 1; }
+	@[ -n "$(RTL_SOURCES)" ] || { echo "lint-format: no files in rtl/"; exit 1; }
+	@echo "verible format: $(words $(RTL_SOURCES)) files"
+	@failed=0; \
+	for file in $(RTL_SOURCES); do \
+	  if ! message=$$(verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify $$file 2>&1 >/dev/null) \
+	     || [ -n "$$message" ]; then \
+	    echo "$${message:-$$file: verible-verilog-format failed}"; \
+	    failed=1; \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ]
+
+format:
+	verible-verilog-format --flagfile=$(FORMAT_FLAGS) --inplace $(RTL_SOURCES)
 
 lint-verilator:
 	@for build in $(BUILDS); do \

@@ -66,7 +66,8 @@ any of its targets fails.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, and a check that the generated register files match the table |
+| `make lint` | a check that every file of `rtl/` is formatted by Verible with the flags in `.verible-format`, Verilator `-Wall` and slang on both builds, and a check that the generated register files match the table |
+| `make format` | formats every file of `rtl/` in place with the same flags, outside CI |
 | `make elab` | Yosys with `read_slang` on both builds, failing on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | every testbench of a `dv/**/tests.txt` manifest, built with line and cover-point coverage |
 | `make coverage` | merges the coverage data of `make test` and fails below 90% of lines or branches of `rtl/`, on an unhit cover point, or on missing or stale data (`doc/verification.rst`) |
