@@ -1,16 +1,16 @@
 // Credit counter: take on issue, give back on return.
 module ksv_credit #(
-  parameter int unsigned Max = 16,
-  localparam int unsigned CountBits = $clog2(Max + 1)
+    parameter int unsigned Max = 16,
+    localparam int unsigned CountBits = $clog2(Max + 1)
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                 take_i,
-  input  logic                 give_i,
-  output logic                 avail_o,
-  output logic                 full_o,       // every credit is home
-  output logic [CountBits-1:0] count_o
+    input  logic                 take_i,
+    input  logic                 give_i,
+    output logic                 avail_o,
+    output logic                 full_o,   // every credit is home
+    output logic [CountBits-1:0] count_o
 );
 
   logic [CountBits-1:0] count_q;

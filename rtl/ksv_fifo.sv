@@ -1,29 +1,29 @@
 // Flop-based synchronous FIFO with valid/ready on both sides.
 module ksv_fifo #(
-  parameter type         T     = logic,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned CountBits = $clog2(Depth + 1)
+    parameter  type         T         = logic,
+    parameter  int unsigned Depth     = 4,
+    localparam int unsigned CountBits = $clog2(Depth + 1)
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic                 clear_i,     // synchronous flush
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i, // synchronous flush
 
-  input  T                     in_i,
-  input  logic                 in_valid_i,
-  output logic                 in_ready_o,
+    input  T     in_i,
+    input  logic in_valid_i,
+    output logic in_ready_o,
 
-  output T                     out_o,
-  output logic                 out_valid_o,
-  input  logic                 out_ready_i,
+    output T     out_o,
+    output logic out_valid_o,
+    input  logic out_ready_i,
 
-  output logic [CountBits-1:0] count_o
+    output logic [CountBits-1:0] count_o
 );
 
   localparam int unsigned PtrBits = (Depth > 1) ? $clog2(Depth) : 1;
 
-  T                     mem_q [Depth];
-  logic [PtrBits-1:0]   wr_ptr_q;
-  logic [PtrBits-1:0]   rd_ptr_q;
+  T                     mem_q    [Depth];
+  logic [  PtrBits-1:0] wr_ptr_q;
+  logic [  PtrBits-1:0] rd_ptr_q;
   logic [CountBits-1:0] count_q;
   logic                 push;
   logic                 pop;
@@ -86,8 +86,7 @@ module ksv_fifo #(
   assert property (p_count_bound);
 
   property p_out_stable;
-    @(posedge clk_i) disable iff (!rst_ni || clear_i)
-      out_valid_o && !out_ready_i |=> out_valid_o;
+    @(posedge clk_i) disable iff (!rst_ni || clear_i) out_valid_o && !out_ready_i |=> out_valid_o;
   endproperty
   assert property (p_out_stable);
 `endif

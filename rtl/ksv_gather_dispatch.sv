@@ -2,99 +2,99 @@
 module ksv_gather_dispatch
   import ksv_pkg::*;
 #(
-  parameter  bit          Cache      = 1'b1,
-  parameter  int unsigned NumTags    = 256,
-  parameter  int unsigned ElemWidth  = ElemBits,
-  parameter  int unsigned CoefBits   = ElemBits,
-  parameter  int unsigned Credits    = 32,
-  parameter  int unsigned Interval   = 1,                              // cycles between dispatches
-  parameter  int unsigned HitDepth   = 4,
-  parameter  bit          Fills      = 1'b0,                           // takes pending coefficients
-  parameter  type         entry_t    = ksv_centry_t,
-  localparam int unsigned TagIdxBits = $clog2(NumTags),
-  localparam int unsigned WitBits    = Cache ? 2 * ElemWidth : ElemWidth
+    parameter bit Cache = 1'b1,
+    parameter int unsigned NumTags = 256,
+    parameter int unsigned ElemWidth = ElemBits,
+    parameter int unsigned CoefBits = ElemBits,
+    parameter int unsigned Credits = 32,
+    parameter int unsigned Interval = 1,  // cycles between dispatches
+    parameter int unsigned HitDepth = 4,
+    parameter bit Fills = 1'b0,  // takes pending coefficients
+    parameter type entry_t = ksv_centry_t,
+    localparam int unsigned TagIdxBits = $clog2(NumTags),
+    localparam int unsigned WitBits = Cache ? 2 * ElemWidth : ElemWidth
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input row_t kill_row_i,
+    input row_t kill_row_i,
 
-  // Context write of a tag of this path
-  input logic                    ctx_wr_i,
-  input logic   [TagIdxBits-1:0] ctx_tag_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // The context keeps column bit 0 and the coefficient bits of this path.
-  input entry_t                  ctx_entry_i,
-  // verilator lint_on UNUSEDSIGNAL
+    // Context write of a tag of this path
+    input logic                    ctx_wr_i,
+    input logic   [TagIdxBits-1:0] ctx_tag_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The context keeps column bit 0 and the coefficient bits of this path.
+    input entry_t                  ctx_entry_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // Witness write of every return
-  input logic                  wit_wr_i,
-  input logic [TagIdxBits-1:0] wit_tag_i,
-  input logic [   WitBits-1:0] wit_data_i,
+    // Witness write of every return
+    input logic                  wit_wr_i,
+    input logic [TagIdxBits-1:0] wit_tag_i,
+    input logic [   WitBits-1:0] wit_data_i,
 
-  // Tags whose own read returned
-  input logic                  ready_push_i,
-  input logic [TagIdxBits-1:0] ready_tag_i,
+    // Tags whose own read returned
+    input logic                  ready_push_i,
+    input logic [TagIdxBits-1:0] ready_tag_i,
 
-  // Pending tags woken by their fill
-  input  logic                  woken_valid_i,
-  input  logic [TagIdxBits-1:0] woken_tag_i,
-  output logic                  woken_pop_o,
+    // Pending tags woken by their fill
+    input  logic                  woken_valid_i,
+    input  logic [TagIdxBits-1:0] woken_tag_i,
+    output logic                  woken_pop_o,
 
-  // Waiters linked to a primary
-  input logic                  merge_push_i,
-  input logic [TagIdxBits-1:0] merge_tag_i,
-  input logic [TagIdxBits-1:0] merge_primary_i,
+    // Waiters linked to a primary
+    input logic                  merge_push_i,
+    input logic [TagIdxBits-1:0] merge_tag_i,
+    input logic [TagIdxBits-1:0] merge_primary_i,
 
-  // Hits with their element
-  input  logic                 hit_push_i,
-  output logic                 hit_ready_o,
-  // verilator lint_off UNUSEDSIGNAL
-  // A hit carries its element, so only row, matrix and coefficient are kept.
-  input  entry_t               hit_entry_i,
-  // verilator lint_on UNUSEDSIGNAL
-  input  logic   [ElemWidth-1:0] hit_elem_i,
+    // Hits with their element
+    input  logic                   hit_push_i,
+    output logic                   hit_ready_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // A hit carries its element, so only row, matrix and coefficient are kept.
+    input  entry_t                 hit_entry_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic   [ElemWidth-1:0] hit_elem_i,
 
-  // Data state of every tag
-  input logic [NumTags-1:0] data_valid_i,
-  input logic [NumTags-1:0] failed_i,
-  input logic [NumTags-1:0] decerr_i,
+    // Data state of every tag
+    input logic [NumTags-1:0] data_valid_i,
+    input logic [NumTags-1:0] failed_i,
+    input logic [NumTags-1:0] decerr_i,
 
-  // Fill state of every tag and the fill buffer
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the dispatcher of table coefficients reads them.
-  input logic      [     NumTags-1:0] tag_pending_i,
-  input fill_idx_t [     NumTags-1:0] tag_fill_i,
-  input logic      [     NumTags-1:0] tag_gen_i,
-  input logic      [NumCoefFills-1:0] buf_valid_i,
-  input logic      [NumCoefFills-1:0] buf_gen_i,
-  input logic      [NumCoefFills-1:0] buf_failed_i,
-  input logic      [NumCoefFills-1:0][ElemWidth-1:0] buf_value_i,
-  // verilator lint_on UNUSEDSIGNAL
+    // Fill state of every tag and the fill buffer
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the dispatcher of table coefficients reads them.
+    input logic      [     NumTags-1:0]                tag_pending_i,
+    input fill_idx_t [     NumTags-1:0]                tag_fill_i,
+    input logic      [     NumTags-1:0]                tag_gen_i,
+    input logic      [NumCoefFills-1:0]                buf_valid_i,
+    input logic      [NumCoefFills-1:0]                buf_gen_i,
+    input logic      [NumCoefFills-1:0]                buf_failed_i,
+    input logic      [NumCoefFills-1:0][ElemWidth-1:0] buf_value_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // Tag done
-  output logic                  done_o,
-  output logic [TagIdxBits-1:0] done_tag_o,
-  output logic                  done_waiter_o,
-  output logic [TagIdxBits-1:0] done_primary_o,
+    // Tag done
+    output logic                  done_o,
+    output logic [TagIdxBits-1:0] done_tag_o,
+    output logic                  done_waiter_o,
+    output logic [TagIdxBits-1:0] done_primary_o,
 
-  // Fill release of a pending tag dispatched or discarded
-  output logic      release_o,
-  output fill_idx_t release_fill_o,
+    // Fill release of a pending tag dispatched or discarded
+    output logic      release_o,
+    output fill_idx_t release_fill_o,
 
-  // Witness error report
-  output logic    err_o,
-  output row_t    err_row_o,
-  output status_e err_code_o,
+    // Witness error report
+    output logic    err_o,
+    output row_t    err_row_o,
+    output status_e err_code_o,
 
-  // Multiplier
-  output logic                         mul_valid_o,
-  output logic          [CoefBits-1:0] mul_coef_o,
-  output logic          [ElemWidth-1:0] mul_elem_o,
-  output ksv_mul_meta_t                mul_meta_o,
-  input  logic                         credit_i,
+    // Multiplier
+    output logic                          mul_valid_o,
+    output logic          [ CoefBits-1:0] mul_coef_o,
+    output logic          [ElemWidth-1:0] mul_elem_o,
+    output ksv_mul_meta_t                 mul_meta_o,
+    input  logic                          credit_i,
 
-  output logic idle_o
+    output logic idle_o
 );
 
   localparam int unsigned CreditBits = $clog2(Credits + 1);
@@ -140,22 +140,22 @@ module ksv_gather_dispatch
 
   // The ready queue holds every tag at most once, so it never fills.
   ksv_fifo #(
-    .T    (logic [TagIdxBits-1:0]),
-    .Depth(NumTags)
+      .T    (logic [TagIdxBits-1:0]),
+      .Depth(NumTags)
   ) u_ready_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (1'b0),
-    .in_i       (ready_tag_i),
-    .in_valid_i (ready_push_i),
-    .in_ready_o (ready_in_ready),
-    .out_o      (ready_head),
-    .out_valid_o(ready_valid),
-    .out_ready_i(ready_pop),
-    // verilator lint_off PINCONNECTEMPTY
-    // The fill level is not needed, the queue is sized never to overflow.
-    .count_o    ()
-    // verilator lint_on PINCONNECTEMPTY
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_i       (ready_tag_i),
+      .in_valid_i (ready_push_i),
+      .in_ready_o (ready_in_ready),
+      .out_o      (ready_head),
+      .out_valid_o(ready_valid),
+      .out_ready_i(ready_pop),
+      // verilator lint_off PINCONNECTEMPTY
+      // The fill level is not needed, the queue is sized never to overflow.
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   if (Cache) begin : gen_cache_queues
@@ -169,41 +169,41 @@ module ksv_gather_dispatch
         };
 
     ksv_fifo #(
-      .T    (merge_t),
-      .Depth(NumTags)
+        .T    (merge_t),
+        .Depth(NumTags)
     ) u_merge_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_i       ('{waiter: merge_tag_i, primary: merge_primary_i}),
-      .in_valid_i (merge_push_i),
-      .in_ready_o (merge_in_ready),
-      .out_o      (merge_head),
-      .out_valid_o(merge_valid),
-      .out_ready_i(merge_pop),
-      // verilator lint_off PINCONNECTEMPTY
-      // The fill level is not needed, ready and full flags suffice.
-      .count_o    ()
-      // verilator lint_on PINCONNECTEMPTY
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (1'b0),
+        .in_i       ('{waiter: merge_tag_i, primary: merge_primary_i}),
+        .in_valid_i (merge_push_i),
+        .in_ready_o (merge_in_ready),
+        .out_o      (merge_head),
+        .out_valid_o(merge_valid),
+        .out_ready_i(merge_pop),
+        // verilator lint_off PINCONNECTEMPTY
+        // The fill level is not needed, ready and full flags suffice.
+        .count_o    ()
+        // verilator lint_on PINCONNECTEMPTY
     );
 
     ksv_fifo #(
-      .T    (hit_t),
-      .Depth(HitDepth)
+        .T    (hit_t),
+        .Depth(HitDepth)
     ) u_hit_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_i       (hit_in),
-      .in_valid_i (hit_push_i),
-      .in_ready_o (hit_ready_o),
-      .out_o      (hit_head),
-      .out_valid_o(hit_valid),
-      .out_ready_i(hit_pop),
-      // verilator lint_off PINCONNECTEMPTY
-      // The fill level is not needed, ready and full flags suffice.
-      .count_o    ()
-      // verilator lint_on PINCONNECTEMPTY
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (1'b0),
+        .in_i       (hit_in),
+        .in_valid_i (hit_push_i),
+        .in_ready_o (hit_ready_o),
+        .out_o      (hit_head),
+        .out_valid_o(hit_valid),
+        .out_ready_i(hit_pop),
+        // verilator lint_off PINCONNECTEMPTY
+        // The fill level is not needed, ready and full flags suffice.
+        .count_o    ()
+        // verilator lint_on PINCONNECTEMPTY
     );
   end else begin : gen_no_cache_queues
     assign merge_head     = '0;
@@ -268,14 +268,14 @@ module ksv_gather_dispatch
                     grant[SourceWoken] ? woken_tag_i : ready_head;
 
   ksv_rr_arb #(
-    .N(4)
+      .N(4)
   ) u_arb (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .req_i   (request),
-    .accept_i(pop),
-    .gnt_o   (grant),
-    .valid_o (grant_valid)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (request),
+      .accept_i(pop),
+      .gnt_o   (grant),
+      .valid_o (grant_valid)
   );
 
   if (Interval > 1) begin : gen_interval
@@ -309,31 +309,31 @@ module ksv_gather_dispatch
       };
 
   ksv_ram_1r1w #(
-    .Depth(NumTags),
-    .Width($bits(context_t))
+      .Depth(NumTags),
+      .Width($bits(context_t))
   ) u_context_ram (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .wr_en_i  (ctx_wr_i),
-    .wr_addr_i(ctx_tag_i),
-    .wr_data_i(ctx_wr),
-    .rd_en_i  (pop && !grant[SourceHit]),
-    .rd_addr_i(read_tag),
-    .rd_data_o(ctx_rd)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (ctx_wr_i),
+      .wr_addr_i(ctx_tag_i),
+      .wr_data_i(ctx_wr),
+      .rd_en_i  (pop && !grant[SourceHit]),
+      .rd_addr_i(read_tag),
+      .rd_data_o(ctx_rd)
   );
 
   ksv_ram_1r1w #(
-    .Depth(NumTags),
-    .Width(WitBits)
+      .Depth(NumTags),
+      .Width(WitBits)
   ) u_witness_ram (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .wr_en_i  (wit_wr_i),
-    .wr_addr_i(wit_tag_i),
-    .wr_data_i(wit_data_i),
-    .rd_en_i  (pop && !grant[SourceHit]),
-    .rd_addr_i(data_tag),
-    .rd_data_o(wit_rd)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (wit_wr_i),
+      .wr_addr_i(wit_tag_i),
+      .wr_data_i(wit_data_i),
+      .rd_en_i  (pop && !grant[SourceHit]),
+      .rd_addr_i(data_tag),
+      .rd_data_o(wit_rd)
   );
 
   // DISPATCH REGISTER
@@ -415,15 +415,15 @@ module ksv_gather_dispatch
   assign err_code_o     = d1_decerr_q ? StatusWitnessDecerr : StatusWitnessSlverr;
 
   ksv_credit #(
-    .Max(Credits)
+      .Max(Credits)
   ) u_credit (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .take_i (take),
-    .give_i (credit_i),
-    .avail_o(credit_avail),
-    .full_o (credit_full),
-    .count_o(credit_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .take_i (take),
+      .give_i (credit_i),
+      .avail_o(credit_avail),
+      .full_o (credit_full),
+      .count_o(credit_count)
   );
 
   // OUTPUT REGISTER

@@ -2,45 +2,45 @@
 module ksv_gather_fill
   import ksv_pkg::*;
 #(
-  parameter  int unsigned NumTags    = 256,
-  parameter  int unsigned ElemWidth  = ElemBits,
-  localparam int unsigned TagIdxBits = $clog2(NumTags)
+    parameter  int unsigned NumTags    = 256,
+    parameter  int unsigned ElemWidth  = ElemBits,
+    localparam int unsigned TagIdxBits = $clog2(NumTags)
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input logic job_start_i,
+    input logic job_start_i,
 
-  // Results from ksv_coef
-  // verilator lint_off UNUSEDSIGNAL
-  // Value bits above ElemWidth are zero in a reduced build.
-  input ksv_fill_result_t fill_result_i,
-  // verilator lint_on UNUSEDSIGNAL
-  input logic             fill_result_valid_i,
+    // Results from ksv_coef
+    // verilator lint_off UNUSEDSIGNAL
+    // Value bits above ElemWidth are zero in a reduced build.
+    input ksv_fill_result_t fill_result_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic             fill_result_valid_i,
 
-  // Return of a pending tag whose witness read succeeded
-  input  logic                       ret_i,
-  input  logic      [TagIdxBits-1:0] ret_tag_i,
-  input  fill_idx_t                  ret_fill_i,
-  input  logic                       ret_gen_i,
-  output logic                       ret_ready_o,
+    // Return of a pending tag whose witness read succeeded
+    input  logic                       ret_i,
+    input  logic      [TagIdxBits-1:0] ret_tag_i,
+    input  fill_idx_t                  ret_fill_i,
+    input  logic                       ret_gen_i,
+    output logic                       ret_ready_o,
 
-  // Fill of every tag
-  input fill_idx_t [NumTags-1:0] tag_fill_i,
-  input logic      [NumTags-1:0] tag_gen_i,
+    // Fill of every tag
+    input fill_idx_t [NumTags-1:0] tag_fill_i,
+    input logic      [NumTags-1:0] tag_gen_i,
 
-  // Woken tags, to the ksv_mont dispatcher
-  output logic                  woken_valid_o,
-  output logic [TagIdxBits-1:0] woken_tag_o,
-  input  logic                  woken_pop_i,
+    // Woken tags, to the ksv_mont dispatcher
+    output logic                  woken_valid_o,
+    output logic [TagIdxBits-1:0] woken_tag_o,
+    input  logic                  woken_pop_i,
 
-  // Buffer contents
-  output logic [NumCoefFills-1:0]                buf_valid_o,
-  output logic [NumCoefFills-1:0]                buf_gen_o,
-  output logic [NumCoefFills-1:0]                buf_failed_o,
-  output logic [NumCoefFills-1:0][ElemWidth-1:0] buf_value_o,
+    // Buffer contents
+    output logic [NumCoefFills-1:0]                buf_valid_o,
+    output logic [NumCoefFills-1:0]                buf_gen_o,
+    output logic [NumCoefFills-1:0]                buf_failed_o,
+    output logic [NumCoefFills-1:0][ElemWidth-1:0] buf_value_o,
 
-  output logic idle_o
+    output logic idle_o
 );
 
   // ARRIVAL REGISTER

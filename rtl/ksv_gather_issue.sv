@@ -2,25 +2,25 @@
 module ksv_gather_issue
   import ksv_pkg::*;
 #(
-  parameter  int unsigned NumTags    = 256,
-  parameter  int unsigned Depth      = 4,
-  localparam int unsigned TagIdxBits = $clog2(NumTags)
+    parameter  int unsigned NumTags    = 256,
+    parameter  int unsigned Depth      = 4,
+    localparam int unsigned TagIdxBits = $clog2(NumTags)
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                   issue_i,
-  output logic                   issue_ready_o,
-  input  logic  [TagIdxBits-1:0] issue_tag_i,
-  input  addr_t                  issue_addr_i,
-  input  logic  [           2:0] issue_size_i,
+    input  logic                   issue_i,
+    output logic                   issue_ready_o,
+    input  logic  [TagIdxBits-1:0] issue_tag_i,
+    input  addr_t                  issue_addr_i,
+    input  logic  [           2:0] issue_size_i,
 
-  output axi_ar_t ar_o,
-  output logic    ar_valid_o,
-  input  logic    ar_ready_i,
+    output axi_ar_t ar_o,
+    output logic    ar_valid_o,
+    input  logic    ar_ready_i,
 
-  output logic perf_wit_read_o,
-  output logic idle_o
+    output logic perf_wit_read_o,
+    output logic idle_o
 );
 
   axi_ar_t request;
@@ -37,22 +37,22 @@ module ksv_gather_issue
       };
 
   ksv_fifo #(
-    .T    (axi_ar_t),
-    .Depth(Depth)
+      .T    (axi_ar_t),
+      .Depth(Depth)
   ) u_ar_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (1'b0),
-    .in_i       (request),
-    .in_valid_i (issue_i),
-    .in_ready_o (issue_ready_o),
-    .out_o      (ar_o),
-    .out_valid_o(out_valid),
-    .out_ready_i(ar_ready_i),
-    // verilator lint_off PINCONNECTEMPTY
-    // The fill level is not needed, the queue is sized never to overflow.
-    .count_o    ()
-    // verilator lint_on PINCONNECTEMPTY
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_i       (request),
+      .in_valid_i (issue_i),
+      .in_ready_o (issue_ready_o),
+      .out_o      (ar_o),
+      .out_valid_o(out_valid),
+      .out_ready_i(ar_ready_i),
+      // verilator lint_off PINCONNECTEMPTY
+      // The fill level is not needed, the queue is sized never to overflow.
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   assign ar_valid_o = out_valid;

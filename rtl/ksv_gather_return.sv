@@ -2,64 +2,64 @@
 module ksv_gather_return
   import ksv_pkg::*;
 #(
-  parameter  bit          Cache      = 1'b1,
-  parameter  int unsigned NumTags    = 256,
-  parameter  int unsigned LineBits   = 10,
-  parameter  int unsigned ElemWidth  = ElemBits,
-  parameter  int unsigned SlotWidth  = ElemBits,                       // element bits in the beat
-  parameter  int unsigned BeatBits   = AxiDataBits,
-  localparam int unsigned TagIdxBits = $clog2(NumTags),
-  localparam int unsigned SlotBits   = $clog2(BeatBits / SlotWidth),
-  localparam int unsigned LineWidth  = 2 * ElemWidth,
-  localparam int unsigned WitBits    = Cache ? LineWidth : ElemWidth,
-  localparam int unsigned LowBits    = LineBits / 2,
-  localparam int unsigned HighBits   = LineBits - LowBits
+    parameter  bit          Cache      = 1'b1,
+    parameter  int unsigned NumTags    = 256,
+    parameter  int unsigned LineBits   = 10,
+    parameter  int unsigned ElemWidth  = ElemBits,
+    parameter  int unsigned SlotWidth  = ElemBits,                       // element bits in the beat
+    parameter  int unsigned BeatBits   = AxiDataBits,
+    localparam int unsigned TagIdxBits = $clog2(NumTags),
+    localparam int unsigned SlotBits   = $clog2(BeatBits / SlotWidth),
+    localparam int unsigned LineWidth  = 2 * ElemWidth,
+    localparam int unsigned WitBits    = Cache ? LineWidth : ElemWidth,
+    localparam int unsigned LowBits    = LineBits / 2,
+    localparam int unsigned HighBits   = LineBits - LowBits
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input logic [AxiIdBits-1:0] r_id_i,
-  input logic [ BeatBits-1:0] r_data_i,
-  input logic [          1:0] r_resp_i,
-  input logic                 r_last_i,
-  input logic                 r_valid_i,
+    input logic [AxiIdBits-1:0] r_id_i,
+    input logic [ BeatBits-1:0] r_data_i,
+    input logic [          1:0] r_resp_i,
+    input logic                 r_last_i,
+    input logic                 r_valid_i,
 
-  // State of the beat's tag, read as the beat arrives
-  output logic                       beat_valid_o,
-  output logic      [TagIdxBits-1:0] beat_tag_o,
-  input  logic                       beat_table_i,
-  input  logic      [  SlotBits-1:0] beat_slot_i,
-  input  logic                       beat_primary_i,
-  input  logic      [  LineBits-1:0] beat_line_i,
-  input  logic                       beat_pending_i,
-  input  fill_idx_t                  beat_fill_i,
-  input  logic                       beat_gen_i,
+    // State of the beat's tag, read as the beat arrives
+    output logic                       beat_valid_o,
+    output logic      [TagIdxBits-1:0] beat_tag_o,
+    input  logic                       beat_table_i,
+    input  logic      [  SlotBits-1:0] beat_slot_i,
+    input  logic                       beat_primary_i,
+    input  logic      [  LineBits-1:0] beat_line_i,
+    input  logic                       beat_pending_i,
+    input  fill_idx_t                  beat_fill_i,
+    input  logic                       beat_gen_i,
 
-  // Tag state
-  output logic                       ret_o,
-  output logic      [TagIdxBits-1:0] ret_tag_o,
-  output logic                       ret_failed_o,
-  output logic                       ret_decerr_o,
-  output logic                       ret_pending_o,
-  output fill_idx_t                  ret_fill_o,
-  output logic                       ret_gen_o,
+    // Tag state
+    output logic                       ret_o,
+    output logic      [TagIdxBits-1:0] ret_tag_o,
+    output logic                       ret_failed_o,
+    output logic                       ret_decerr_o,
+    output logic                       ret_pending_o,
+    output fill_idx_t                  ret_fill_o,
+    output logic                       ret_gen_o,
 
-  // Witness RAM copies
-  output logic [WitBits-1:0] wit_data_o,
+    // Witness RAM copies
+    output logic [WitBits-1:0] wit_data_o,
 
-  // Ready queues, index 0 to ksv_small and 1 to ksv_mont
-  output logic [1:0] ready_push_o,
+    // Ready queues, index 0 to ksv_small and 1 to ksv_mont
+    output logic [1:0] ready_push_o,
 
-  // Cache line update
-  output logic                     line_ret_o,
-  output logic                     line_ret_ok_o,
-  output logic [     LineBits-1:0] line_ret_line_o,
-  output logic [(1<<HighBits)-1:0] line_ret_ok_high_o,    // upper line bits, one-hot, OKAY
-  output logic [(1<<HighBits)-1:0] line_ret_fail_high_o,  // upper line bits, one-hot, error
-  output logic [ (1<<LowBits)-1:0] line_ret_low_o,        // lower line bits, one-hot
-  output logic [    LineWidth-1:0] line_ret_data_o,
+    // Cache line update
+    output logic                     line_ret_o,
+    output logic                     line_ret_ok_o,
+    output logic [     LineBits-1:0] line_ret_line_o,
+    output logic [(1<<HighBits)-1:0] line_ret_ok_high_o,    // upper line bits, one-hot, OKAY
+    output logic [(1<<HighBits)-1:0] line_ret_fail_high_o,  // upper line bits, one-hot, error
+    output logic [ (1<<LowBits)-1:0] line_ret_low_o,        // lower line bits, one-hot
+    output logic [    LineWidth-1:0] line_ret_data_o,
 
-  output logic idle_o
+    output logic idle_o
 );
 
   logic                      valid_q;

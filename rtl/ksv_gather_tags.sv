@@ -2,65 +2,65 @@
 module ksv_gather_tags
   import ksv_pkg::*;
 #(
-  parameter int unsigned NumTags    = 256,
-  parameter int unsigned LineBits   = 10,
-  parameter int unsigned SlotBits   = 1,
-  localparam int unsigned TagIdxBits = $clog2(NumTags),
-  localparam int unsigned RefBits    = TagIdxBits + 1
+    parameter int unsigned NumTags    = 256,
+    parameter int unsigned LineBits   = 10,
+    parameter int unsigned SlotBits   = 1,
+    localparam int unsigned TagIdxBits = $clog2(NumTags),
+    localparam int unsigned RefBits    = TagIdxBits + 1
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Allocation
-  output logic                       cand_valid_o,
-  output logic      [TagIdxBits-1:0] cand_tag_o,
-  input  logic                       alloc_i,
-  input  logic                       alloc_table_i,
-  input  logic      [  SlotBits-1:0] alloc_slot_i,
-  input  logic                       alloc_primary_i,
-  input  logic      [  LineBits-1:0] alloc_line_i,
-  input  logic                       alloc_pending_i,
-  input  fill_idx_t                  alloc_fill_i,
-  input  logic                       alloc_gen_i,
+    // Allocation
+    output logic                       cand_valid_o,
+    output logic      [TagIdxBits-1:0] cand_tag_o,
+    input  logic                       alloc_i,
+    input  logic                       alloc_table_i,
+    input  logic      [  SlotBits-1:0] alloc_slot_i,
+    input  logic                       alloc_primary_i,
+    input  logic      [  LineBits-1:0] alloc_line_i,
+    input  logic                       alloc_pending_i,
+    input  fill_idx_t                  alloc_fill_i,
+    input  logic                       alloc_gen_i,
 
-  // Link counted by the lookup
-  input logic                  count_i,
-  input logic [TagIdxBits-1:0] count_tag_i,
+    // Link counted by the lookup
+    input logic                  count_i,
+    input logic [TagIdxBits-1:0] count_tag_i,
 
-  // State of the tag of an arriving beat
-  input  logic                       beat_valid_i,
-  input  logic      [TagIdxBits-1:0] beat_tag_i,
-  output logic                       beat_table_o,
-  output logic      [  SlotBits-1:0] beat_slot_o,
-  output logic                       beat_primary_o,
-  output logic      [  LineBits-1:0] beat_line_o,
-  output logic                       beat_pending_o,
-  output fill_idx_t                  beat_fill_o,
-  output logic                       beat_gen_o,
+    // State of the tag of an arriving beat
+    input  logic                       beat_valid_i,
+    input  logic      [TagIdxBits-1:0] beat_tag_i,
+    output logic                       beat_table_o,
+    output logic      [  SlotBits-1:0] beat_slot_o,
+    output logic                       beat_primary_o,
+    output logic      [  LineBits-1:0] beat_line_o,
+    output logic                       beat_pending_o,
+    output fill_idx_t                  beat_fill_o,
+    output logic                       beat_gen_o,
 
-  // Return
-  input logic                  ret_i,
-  input logic [TagIdxBits-1:0] ret_tag_i,
-  input logic                  ret_failed_i,
-  input logic                  ret_decerr_i,
+    // Return
+    input logic                  ret_i,
+    input logic [TagIdxBits-1:0] ret_tag_i,
+    input logic                  ret_failed_i,
+    input logic                  ret_decerr_i,
 
-  // Dispatched or discarded, one port per dispatcher
-  input logic [1:0]                 done_i,
-  input logic [1:0][TagIdxBits-1:0] done_tag_i,
-  input logic [1:0]                 done_waiter_i,
-  input logic [1:0][TagIdxBits-1:0] done_primary_i,
+    // Dispatched or discarded, one port per dispatcher
+    input logic [1:0]                 done_i,
+    input logic [1:0][TagIdxBits-1:0] done_tag_i,
+    input logic [1:0]                 done_waiter_i,
+    input logic [1:0][TagIdxBits-1:0] done_primary_i,
 
-  // Data state of every tag
-  output logic [NumTags-1:0] data_valid_o,
-  output logic [NumTags-1:0] failed_o,
-  output logic [NumTags-1:0] decerr_o,
+    // Data state of every tag
+    output logic [NumTags-1:0] data_valid_o,
+    output logic [NumTags-1:0] failed_o,
+    output logic [NumTags-1:0] decerr_o,
 
-  // Fill of every tag whose coefficient is pending
-  output logic      [NumTags-1:0] pending_o,
-  output fill_idx_t [NumTags-1:0] fill_o,
-  output logic      [NumTags-1:0] gen_o,
+    // Fill of every tag whose coefficient is pending
+    output logic      [NumTags-1:0] pending_o,
+    output fill_idx_t [NumTags-1:0] fill_o,
+    output logic      [NumTags-1:0] gen_o,
 
-  output logic none_used_o
+    output logic none_used_o
 );
 
   // STATE

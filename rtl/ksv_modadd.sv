@@ -1,20 +1,20 @@
 // Two-stage modular adder for operands below the modulus.
 module ksv_modadd #(
-  parameter int unsigned Width  = 256,
-  parameter type         meta_t = logic
+    parameter int unsigned Width  = 256,
+    parameter type         meta_t = logic
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input logic              in_valid_i,
-  input logic  [Width-1:0] a_i,
-  input logic  [Width-1:0] b_i,
-  input logic  [Width-1:0] modulus_i,
-  input meta_t             meta_i,
+    input logic              in_valid_i,
+    input logic  [Width-1:0] a_i,
+    input logic  [Width-1:0] b_i,
+    input logic  [Width-1:0] modulus_i,
+    input meta_t             meta_i,
 
-  output logic              out_valid_o,
-  output logic  [Width-1:0] sum_o,
-  output meta_t             meta_o
+    output logic              out_valid_o,
+    output logic  [Width-1:0] sum_o,
+    output meta_t             meta_o
 );
 
   // Two bits above Width hold the carry of a + b and the sign of a + b - p.
@@ -167,7 +167,7 @@ module ksv_modadd #(
 
   property p_no_spurious_output;
     @(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(
-      in_valid_i, 2
+        in_valid_i, 2
     );
   endproperty
   assert property (p_no_spurious_output);

@@ -1,23 +1,23 @@
 // Pipelined Montgomery multiplier computing (a * b + addend) * 2^-ElemWidth mod p.
 module ksv_mont #(
-  parameter int unsigned ElemWidth = 256,
-  parameter type         meta_t    = logic
+    parameter int unsigned ElemWidth = 256,
+    parameter type         meta_t    = logic
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input logic                  in_valid_i,
-  input logic  [ElemWidth-1:0] a_i,
-  input logic  [ElemWidth-1:0] b_i,
-  input logic  [ElemWidth-1:0] addend_i,
-  input meta_t                 meta_i,
+    input logic                  in_valid_i,
+    input logic  [ElemWidth-1:0] a_i,
+    input logic  [ElemWidth-1:0] b_i,
+    input logic  [ElemWidth-1:0] addend_i,
+    input meta_t                 meta_i,
 
-  input logic [        ElemWidth-1:0] modulus_i,
-  input logic [ksv_pkg::NinvBits-1:0] ninv_i,
+    input logic [        ElemWidth-1:0] modulus_i,
+    input logic [ksv_pkg::NinvBits-1:0] ninv_i,
 
-  output logic                  out_valid_o,
-  output logic  [ElemWidth-1:0] result_o,
-  output meta_t                 meta_o
+    output logic                  out_valid_o,
+    output logic  [ElemWidth-1:0] result_o,
+    output meta_t                 meta_o
 );
 
   localparam int unsigned DigitWidth = 16;
@@ -126,23 +126,23 @@ module ksv_mont #(
     logic                 low_carry_out;
 
     ksv_mont_iter #(
-      .ElemWidth(ElemWidth)
+        .ElemWidth(ElemWidth)
     ) u_iter (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (load),
-      .sum_i      (sum_in),
-      .carry_i    (carry_in),
-      .low_carry_i(low_carry_in),
-      .a_i        (a_q),
-      .a_ninv_i   (a_ninv_q),
-      .b_digit_i  (b_q[DigitWidth-1:0]),
-      .modulus_i  (modulus_q),
-      .ninv_i     (ninv_q),
-      .out_valid_o(done),
-      .sum_o      (sum_out),
-      .carry_o    (carry_out),
-      .low_carry_o(low_carry_out)
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (load),
+        .sum_i      (sum_in),
+        .carry_i    (carry_in),
+        .low_carry_i(low_carry_in),
+        .a_i        (a_q),
+        .a_ninv_i   (a_ninv_q),
+        .b_digit_i  (b_q[DigitWidth-1:0]),
+        .modulus_i  (modulus_q),
+        .ninv_i     (ninv_q),
+        .out_valid_o(done),
+        .sum_o      (sum_out),
+        .carry_o    (carry_out),
+        .low_carry_o(low_carry_out)
     );
   end
 
@@ -333,9 +333,9 @@ module ksv_mont #(
 
   property p_job_constants_stable;
     @(posedge clk_i) disable iff (!rst_ni) |issued_q |-> $stable(
-      modulus_i
+        modulus_i
     ) && $stable(
-      ninv_i
+        ninv_i
     );
   endproperty
   assert property (p_job_constants_stable);

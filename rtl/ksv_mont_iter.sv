@@ -1,30 +1,30 @@
 // One radix-2^16 Montgomery digit iteration that holds each operand pair for two cycles.
 module ksv_mont_iter #(
-  parameter  int unsigned ElemWidth  = 256,
-  localparam int unsigned DigitWidth = 16,
-  localparam int unsigned NumDigits  = ElemWidth / DigitWidth,
-  localparam int unsigned AccWidth   = ElemWidth + DigitWidth
+    parameter  int unsigned ElemWidth  = 256,
+    localparam int unsigned DigitWidth = 16,
+    localparam int unsigned NumDigits  = ElemWidth / DigitWidth,
+    localparam int unsigned AccWidth   = ElemWidth + DigitWidth
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Running sum T = sum + carry + low_carry from the previous iteration
-  input logic                 in_valid_i,
-  input logic [ElemWidth-1:0] sum_i,
-  input logic [ElemWidth-1:0] carry_i,
-  input logic                 low_carry_i,
+    // Running sum T = sum + carry + low_carry from the previous iteration
+    input logic                 in_valid_i,
+    input logic [ElemWidth-1:0] sum_i,
+    input logic [ElemWidth-1:0] carry_i,
+    input logic                 low_carry_i,
 
-  // Operands, held by the parent for both cycles of the pair
-  input logic [ ElemWidth-1:0] a_i,
-  input logic [DigitWidth-1:0] a_ninv_i,   // a[15:0] * n' mod 2^16
-  input logic [DigitWidth-1:0] b_digit_i,
-  input logic [ ElemWidth-1:0] modulus_i,
-  input logic [DigitWidth-1:0] ninv_i,
+    // Operands, held by the parent for both cycles of the pair
+    input logic [ ElemWidth-1:0] a_i,
+    input logic [DigitWidth-1:0] a_ninv_i,   // a[15:0] * n' mod 2^16
+    input logic [DigitWidth-1:0] b_digit_i,
+    input logic [ ElemWidth-1:0] modulus_i,
+    input logic [DigitWidth-1:0] ninv_i,
 
-  output logic                 out_valid_o,
-  output logic [ElemWidth-1:0] sum_o,
-  output logic [ElemWidth-1:0] carry_o,
-  output logic                 low_carry_o
+    output logic                 out_valid_o,
+    output logic [ElemWidth-1:0] sum_o,
+    output logic [ElemWidth-1:0] carry_o,
+    output logic                 low_carry_o
 );
 
   // PHASE CONTROL

@@ -2,32 +2,32 @@
 module ksv_out
   import ksv_pkg::*;
 #(
-  parameter ksv_cfg_t Cfg        = KsvFullCfg,
-  parameter type      axis_req_t = ksv_pkg::axis_req_t,
-  parameter type      axis_rsp_t = ksv_pkg::axis_rsp_t
+    parameter ksv_cfg_t Cfg        = KsvFullCfg,
+    parameter type      axis_req_t = ksv_pkg::axis_req_t,
+    parameter type      axis_rsp_t = ksv_pkg::axis_rsp_t
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  /* verilator lint_off UNUSEDSIGNAL */  // row count and checker fields only
-  input ksv_job_t job_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic     job_start_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // row count and checker fields only
+    input ksv_job_t job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     job_start_i,
 
-  input  ksv_row_out_t row_i,
-  input  logic         row_push_i,
-  output logic         row_room_o,
+    input  ksv_row_out_t row_i,
+    input  logic         row_push_i,
+    output logic         row_room_o,
 
-  output axis_req_t axis_a_req_o,
-  input  axis_rsp_t axis_a_rsp_i,
-  output axis_req_t axis_b_req_o,
-  input  axis_rsp_t axis_b_rsp_i,
-  output axis_req_t axis_c_req_o,
-  input  axis_rsp_t axis_c_rsp_i,
+    output axis_req_t axis_a_req_o,
+    input  axis_rsp_t axis_a_rsp_i,
+    output axis_req_t axis_b_req_o,
+    input  axis_rsp_t axis_b_rsp_i,
+    output axis_req_t axis_c_req_o,
+    input  axis_rsp_t axis_c_rsp_i,
 
-  output ksv_check_t check_o,
-  output logic       idle_o,
-  output logic       perf_out_stall_o
+    output ksv_check_t check_o,
+    output logic       idle_o,
+    output logic       perf_out_stall_o
 );
 
   // ADMISSION
@@ -52,83 +52,83 @@ module ksv_out
     end
   end
 
-  assign check_on    = Cfg.SatChecker && job_i.desc.check_en;
+  assign check_on   = Cfg.SatChecker && job_i.desc.check_en;
   assign row_room_o = (&room) && (!check_on || check_room);
   assign accept     = row_push_i && row_room_o;
-  assign last        = (row_i.row == last_row_q);
+  assign last       = (row_i.row == last_row_q);
 
   // STREAMS
   ksv_out_stream #(
-    .Depth     (Cfg.OutDepth),
-    .ElemWidth (Cfg.ElemWidth),
-    .axis_req_t(axis_req_t),
-    .axis_rsp_t(axis_rsp_t)
+      .Depth     (Cfg.OutDepth),
+      .ElemWidth (Cfg.ElemWidth),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
   ) u_stream_a (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .push_i    (accept),
-    .data_i    (row_i.az[Cfg.ElemWidth-1:0]),
-    .user_i    (row_i.row),
-    .last_i    (last),
-    .room_o    (room[MatA]),
-    .empty_o   (empty[MatA]),
-    .axis_req_o(axis_a_req_o),
-    .axis_rsp_i(axis_a_rsp_i),
-    .stall_o   (stall[MatA])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .push_i    (accept),
+      .data_i    (row_i.az[Cfg.ElemWidth-1:0]),
+      .user_i    (row_i.row),
+      .last_i    (last),
+      .room_o    (room[MatA]),
+      .empty_o   (empty[MatA]),
+      .axis_req_o(axis_a_req_o),
+      .axis_rsp_i(axis_a_rsp_i),
+      .stall_o   (stall[MatA])
   );
 
   ksv_out_stream #(
-    .Depth     (Cfg.OutDepth),
-    .ElemWidth (Cfg.ElemWidth),
-    .axis_req_t(axis_req_t),
-    .axis_rsp_t(axis_rsp_t)
+      .Depth     (Cfg.OutDepth),
+      .ElemWidth (Cfg.ElemWidth),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
   ) u_stream_b (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .push_i    (accept),
-    .data_i    (row_i.bz[Cfg.ElemWidth-1:0]),
-    .user_i    (row_i.row),
-    .last_i    (last),
-    .room_o    (room[MatB]),
-    .empty_o   (empty[MatB]),
-    .axis_req_o(axis_b_req_o),
-    .axis_rsp_i(axis_b_rsp_i),
-    .stall_o   (stall[MatB])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .push_i    (accept),
+      .data_i    (row_i.bz[Cfg.ElemWidth-1:0]),
+      .user_i    (row_i.row),
+      .last_i    (last),
+      .room_o    (room[MatB]),
+      .empty_o   (empty[MatB]),
+      .axis_req_o(axis_b_req_o),
+      .axis_rsp_i(axis_b_rsp_i),
+      .stall_o   (stall[MatB])
   );
 
   ksv_out_stream #(
-    .Depth     (Cfg.OutDepth),
-    .ElemWidth (Cfg.ElemWidth),
-    .axis_req_t(axis_req_t),
-    .axis_rsp_t(axis_rsp_t)
+      .Depth     (Cfg.OutDepth),
+      .ElemWidth (Cfg.ElemWidth),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
   ) u_stream_c (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .push_i    (accept),
-    .data_i    (row_i.cz[Cfg.ElemWidth-1:0]),
-    .user_i    (row_i.row),
-    .last_i    (last),
-    .room_o    (room[MatC]),
-    .empty_o   (empty[MatC]),
-    .axis_req_o(axis_c_req_o),
-    .axis_rsp_i(axis_c_rsp_i),
-    .stall_o   (stall[MatC])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .push_i    (accept),
+      .data_i    (row_i.cz[Cfg.ElemWidth-1:0]),
+      .user_i    (row_i.row),
+      .last_i    (last),
+      .room_o    (room[MatC]),
+      .empty_o   (empty[MatC]),
+      .axis_req_o(axis_c_req_o),
+      .axis_rsp_i(axis_c_rsp_i),
+      .stall_o   (stall[MatC])
   );
 
   // CHECKER
   if (Cfg.SatChecker) begin : gen_check
     ksv_out_check #(
-      .Cfg(Cfg)
+        .Cfg(Cfg)
     ) u_check (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .job_i      (job_i),
-      .job_start_i(job_start_i),
-      .push_i     (accept && check_on),
-      .row_i      (row_i),
-      .room_o     (check_room),
-      .check_o    (check_o),
-      .idle_o     (check_idle)
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .job_i      (job_i),
+        .job_start_i(job_start_i),
+        .push_i     (accept && check_on),
+        .row_i      (row_i),
+        .room_o     (check_room),
+        .check_o    (check_o),
+        .idle_o     (check_idle)
     );
   end else begin : gen_no_check
     assign check_room = 1'b1;

@@ -2,22 +2,22 @@
 module ksv_out_check
   import ksv_pkg::*;
 #(
-  parameter ksv_cfg_t Cfg = KsvFullCfg
+    parameter ksv_cfg_t Cfg = KsvFullCfg
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  /* verilator lint_off UNUSEDSIGNAL */  // only the domain and the modulus context are used
-  input ksv_job_t job_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic     job_start_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the domain and the modulus context are used
+    input ksv_job_t job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     job_start_i,
 
-  input  logic         push_i,
-  input  ksv_row_out_t row_i,
-  output logic         room_o,
+    input  logic         push_i,
+    input  ksv_row_out_t row_i,
+    output logic         room_o,
 
-  output ksv_check_t check_o,
-  output logic       idle_o
+    output ksv_check_t check_o,
+    output logic       idle_o
 );
 
   localparam int unsigned Width = Cfg.ElemWidth;
@@ -101,17 +101,17 @@ module ksv_out_check
   assign in_entry.cz = row_i.cz[Width-1:0];
 
   ksv_ram_1r1w #(
-    .Depth(InDepth),
-    .Width($bits(in_row_t))
+      .Depth(InDepth),
+      .Width($bits(in_row_t))
   ) u_in_ram (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .wr_en_i  (push_i),
-    .wr_addr_i(in_wr_ptr_q),
-    .wr_data_i(in_entry),
-    .rd_en_i  (issue),
-    .rd_addr_i(in_rd_ptr_q),
-    .rd_data_o(in_row)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (push_i),
+      .wr_addr_i(in_wr_ptr_q),
+      .wr_data_i(in_entry),
+      .rd_en_i  (issue),
+      .rd_addr_i(in_rd_ptr_q),
+      .rd_data_o(in_row)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -198,21 +198,21 @@ module ksv_out_check
   assign mont_addend = (mont_domain || cz_zero_q) ? '0 : addend;
 
   ksv_mont #(
-    .ElemWidth(Width),
-    .meta_t   (ret_ptr_t)
+      .ElemWidth(Width),
+      .meta_t   (ret_ptr_t)
   ) u_mont (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (stage2_q),
-    .a_i        (in_row.az),
-    .b_i        (in_row.bz),
-    .addend_i   (mont_addend),
-    .meta_i     (ret_wr_ptr_q),
-    .modulus_i  (modulus),
-    .ninv_i     (job_i.ctx.mont_ninv),
-    .out_valid_o(mont_valid),
-    .result_o   (mont_result),
-    .meta_o     (mont_meta)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (stage2_q),
+      .a_i        (in_row.az),
+      .b_i        (in_row.bz),
+      .addend_i   (mont_addend),
+      .meta_i     (ret_wr_ptr_q),
+      .modulus_i  (modulus),
+      .ninv_i     (job_i.ctx.mont_ninv),
+      .out_valid_o(mont_valid),
+      .result_o   (mont_result),
+      .meta_o     (mont_meta)
   );
 
   // RETIRE RAM
@@ -220,17 +220,17 @@ module ksv_out_check
   assign ret_entry.expect_value = mont_domain ? cz : '0;
 
   ksv_ram_1r1w #(
-    .Depth(RetireDepth),
-    .Width($bits(retire_t))
+      .Depth(RetireDepth),
+      .Width($bits(retire_t))
   ) u_ret_ram (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .wr_en_i  (stage2_q),
-    .wr_addr_i(ret_wr_ptr_q),
-    .wr_data_i(ret_entry),
-    .rd_en_i  (mont_valid),
-    .rd_addr_i(ret_rd_ptr_q),
-    .rd_data_o(ret_head)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (stage2_q),
+      .wr_addr_i(ret_wr_ptr_q),
+      .wr_data_i(ret_entry),
+      .rd_en_i  (mont_valid),
+      .rd_addr_i(ret_rd_ptr_q),
+      .rd_data_o(ret_head)
   );
 
   // COMPARE

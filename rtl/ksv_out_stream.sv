@@ -2,24 +2,24 @@
 module ksv_out_stream
   import ksv_pkg::*;
 #(
-  parameter int unsigned Depth      = 32,
-  parameter int unsigned ElemWidth  = ElemBits,
-  parameter type         axis_req_t = ksv_pkg::axis_req_t,
-  parameter type         axis_rsp_t = ksv_pkg::axis_rsp_t
+    parameter int unsigned Depth      = 32,
+    parameter int unsigned ElemWidth  = ElemBits,
+    parameter type         axis_req_t = ksv_pkg::axis_req_t,
+    parameter type         axis_rsp_t = ksv_pkg::axis_rsp_t
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                 push_i,
-  input  logic [ElemWidth-1:0] data_i,
-  input  row_t                 user_i,
-  input  logic                 last_i,
-  output logic                 room_o,
-  output logic                 empty_o,
+    input  logic                 push_i,
+    input  logic [ElemWidth-1:0] data_i,
+    input  row_t                 user_i,
+    input  logic                 last_i,
+    output logic                 room_o,
+    output logic                 empty_o,
 
-  output axis_req_t axis_req_o,
-  input  axis_rsp_t axis_rsp_i,
-  output logic      stall_o
+    output axis_req_t axis_req_o,
+    input  axis_rsp_t axis_rsp_i,
+    output logic      stall_o
 );
 
   localparam int unsigned PtrBits = (Depth > 1) ? $clog2(Depth) : 1;
@@ -64,17 +64,17 @@ module ksv_out_stream
   assign wr_beat.last = last_i;
 
   ksv_ram_1r1w #(
-    .Depth(Depth),
-    .Width($bits(beat_t))
+      .Depth(Depth),
+      .Width($bits(beat_t))
   ) u_ram (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .wr_en_i  (push_i),
-    .wr_addr_i(wr_ptr_q),
-    .wr_data_i(wr_beat),
-    .rd_en_i  (issue),
-    .rd_addr_i(rd_ptr_q),
-    .rd_data_o(rd_beat)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (push_i),
+      .wr_addr_i(wr_ptr_q),
+      .wr_data_i(wr_beat),
+      .rd_en_i  (issue),
+      .rd_addr_i(rd_ptr_q),
+      .rd_data_o(rd_beat)
   );
 
   // READ ISSUE
@@ -107,16 +107,16 @@ module ksv_out_stream
 
   // OUTPUT SLICE
   ksv_reg_slice #(
-    .T(beat_t)
+      .T(beat_t)
   ) u_slice (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_i       (rd_beat),
-    .in_valid_i (rd_pending_q),
-    .in_ready_o (slice_ready),
-    .out_o      (out_beat),
-    .out_valid_o(out_valid),
-    .out_ready_i(axis_rsp_i.tready)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_i       (rd_beat),
+      .in_valid_i (rd_pending_q),
+      .in_ready_o (slice_ready),
+      .out_o      (out_beat),
+      .out_valid_o(out_valid),
+      .out_ready_i(axis_rsp_i.tready)
   );
 
   // The slice data has no reset, so tlast is gated by tvalid to be known from reset on

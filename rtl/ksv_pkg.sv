@@ -22,79 +22,79 @@ package ksv_pkg;
   } ksv_cfg_t;
 
   localparam ksv_cfg_t KsvFullCfg = '{
-    NumTags:           256,
-    NumOpenRows:       256,
-    Lanes:             4,
-    StructBursts:      16,
-    CoefLines:         1024,
-    WitnessCacheLines: 2048,
-    OutDepth:          32,
-    JobDepth:          8,
-    NumContexts:       4,
-    ElemWidth:         256,
-    WitnessCache:      1'b1,
-    SatChecker:        1'b1
+      NumTags: 256,
+      NumOpenRows: 256,
+      Lanes: 4,
+      StructBursts: 16,
+      CoefLines: 1024,
+      WitnessCacheLines: 2048,
+      OutDepth: 32,
+      JobDepth: 8,
+      NumContexts: 4,
+      ElemWidth: 256,
+      WitnessCache: 1'b1,
+      SatChecker: 1'b1
   };
 
   localparam ksv_cfg_t KsvLiteCfg = '{
-    NumTags:           256,
-    NumOpenRows:       256,
-    Lanes:             4,
-    StructBursts:      16,
-    CoefLines:         1024,
-    WitnessCacheLines: 2048,
-    OutDepth:          32,
-    JobDepth:          8,
-    NumContexts:       4,
-    ElemWidth:         256,
-    WitnessCache:      1'b0,
-    SatChecker:        1'b0
+      NumTags: 256,
+      NumOpenRows: 256,
+      Lanes: 4,
+      StructBursts: 16,
+      CoefLines: 1024,
+      WitnessCacheLines: 2048,
+      OutDepth: 32,
+      JobDepth: 8,
+      NumContexts: 4,
+      ElemWidth: 256,
+      WitnessCache: 1'b0,
+      SatChecker: 1'b0
   };
 
   // FIXED WIDTHS
-  localparam int unsigned ElemBits      = 256;
-  localparam int unsigned RowBits       = 32;
-  localparam int unsigned ColBits       = 32;
-  localparam int unsigned AddrBits      = 64;
-  localparam int unsigned WitLenBits    = 33;
-  localparam int unsigned TableIdxBits  = 20;
-  localparam int unsigned TableLenBits  = 21;
-  localparam int unsigned SmallBits     = 31;
-  localparam int unsigned NinvBits      = 64;
-  localparam int unsigned MuBits        = 33;
-  localparam int unsigned NBitsBits     = 9;
-  localparam int unsigned CtxIdxBits    = 2;
-  localparam int unsigned JobIdBits     = 16;
-  localparam int unsigned TagBits       = 8;
-  localparam int unsigned NumMatrices   = 3;
+  localparam int unsigned ElemBits = 256;
+  localparam int unsigned RowBits = 32;
+  localparam int unsigned ColBits = 32;
+  localparam int unsigned AddrBits = 64;
+  localparam int unsigned WitLenBits = 33;
+  localparam int unsigned TableIdxBits = 20;
+  localparam int unsigned TableLenBits = 21;
+  localparam int unsigned SmallBits = 31;
+  localparam int unsigned NinvBits = 64;
+  localparam int unsigned MuBits = 33;
+  localparam int unsigned NBitsBits = 9;
+  localparam int unsigned CtxIdxBits = 2;
+  localparam int unsigned JobIdBits = 16;
+  localparam int unsigned TagBits = 8;
+  localparam int unsigned NumMatrices = 3;
 
-  localparam int unsigned AxiIdBits     = 8;
-  localparam int unsigned AxiDataBits   = 512;
-  localparam int unsigned AxiStrbBits   = AxiDataBits / 8;
-  localparam int unsigned ApbAddrBits   = 12;
-  localparam int unsigned ApbDataBits   = 32;
-  localparam int unsigned AxisDataBits  = 256;
-  localparam int unsigned AxisUserBits  = 32;
+  localparam int unsigned AxiIdBits = 8;
+  localparam int unsigned AxiDataBits = 512;
+  localparam int unsigned AxiStrbBits = AxiDataBits / 8;
+  localparam int unsigned ApbAddrBits = 12;
+  localparam int unsigned ApbDataBits = 32;
+  localparam int unsigned AxisDataBits = 256;
+  localparam int unsigned AxisUserBits = 32;
 
   // Port 0 read IDs
-  localparam int unsigned StructIdBase  = 0;
-  localparam int unsigned CoefIdBase    = 16;
-  localparam int unsigned NumCoefFills  = 16;
-  localparam int unsigned FillIdxBits   = $clog2(NumCoefFills);
+  localparam int unsigned StructIdBase = 0;
+  localparam int unsigned CoefIdBase = 16;
+  localparam int unsigned NumCoefFills = 16;
+  localparam int unsigned FillIdxBits = $clog2(NumCoefFills);
 
   // Multiplier intake sizes in ksv_acc, which set gather's credits
   localparam int unsigned SmallIntakeDepth = 32;
-  localparam int unsigned MontIntakeDepth  = 48;
+  localparam int unsigned MontIntakeDepth = 48;
 
-  typedef logic [ElemBits-1:0]     elem_t;
-  typedef logic [RowBits-1:0]      row_t;
-  typedef logic [ColBits-1:0]      col_t;
-  typedef logic [AddrBits-1:0]     addr_t;
-  typedef logic [WitLenBits-1:0]   wit_len_t;
+  typedef logic [ElemBits-1:0] elem_t;
+  typedef logic [RowBits-1:0] row_t;
+  typedef logic [ColBits-1:0] col_t;
+  typedef logic [AddrBits-1:0] addr_t;
+  typedef logic [WitLenBits-1:0] wit_len_t;
   typedef logic [TableLenBits-1:0] table_len_t;
-  typedef logic [JobIdBits-1:0]    job_id_t;
+  typedef logic [JobIdBits-1:0] job_id_t;
   typedef logic signed [SmallBits-1:0] small_coef_t;
-  typedef logic [FillIdxBits-1:0]  fill_idx_t;
+  typedef logic [FillIdxBits-1:0] fill_idx_t;
 
   typedef enum logic [1:0] {
     MatA = 2'd0,
@@ -118,11 +118,11 @@ package ksv_pkg;
   } status_e;
 
   // AXI4 response codes
-  localparam logic [1:0] AxiRespOkay   = 2'b00;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
   localparam logic [1:0] AxiRespExokay = 2'b01;
   localparam logic [1:0] AxiRespSlverr = 2'b10;
   localparam logic [1:0] AxiRespDecerr = 2'b11;
-  localparam logic [1:0] AxiBurstIncr  = 2'b01;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
 
   // JOB REGISTERS
   typedef struct packed {
@@ -131,16 +131,16 @@ package ksv_pkg;
   } ksv_matrix_desc_t;
 
   typedef struct packed {
-    ksv_matrix_desc_t [NumMatrices-1:0] matrix;  // indexed by matrix_e
-    addr_t                      witness_base;
-    wit_len_t                   witness_len;
-    row_t                       num_rows;
-    addr_t                      table_base;
-    table_len_t                 table_len;
-    logic [CtxIdxBits-1:0]      context_idx;
-    logic                       mont_domain;     // witness in Montgomery form
-    logic                       check_en;
-    job_id_t                    job_id;
+    ksv_matrix_desc_t [NumMatrices-1:0] matrix;        // indexed by matrix_e
+    addr_t                              witness_base;
+    wit_len_t                           witness_len;
+    row_t                               num_rows;
+    addr_t                              table_base;
+    table_len_t                         table_len;
+    logic [CtxIdxBits-1:0]              context_idx;
+    logic                               mont_domain;   // witness in Montgomery form
+    logic                               check_en;
+    job_id_t                            job_id;
   } ksv_desc_t;
 
   typedef struct packed {
@@ -158,13 +158,13 @@ package ksv_pkg;
   // INTER-UNIT MESSAGES
   typedef struct packed {
     row_t                   row;
-    logic [NumMatrices-1:0] empty;   // matrix has no entry in this row
+    logic [NumMatrices-1:0] empty;  // matrix has no entry in this row
   } ksv_row_open_t;
 
   typedef struct packed {
     row_t    row;
     matrix_e matrix;
-    logic    last;                   // last entry of the row in this matrix
+    logic    last;    // last entry of the row in this matrix
   } ksv_count_t;
 
   typedef struct packed {
@@ -184,14 +184,14 @@ package ksv_pkg;
     logic      pending;
     fill_idx_t fill;
     logic      fill_gen;
-    elem_t     coef;                 // table element, or the small value sign-extended
+    elem_t     coef;      // table element, or the small value sign-extended
   } ksv_centry_t;
 
   // Fill result from ksv_coef to ksv_gather, sent without backpressure
   typedef struct packed {
     fill_idx_t fill;
     logic      gen;
-    logic      failed;               // SLVERR or DECERR, value is not valid
+    logic      failed;  // SLVERR or DECERR, value is not valid
     elem_t     value;
   } ksv_fill_result_t;
 
@@ -220,8 +220,8 @@ package ksv_pkg;
   } ksv_err_t;
 
   typedef struct packed {
-    logic valid;                     // at least one row was checked and failed
-    row_t row;                       // first failing row
+    logic valid;  // at least one row was checked and failed
+    row_t row;    // first failing row
   } ksv_check_t;
 
   // AXI4 READ MANAGER
@@ -279,9 +279,7 @@ package ksv_pkg;
     logic                    tvalid;
   } axis_req_t;
 
-  typedef struct packed {
-    logic tready;
-  } axis_rsp_t;
+  typedef struct packed {logic tready;} axis_rsp_t;
 
   /* verilator lint_on UNUSEDPARAM */
 

@@ -17,7 +17,7 @@ module ksv_ram_1r1w #(
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
-    input logic rst_ni,  // assertions only
+    input logic rst_ni, // assertions only
 
     input logic                wr_en_i,
     input logic [AddrBits-1:0] wr_addr_i,

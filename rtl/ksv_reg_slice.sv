@@ -1,17 +1,17 @@
 // Full-throughput register slice on a valid/ready channel.
 module ksv_reg_slice #(
-  parameter type T = logic
+    parameter type T = logic
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  T     in_i,
-  input  logic in_valid_i,
-  output logic in_ready_o,
+    input  T     in_i,
+    input  logic in_valid_i,
+    output logic in_ready_o,
 
-  output T     out_o,
-  output logic out_valid_o,
-  input  logic out_ready_i
+    output T     out_o,
+    output logic out_valid_o,
+    input  logic out_ready_i
 );
 
   // Main and skid registers, so in_ready_o depends on no input
@@ -50,8 +50,9 @@ module ksv_reg_slice #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   property p_out_stable;
-    @(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o);
+    @(posedge clk_i) disable iff (!rst_ni) out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+        out_o
+    );
   endproperty
   assert property (p_out_stable);
 `endif

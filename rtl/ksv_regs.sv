@@ -3,44 +3,44 @@ module ksv_regs
   import ksv_pkg::*;
   import ksv_regs_pkg::*;
 #(
-  parameter ksv_cfg_t Cfg       = KsvFullCfg,
-  parameter type      apb_req_t = ksv_pkg::apb_req_t,
-  parameter type      apb_rsp_t = ksv_pkg::apb_rsp_t
+    parameter ksv_cfg_t Cfg       = KsvFullCfg,
+    parameter type      apb_req_t = ksv_pkg::apb_req_t,
+    parameter type      apb_rsp_t = ksv_pkg::apb_rsp_t
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  /* verilator lint_off UNUSEDSIGNAL */  // PPROT is accepted and ignored
-  input  apb_req_t apb_req_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output apb_rsp_t apb_rsp_o,
-  output logic     irq_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // PPROT is accepted and ignored
+    input  apb_req_t apb_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output apb_rsp_t apb_rsp_o,
+    output logic     irq_o,
 
-  output ksv_job_t job_o,
-  output logic     job_start_o,
-  output row_t     kill_row_o,
-  output logic     abort_o,
+    output ksv_job_t job_o,
+    output logic     job_start_o,
+    output row_t     kill_row_o,
+    output logic     abort_o,
 
-  input ksv_err_t   struct_err_i,
-  input ksv_err_t   coef_err_i,
-  input ksv_err_t   gather_err_i,
-  input ksv_err_t   acc_err_i,
-  input logic       struct_idle_i,
-  input logic       coef_idle_i,
-  input logic       gather_idle_i,
-  input logic       acc_idle_i,
-  input logic       out_idle_i,
-  input row_t       acc_head_i,
-  input ksv_check_t check_i,
+    input ksv_err_t   struct_err_i,
+    input ksv_err_t   coef_err_i,
+    input ksv_err_t   gather_err_i,
+    input ksv_err_t   acc_err_i,
+    input logic       struct_idle_i,
+    input logic       coef_idle_i,
+    input logic       gather_idle_i,
+    input logic       acc_idle_i,
+    input logic       out_idle_i,
+    input row_t       acc_head_i,
+    input ksv_check_t check_i,
 
-  input logic perf_nonzero_i,
-  input logic perf_wit_read_i,
-  input logic perf_cache_lookup_i,
-  input logic perf_cache_hit_i,
-  input logic perf_cache_merge_i,
-  input logic perf_coef_lookup_i,
-  input logic perf_coef_miss_i,
-  input logic perf_out_stall_i
+    input logic perf_nonzero_i,
+    input logic perf_wit_read_i,
+    input logic perf_cache_lookup_i,
+    input logic perf_cache_hit_i,
+    input logic perf_cache_merge_i,
+    input logic perf_coef_lookup_i,
+    input logic perf_coef_miss_i,
+    input logic perf_out_stall_i
 );
 
   localparam int unsigned JobDepth = Cfg.JobDepth;
@@ -300,17 +300,17 @@ module ksv_regs
   end
 
   ksv_ram_1r1w #(
-    .Depth(JobDepth),
-    .Width(DescBits)
+      .Depth(JobDepth),
+      .Width(DescBits)
   ) u_job_ram (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .wr_en_i  (jq_push),
-    .wr_addr_i(jq_wr_ptr_q),
-    .wr_data_i(staged),
-    .rd_en_i  (jq_pop),
-    .rd_addr_i(jq_rd_ptr_q),
-    .rd_data_o(head_desc)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (jq_push),
+      .wr_addr_i(jq_wr_ptr_q),
+      .wr_data_i(staged),
+      .rd_en_i  (jq_pop),
+      .rd_addr_i(jq_rd_ptr_q),
+      .rd_data_o(head_desc)
   );
 
   // A context stays named from the push of a job that names it until that
@@ -338,19 +338,19 @@ module ksv_regs
   assign pop_refused = wr_any && (sel == SelCmpPop) && !cmp_valid;
 
   ksv_fifo #(
-    .T    (cmp_rec_t),
-    .Depth(CmpDepth)
+      .T    (cmp_rec_t),
+      .Depth(CmpDepth)
   ) u_cmp_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (1'b0),
-    .in_i       (record),
-    .in_valid_i (record_valid),
-    .in_ready_o (cmp_room),
-    .out_o      (cmp_head),
-    .out_valid_o(cmp_valid),
-    .out_ready_i(cmp_pop),
-    .count_o    (cmp_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_i       (record),
+      .in_valid_i (record_valid),
+      .in_ready_o (cmp_room),
+      .out_o      (cmp_head),
+      .out_valid_o(cmp_valid),
+      .out_ready_i(cmp_pop),
+      .count_o    (cmp_count)
   );
 
   assign irq_set[IrqDoneBit]      = record_valid;
@@ -362,40 +362,40 @@ module ksv_regs
   logic perf_count;
 
   ksv_regs_seq #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_seq (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .enable_i      (enable_q),
-    .abort_req_i   (abort_req),
-    .abort_job_i   (abort_job),
-    .job_valid_i   (jq_count_q != '0),
-    .job_ctx_i     (jq_ctx_q[jq_rd_ptr_q]),
-    .cmp_room_i    (cmp_room),
-    .job_pop_o     (jq_pop),
-    .desc_i        (head_desc),
-    .contexts_i    (contexts),
-    .job_o         (job_o),
-    .job_start_o   (job_start_o),
-    .kill_row_o    (kill_row_o),
-    .abort_o       (abort_o),
-    .busy_o        (busy),
-    .run_ctx_o     (run_ctx),
-    .perf_clear_o  (perf_clear),
-    .perf_count_o  (perf_count),
-    .struct_err_i  (struct_err_i),
-    .coef_err_i    (coef_err_i),
-    .gather_err_i  (gather_err_i),
-    .acc_err_i     (acc_err_i),
-    .struct_idle_i (struct_idle_i),
-    .coef_idle_i   (coef_idle_i),
-    .gather_idle_i (gather_idle_i),
-    .acc_idle_i    (acc_idle_i),
-    .out_idle_i    (out_idle_i),
-    .acc_head_i    (acc_head_i),
-    .check_i       (check_i),
-    .record_o      (record),
-    .record_valid_o(record_valid)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (enable_q),
+      .abort_req_i   (abort_req),
+      .abort_job_i   (abort_job),
+      .job_valid_i   (jq_count_q != '0),
+      .job_ctx_i     (jq_ctx_q[jq_rd_ptr_q]),
+      .cmp_room_i    (cmp_room),
+      .job_pop_o     (jq_pop),
+      .desc_i        (head_desc),
+      .contexts_i    (contexts),
+      .job_o         (job_o),
+      .job_start_o   (job_start_o),
+      .kill_row_o    (kill_row_o),
+      .abort_o       (abort_o),
+      .busy_o        (busy),
+      .run_ctx_o     (run_ctx),
+      .perf_clear_o  (perf_clear),
+      .perf_count_o  (perf_count),
+      .struct_err_i  (struct_err_i),
+      .coef_err_i    (coef_err_i),
+      .gather_err_i  (gather_err_i),
+      .acc_err_i     (acc_err_i),
+      .struct_idle_i (struct_idle_i),
+      .coef_idle_i   (coef_idle_i),
+      .gather_idle_i (gather_idle_i),
+      .acc_idle_i    (acc_idle_i),
+      .out_idle_i    (out_idle_i),
+      .acc_head_i    (acc_head_i),
+      .check_i       (check_i),
+      .record_o      (record),
+      .record_valid_o(record_valid)
   );
 
   // PERFORMANCE COUNTERS
@@ -413,15 +413,15 @@ module ksv_regs
   assign perf_events[PerfOutStalls]    = perf_out_stall_i;
 
   ksv_regs_perf u_perf (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .clear_i   (perf_clear),
-    .count_i   (perf_count),
-    .events_i  (perf_events),
-    .rd_lo_i   (rd && (sel == SelPerf) && !perf_hi),
-    .rd_hi_i   (rd && (sel == SelPerf) && perf_hi),
-    .rd_index_i(perf_idx),
-    .rd_data_o (perf_rd_data)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (perf_clear),
+      .count_i   (perf_count),
+      .events_i  (perf_events),
+      .rd_lo_i   (rd && (sel == SelPerf) && !perf_hi),
+      .rd_hi_i   (rd && (sel == SelPerf) && perf_hi),
+      .rd_index_i(perf_idx),
+      .rd_data_o (perf_rd_data)
   );
 
   // READ DATA

@@ -2,17 +2,17 @@
 module ksv_regs_perf
   import ksv_regs_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input logic                       clear_i,
-  input logic                       count_i,  // the job is running
-  input logic [NumPerfCounters-1:0] events_i,
+    input logic                       clear_i,
+    input logic                       count_i,  // the job is running
+    input logic [NumPerfCounters-1:0] events_i,
 
-  input  logic      rd_lo_i,
-  input  logic      rd_hi_i,
-  input  perf_idx_t rd_index_i,
-  output reg_data_t rd_data_o
+    input  logic      rd_lo_i,
+    input  logic      rd_hi_i,
+    input  perf_idx_t rd_index_i,
+    output reg_data_t rd_data_o
 );
 
   localparam int unsigned HalfBits = PerfCountBits / 2;

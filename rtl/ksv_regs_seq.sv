@@ -3,49 +3,49 @@ module ksv_regs_seq
   import ksv_pkg::*;
   import ksv_regs_pkg::*;
 #(
-  parameter ksv_cfg_t Cfg = KsvFullCfg,
-  localparam int unsigned CtxBits = (Cfg.NumContexts > 1) ? $clog2(Cfg.NumContexts) : 1
+    parameter ksv_cfg_t Cfg = KsvFullCfg,
+    localparam int unsigned CtxBits = (Cfg.NumContexts > 1) ? $clog2(Cfg.NumContexts) : 1
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Queues and control
-  input logic enable_i,
-  input logic abort_req_i,
-  input job_id_t abort_job_i,  // ABORT_JOB of the same write
-  input logic job_valid_i,  // job queue not empty
-  input logic [CtxBits-1:0] job_ctx_i,  // context of the head job
-  input logic cmp_room_i,  // completion queue not full
-  output logic job_pop_o,  // reads the head descriptor
-  input ksv_desc_t desc_i,  // descriptor, the cycle after the pop
-  input ksv_context_t contexts_i[Cfg.NumContexts],
+    // Queues and control
+    input logic enable_i,
+    input logic abort_req_i,
+    input job_id_t abort_job_i,  // ABORT_JOB of the same write
+    input logic job_valid_i,  // job queue not empty
+    input logic [CtxBits-1:0] job_ctx_i,  // context of the head job
+    input logic cmp_room_i,  // completion queue not full
+    output logic job_pop_o,  // reads the head descriptor
+    input ksv_desc_t desc_i,  // descriptor, the cycle after the pop
+    input ksv_context_t contexts_i[Cfg.NumContexts],
 
-  // Job control
-  output ksv_job_t               job_o,
-  output logic                   job_start_o,
-  output row_t                   kill_row_o,
-  output logic                   abort_o,
-  output logic                   busy_o,
-  output logic     [CtxBits-1:0] run_ctx_o,
-  output logic                   perf_clear_o,
-  output logic                   perf_count_o,
+    // Job control
+    output ksv_job_t               job_o,
+    output logic                   job_start_o,
+    output row_t                   kill_row_o,
+    output logic                   abort_o,
+    output logic                   busy_o,
+    output logic     [CtxBits-1:0] run_ctx_o,
+    output logic                   perf_clear_o,
+    output logic                   perf_count_o,
 
-  // Unit reports
-  input ksv_err_t   struct_err_i,
-  input ksv_err_t   coef_err_i,
-  input ksv_err_t   gather_err_i,
-  input ksv_err_t   acc_err_i,
-  input logic       struct_idle_i,
-  input logic       coef_idle_i,
-  input logic       gather_idle_i,
-  input logic       acc_idle_i,
-  input logic       out_idle_i,
-  input row_t       acc_head_i,
-  input ksv_check_t check_i,
+    // Unit reports
+    input ksv_err_t   struct_err_i,
+    input ksv_err_t   coef_err_i,
+    input ksv_err_t   gather_err_i,
+    input ksv_err_t   acc_err_i,
+    input logic       struct_idle_i,
+    input logic       coef_idle_i,
+    input logic       gather_idle_i,
+    input logic       acc_idle_i,
+    input logic       out_idle_i,
+    input row_t       acc_head_i,
+    input ksv_check_t check_i,
 
-  // Completion record
-  output cmp_rec_t record_o,
-  output logic     record_valid_o
+    // Completion record
+    output cmp_rec_t record_o,
+    output logic     record_valid_o
 );
 
   localparam int unsigned NumReporters = 4;

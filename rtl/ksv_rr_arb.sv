@@ -1,14 +1,14 @@
 // Round-robin arbiter with a one-hot grant, advancing on an accepted grant.
 module ksv_rr_arb #(
-  parameter int unsigned N = 4
+    parameter int unsigned N = 4
 ) (
-  input  logic         clk_i,
-  input  logic         rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic [N-1:0] req_i,
-  input  logic         accept_i,    // the granted request was taken
-  output logic [N-1:0] gnt_o,
-  output logic         valid_o
+    input  logic [N-1:0] req_i,
+    input  logic         accept_i,  // the granted request was taken
+    output logic [N-1:0] gnt_o,
+    output logic         valid_o
 );
 
   logic [N-1:0] mask_q;
@@ -20,9 +20,9 @@ module ksv_rr_arb #(
 
   // Lowest set bit of each request vector
   assign masked_gnt = masked_req & (~masked_req + 1'b1);
-  assign plain_gnt  = req_i & (~req_i + 1'b1);
+  assign plain_gnt = req_i & (~req_i + 1'b1);
 
-  assign gnt_o   = (masked_req != '0) ? masked_gnt : plain_gnt;
+  assign gnt_o = (masked_req != '0) ? masked_gnt : plain_gnt;
   assign valid_o = (req_i != '0);
 
   // Priority moves past the winner
@@ -37,7 +37,9 @@ module ksv_rr_arb #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   property p_onehot_grant;
-    @(posedge clk_i) disable iff (!rst_ni) valid_o |-> $onehot(gnt_o);
+    @(posedge clk_i) disable iff (!rst_ni) valid_o |-> $onehot(
+        gnt_o
+    );
   endproperty
   assert property (p_onehot_grant);
 

@@ -1,10 +1,10 @@
 // Asynchronous-assert, synchronous-release reset synchronizer.
 module ksv_rst_sync #(
-  parameter int unsigned Stages = 2
+    parameter int unsigned Stages = 2
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [Stages-1:0] sync_q;
@@ -21,7 +21,8 @@ module ksv_rst_sync #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  initial assert (Stages >= 2)
+  initial
+    assert (Stages >= 2)
     else $fatal(1, "ksv_rst_sync needs at least two stages");
 `endif
 

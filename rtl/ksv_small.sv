@@ -2,24 +2,24 @@
 module ksv_small
   import ksv_pkg::*;
 #(
-  parameter int unsigned ElemWidth = 256,
-  parameter type         meta_t    = logic
+    parameter int unsigned ElemWidth = 256,
+    parameter type         meta_t    = logic
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input logic                        in_valid_i,
-  input small_coef_t                 coef_i,
-  input logic        [ElemWidth-1:0] elem_i,
-  input meta_t                       meta_i,
+    input logic                        in_valid_i,
+    input small_coef_t                 coef_i,
+    input logic        [ElemWidth-1:0] elem_i,
+    input meta_t                       meta_i,
 
-  input  logic [ElemWidth-1:0] modulus_i,
-  input  logic [   MuBits-1:0] barrett_mu_i,
-  input  logic [NBitsBits-1:0] nbits_i,
+    input  logic [ElemWidth-1:0] modulus_i,
+    input  logic [   MuBits-1:0] barrett_mu_i,
+    input  logic [NBitsBits-1:0] nbits_i,
 
-  output logic                  out_valid_o,
-  output logic  [ElemWidth-1:0] result_o,
-  output meta_t                 meta_o
+    output logic                  out_valid_o,
+    output logic  [ElemWidth-1:0] result_o,
+    output meta_t                 meta_o
 );
 
   // PIPELINE STAGES
@@ -143,13 +143,13 @@ module ksv_small
   wide_t prod_carry_q;
 
   ksv_small_mul #(
-    .Width   (ElemWidth),
-    .OutWidth(AddWidth)
+      .Width   (ElemWidth),
+      .OutWidth(AddWidth)
   ) u_mul_elem (
-    .a_i    (magnitude_q),
-    .b_i    (elem_q),
-    .sum_o  (prod_sum_d),
-    .carry_o(prod_carry_d)
+      .a_i    (magnitude_q),
+      .b_i    (elem_q),
+      .sum_o  (prod_sum_d),
+      .carry_o(prod_carry_d)
   );
 
   always_ff @(posedge clk_i) begin
@@ -261,13 +261,13 @@ module ksv_small
   wide_t quot_carry_q;
 
   ksv_small_mul #(
-    .Width   (ElemWidth),
-    .OutWidth(AddWidth)
+      .Width   (ElemWidth),
+      .OutWidth(AddWidth)
   ) u_mul_quot (
-    .a_i    (quot_q),
-    .b_i    (modulus_q),
-    .sum_o  (quot_sum_d),
-    .carry_o(quot_carry_d)
+      .a_i    (quot_q),
+      .b_i    (modulus_q),
+      .sum_o  (quot_sum_d),
+      .carry_o(quot_carry_d)
   );
 
   always_ff @(posedge clk_i) begin
@@ -410,7 +410,7 @@ module ksv_small
     // verilator lint_off TICKCOUNT
     // The check needs the whole pipeline depth of history, which is cheap in a unit test.
     @(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(
-      in_valid_i, Latency
+        in_valid_i, Latency
     );
   // verilator lint_on TICKCOUNT
   endproperty

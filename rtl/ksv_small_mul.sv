@@ -2,13 +2,13 @@
 module ksv_small_mul
   import ksv_pkg::*;
 #(
-  parameter int unsigned Width    = 256,
-  parameter int unsigned OutWidth = 320
+    parameter int unsigned Width    = 256,
+    parameter int unsigned OutWidth = 320
 ) (
-  input  logic [SmallBits-1:0] a_i,
-  input  logic [ Width-1:0]    b_i,
-  output logic [OutWidth-1:0]  sum_o,
-  output logic [OutWidth-1:0]  carry_o
+    input  logic [SmallBits-1:0] a_i,
+    input  logic [ Width-1:0]    b_i,
+    output logic [OutWidth-1:0]  sum_o,
+    output logic [OutWidth-1:0]  carry_o
 );
 
   localparam int unsigned DigitBits = 16;

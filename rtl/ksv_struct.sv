@@ -43,8 +43,13 @@ module ksv_struct
   localparam int unsigned SlotBits = $clog2(NumSlots);
 
   if (!slots_legal(NumSlots)) begin : gen_bad_bursts
-    $fatal(1, "StructBursts is %0d, legal values are %0d to %0d in powers of two", NumSlots,
-           MinSlots, MaxSlots);
+    $fatal(
+        1,
+        "StructBursts is %0d, legal values are %0d to %0d in powers of two",
+        NumSlots,
+        MinSlots,
+        MaxSlots
+    );
   end
 
   // BEAT
@@ -53,8 +58,13 @@ module ksv_struct
   localparam int unsigned LaneBits = lane_bits(BeatBits);
 
   if (!beat_legal(BeatBits)) begin : gen_bad_beat
-    $fatal(1, "R data is %0d bits, legal widths are %0d to %0d in powers of two", BeatBits,
-           MinBeatBits, MaxBeatBits);
+    $fatal(
+        1,
+        "R data is %0d bits, legal widths are %0d to %0d in powers of two",
+        BeatBits,
+        MinBeatBits,
+        MaxBeatBits
+    );
   end
 
   typedef logic [LaneBits-1:0] lane_t;

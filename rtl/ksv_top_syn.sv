@@ -2,74 +2,74 @@
 module ksv_top_syn
   import ksv_pkg::*;
 #(
-  parameter bit Lite = 1'b0
+    parameter bit Lite = 1'b0
 ) (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // APB4
-  input  logic [ApbAddrBits-1:0]    paddr_i,
-  input  logic [2:0]                pprot_i,
-  input  logic                      psel_i,
-  input  logic                      penable_i,
-  input  logic                      pwrite_i,
-  input  logic [ApbDataBits-1:0]    pwdata_i,
-  input  logic [ApbDataBits/8-1:0]  pstrb_i,
-  output logic [ApbDataBits-1:0]    prdata_o,
-  output logic                      pready_o,
-  output logic                      pslverr_o,
-  output logic                      irq_o,
+    // APB4
+    input  logic [  ApbAddrBits-1:0] paddr_i,
+    input  logic [              2:0] pprot_i,
+    input  logic                     psel_i,
+    input  logic                     penable_i,
+    input  logic                     pwrite_i,
+    input  logic [  ApbDataBits-1:0] pwdata_i,
+    input  logic [ApbDataBits/8-1:0] pstrb_i,
+    output logic [  ApbDataBits-1:0] prdata_o,
+    output logic                     pready_o,
+    output logic                     pslverr_o,
+    output logic                     irq_o,
 
-  // AXI4 read manager 0
-  output logic [AxiIdBits-1:0]      m0_arid_o,
-  output logic [AddrBits-1:0]       m0_araddr_o,
-  output logic [7:0]                m0_arlen_o,
-  output logic [2:0]                m0_arsize_o,
-  output logic [1:0]                m0_arburst_o,
-  output logic [3:0]                m0_arcache_o,
-  output logic [2:0]                m0_arprot_o,
-  output logic                      m0_arvalid_o,
-  input  logic                      m0_arready_i,
-  input  logic [AxiIdBits-1:0]      m0_rid_i,
-  input  logic [AxiDataBits-1:0]    m0_rdata_i,
-  input  logic [1:0]                m0_rresp_i,
-  input  logic                      m0_rlast_i,
-  input  logic                      m0_rvalid_i,
-  output logic                      m0_rready_o,
+    // AXI4 read manager 0
+    output logic [  AxiIdBits-1:0] m0_arid_o,
+    output logic [   AddrBits-1:0] m0_araddr_o,
+    output logic [            7:0] m0_arlen_o,
+    output logic [            2:0] m0_arsize_o,
+    output logic [            1:0] m0_arburst_o,
+    output logic [            3:0] m0_arcache_o,
+    output logic [            2:0] m0_arprot_o,
+    output logic                   m0_arvalid_o,
+    input  logic                   m0_arready_i,
+    input  logic [  AxiIdBits-1:0] m0_rid_i,
+    input  logic [AxiDataBits-1:0] m0_rdata_i,
+    input  logic [            1:0] m0_rresp_i,
+    input  logic                   m0_rlast_i,
+    input  logic                   m0_rvalid_i,
+    output logic                   m0_rready_o,
 
-  // AXI4 read manager 1
-  output logic [AxiIdBits-1:0]      m1_arid_o,
-  output logic [AddrBits-1:0]       m1_araddr_o,
-  output logic [7:0]                m1_arlen_o,
-  output logic [2:0]                m1_arsize_o,
-  output logic [1:0]                m1_arburst_o,
-  output logic [3:0]                m1_arcache_o,
-  output logic [2:0]                m1_arprot_o,
-  output logic                      m1_arvalid_o,
-  input  logic                      m1_arready_i,
-  input  logic [AxiIdBits-1:0]      m1_rid_i,
-  input  logic [AxiDataBits-1:0]    m1_rdata_i,
-  input  logic [1:0]                m1_rresp_i,
-  input  logic                      m1_rlast_i,
-  input  logic                      m1_rvalid_i,
-  output logic                      m1_rready_o,
+    // AXI4 read manager 1
+    output logic [  AxiIdBits-1:0] m1_arid_o,
+    output logic [   AddrBits-1:0] m1_araddr_o,
+    output logic [            7:0] m1_arlen_o,
+    output logic [            2:0] m1_arsize_o,
+    output logic [            1:0] m1_arburst_o,
+    output logic [            3:0] m1_arcache_o,
+    output logic [            2:0] m1_arprot_o,
+    output logic                   m1_arvalid_o,
+    input  logic                   m1_arready_i,
+    input  logic [  AxiIdBits-1:0] m1_rid_i,
+    input  logic [AxiDataBits-1:0] m1_rdata_i,
+    input  logic [            1:0] m1_rresp_i,
+    input  logic                   m1_rlast_i,
+    input  logic                   m1_rvalid_i,
+    output logic                   m1_rready_o,
 
-  // AXI4-Stream managers
-  output logic [AxisDataBits-1:0]   sa_tdata_o,
-  output logic [AxisUserBits-1:0]   sa_tuser_o,
-  output logic                      sa_tlast_o,
-  output logic                      sa_tvalid_o,
-  input  logic                      sa_tready_i,
-  output logic [AxisDataBits-1:0]   sb_tdata_o,
-  output logic [AxisUserBits-1:0]   sb_tuser_o,
-  output logic                      sb_tlast_o,
-  output logic                      sb_tvalid_o,
-  input  logic                      sb_tready_i,
-  output logic [AxisDataBits-1:0]   sc_tdata_o,
-  output logic [AxisUserBits-1:0]   sc_tuser_o,
-  output logic                      sc_tlast_o,
-  output logic                      sc_tvalid_o,
-  input  logic                      sc_tready_i
+    // AXI4-Stream managers
+    output logic [AxisDataBits-1:0] sa_tdata_o,
+    output logic [AxisUserBits-1:0] sa_tuser_o,
+    output logic                    sa_tlast_o,
+    output logic                    sa_tvalid_o,
+    input  logic                    sa_tready_i,
+    output logic [AxisDataBits-1:0] sb_tdata_o,
+    output logic [AxisUserBits-1:0] sb_tuser_o,
+    output logic                    sb_tlast_o,
+    output logic                    sb_tvalid_o,
+    input  logic                    sb_tready_i,
+    output logic [AxisDataBits-1:0] sc_tdata_o,
+    output logic [AxisUserBits-1:0] sc_tuser_o,
+    output logic                    sc_tlast_o,
+    output logic                    sc_tvalid_o,
+    input  logic                    sc_tready_i
 );
 
   localparam ksv_cfg_t Cfg = Lite ? KsvLiteCfg : KsvFullCfg;
@@ -88,16 +88,16 @@ module ksv_top_syn
   axis_rsp_t   axis_c_rsp;
 
   // APB4
-  assign apb_req.paddr   = paddr_i;
-  assign apb_req.pprot   = pprot_i;
-  assign apb_req.psel    = psel_i;
-  assign apb_req.penable = penable_i;
-  assign apb_req.pwrite  = pwrite_i;
-  assign apb_req.pwdata  = pwdata_i;
-  assign apb_req.pstrb   = pstrb_i;
-  assign prdata_o        = apb_rsp.prdata;
-  assign pready_o        = apb_rsp.pready;
-  assign pslverr_o       = apb_rsp.pslverr;
+  assign apb_req.paddr     = paddr_i;
+  assign apb_req.pprot     = pprot_i;
+  assign apb_req.psel      = psel_i;
+  assign apb_req.penable   = penable_i;
+  assign apb_req.pwrite    = pwrite_i;
+  assign apb_req.pwdata    = pwdata_i;
+  assign apb_req.pstrb     = pstrb_i;
+  assign prdata_o          = apb_rsp.prdata;
+  assign pready_o          = apb_rsp.pready;
+  assign pslverr_o         = apb_rsp.pslverr;
 
   // PORT 0
   assign m0_arid_o         = axi0_req.ar.id;
@@ -151,29 +151,29 @@ module ksv_top_syn
   assign axis_c_rsp.tready = sc_tready_i;
 
   ksv_top #(
-    .Cfg        (Cfg),
-    .apb_req_t  (apb_req_t),
-    .apb_rsp_t  (apb_rsp_t),
-    .axi_req_t  (axi_rd_req_t),
-    .axi_rsp_t  (axi_rd_rsp_t),
-    .axis_req_t (axis_req_t),
-    .axis_rsp_t (axis_rsp_t)
+      .Cfg       (Cfg),
+      .apb_req_t (apb_req_t),
+      .apb_rsp_t (apb_rsp_t),
+      .axi_req_t (axi_rd_req_t),
+      .axi_rsp_t (axi_rd_rsp_t),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
   ) u_top (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .apb_req_i    (apb_req),
-    .apb_rsp_o    (apb_rsp),
-    .irq_o        (irq_o),
-    .axi0_req_o   (axi0_req),
-    .axi0_rsp_i   (axi0_rsp),
-    .axi1_req_o   (axi1_req),
-    .axi1_rsp_i   (axi1_rsp),
-    .axis_a_req_o (axis_a_req),
-    .axis_a_rsp_i (axis_a_rsp),
-    .axis_b_req_o (axis_b_req),
-    .axis_b_rsp_i (axis_b_rsp),
-    .axis_c_req_o (axis_c_req),
-    .axis_c_rsp_i (axis_c_rsp)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .apb_req_i   (apb_req),
+      .apb_rsp_o   (apb_rsp),
+      .irq_o       (irq_o),
+      .axi0_req_o  (axi0_req),
+      .axi0_rsp_i  (axi0_rsp),
+      .axi1_req_o  (axi1_req),
+      .axi1_rsp_i  (axi1_rsp),
+      .axis_a_req_o(axis_a_req),
+      .axis_a_rsp_i(axis_a_rsp),
+      .axis_b_req_o(axis_b_req),
+      .axis_b_rsp_i(axis_b_rsp),
+      .axis_c_req_o(axis_c_req),
+      .axis_c_rsp_i(axis_c_rsp)
   );
 
 endmodule
