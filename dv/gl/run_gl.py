@@ -16,6 +16,9 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
+sys.path.insert(0, str(ROOT / "dv" / "gl"))
+import inline_cells  # noqa: E402
+
 CELLS = "platforms/asap7/verilog/stdcell"
 CELL_MODELS = ("asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
                "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SEQ_RVT_TT_220101.v",
@@ -43,6 +46,11 @@ MEMORY_LIMIT = None  # bytes of address space for each step, or None
 # Peak memory per elaborated cell, measured on unit netlists with the copies of the cell models
 COMPILE_KB_PER_CELL = 10.0
 SIM_KB_PER_CELL = 4.0
+
+# The same with the combinational cells written in place, for those cells and for the flops
+# that stay instances of the platform models
+COMPILE_KB_PER_INLINED_CELL = 5.1
+COMPILE_KB_PER_PLACED_CELL = 15.9
 
 # A few rows with small and table coefficients, answered after 16 cycles. A run of the whole
 # block in Icarus took about 0.7 s per cycle with its image load, so the cases are kept this small. The full build's
@@ -111,12 +119,15 @@ def tail(log, lines=15):
         print(f"    {line}")
 
 
-def prepare_netlist(netlist, copy):
+def prepare_netlist(netlist, copy, cells):
     """Count the cells, macros and children of every module of the netlist, and write a copy
-    without its attribute lines for Icarus."""
+    for Icarus without its attribute lines and with every instance of a cell in cells written
+    in place. Returns the modules, the attribute lines removed and the instances written in
+    place by cell."""
     modules = {}
     name = None
     removed = 0
+    inlined = {}
     with open(netlist, errors="replace") as src, open(copy, "w") as dst:
         for line in src:
             # Yosys gives every attribute a line of its own. Icarus copies each one into every
@@ -124,14 +135,15 @@ def prepare_netlist(netlist, copy):
             if ATTRIBUTE.match(line) and "ivl_" not in line:
                 removed += 1
                 continue
-            dst.write(line)
             if name is None:
+                dst.write(line)
                 match = re.match(r"module\s+(\\\S+|\w+)", line)
                 if match:
                     name = match.group(1).lstrip("\\")
                     modules[name] = [0, 0, []]
                 continue
             if line.startswith("endmodule"):
+                dst.write(line)
                 name = None
                 continue
             match = INSTANCE.match(line)
@@ -143,7 +155,17 @@ def prepare_netlist(netlist, copy):
                 elif re.match(r"fake(?:ram|regfile)", kind):
                     entry[1] += 1
                 entry[2].append(kind)
-    return modules, removed
+                if kind in cells:
+                    header = inline_cells.INSTANCE.match(line)
+                    if not header or header.group(2) != kind:
+                        raise inline_cells.Unparsed(f"unparsed instance line {line.strip()!r}")
+                    connections = inline_cells.ports(header.group(3), src)
+                    dst.write("\n".join(inline_cells.render(cells[kind], header.group(3), connections,
+                                                            header.group(1))) + "\n")
+                    inlined[kind] = inlined.get(kind, 0) + 1
+                    continue
+            dst.write(line)
+    return modules, removed, inlined
 
 
 def icarus_compile(args, env, out):
@@ -226,6 +248,40 @@ def case(args, out, vvp, files):
                     "no summary line with 0 errors in the log")
 
 
+def liberty_files():
+    libs = [next(LIBS.glob(f"asap7sc7p5t_{family}_RVT_TT_nldm_*.lib*"), None) for family in FAMILIES]
+    return None if None in libs else libs
+
+
+def check_cells(args, out, models, used):
+    """Compare every combinational cell that the netlist uses, written in place, with its
+    platform model over all input combinations, in a small Icarus run of its own."""
+    bench = out / "cell_check.v"
+    inline_cells.write_check(bench, args.templates, used)
+    vvp = out / "cell_check.vvp"
+    vvp.unlink(missing_ok=True)
+    files = [models / name for name in CELL_MODELS]
+    code, wall, cpu, mb = run(["iverilog", "-g2012", "-o", vvp, "-s", "ksv_gl_cell_check", bench, *files],
+                              out / "cell_check_compile.log")
+    if code != 0 or not vvp.is_file():
+        print(f"FAIL gl cells {args.build}: compile of the cell comparison failed, see {out / 'cell_check_compile.log'}")
+        tail(out / "cell_check_compile.log")
+        return False
+    log = out / "cell_check.log"
+    code, wall, cpu, mb = run(["vvp", "-n", vvp], log, timeout=args.timeout)
+    text = log.read_text(errors="replace")
+    summary = re.search(r"^(\d+ cell types compared over \d+ 0/1 and \d+ X or Z input combinations, (\d+) differences)$",
+                        text, re.M)
+    ok = (code == 0 and summary is not None and summary.group(2) == "0" and int(summary.group(1).split()[0]) == len(used)
+          and "TEST PASSED" in text and "TEST FAILED" not in text)
+    why = "time-out" if code is None else f"exit {code}" if code else "no summary line in the log"
+    print(f"{'PASS' if ok else 'FAIL'} gl cells {args.build}: {summary.group(1) if summary else why} "
+          f"({figures(wall, cpu, mb)}, see {log})", flush=True)
+    if not ok:
+        tail(log)
+    return ok
+
+
 def top(args, env, out):
     builds, tests = run_tests.parse_manifests()
     opts = dict(tests).get(args.test)
@@ -237,8 +293,8 @@ def top(args, env, out):
         return False
 
     cells = out / "asap7_cells.v"
-    libs = [next(LIBS.glob(f"asap7sc7p5t_{family}_RVT_TT_nldm_*.lib*"), None) for family in FAMILIES]
-    if None in libs:
+    libs = liberty_files()
+    if libs is None:
         print(f"FAIL gl top {args.build}: a TT Liberty file of {', '.join(FAMILIES)} is missing in {LIBS}")
         return False
     code, _, _, _ = run([sys.executable, "dv/gl/lib_models.py", cells, *libs], out / "cells.log")
@@ -305,6 +361,9 @@ def main():
     parser.add_argument("--case", help="build_case.py arguments of the Icarus case test, by default those of the build's case")
     parser.add_argument("--case-dir", help="folder written by build_case.py to run instead of generating the case")
     parser.add_argument("--timeout", type=int, default=4 * 3600, help="seconds per simulation")
+    parser.add_argument("--cells", choices=["liberty", "platform"], default="liberty",
+                        help="liberty writes every combinational cell in place from its Liberty function and places "
+                             "the platform models of the others, platform places the platform model of every cell")
     parser.add_argument("--flat", action="store_true", help="build the netlist in Verilator without hierarchical blocks")
     parser.add_argument("--memory-limit", type=float, metavar="GB",
                         help="address space limit of each process, so that a step too large fails alone")
@@ -340,7 +399,18 @@ def main():
     out = ROOT / "build" / "gl" / args.build
     out.mkdir(parents=True, exist_ok=True)
     copy = out / "netlist.v"
-    modules, attributes = prepare_netlist(netlist, copy)
+    args.templates = {}
+    if args.cells == "liberty" and {"xreset", "case"} & set(names):
+        libs = liberty_files()
+        if libs is None:
+            print(f"FAIL gl {args.build}: a TT Liberty file of {', '.join(FAMILIES)} is missing in {LIBS}")
+            return 1
+        args.templates = inline_cells.templates(libs)
+    try:
+        modules, attributes, inlined = prepare_netlist(netlist, copy, args.templates)
+    except inline_cells.Unparsed as error:
+        print(f"FAIL gl {args.build}: {netlist}: {error}")
+        return 1
 
     # The shim takes the name ksv_top, so the netlist must not hold a module of that name.
     if "ksv_top_syn" not in modules:
@@ -374,8 +444,37 @@ def main():
           f"{sum(m[1] for m in modules.values())} macros in {len(modules)} modules, {cells} cells and "
           f"{macros} macros elaborated, {len(repeated)} modules placed more than once", flush=True)
     icarus = {"xreset", "case"} & set(names)
+    placed_kinds = {}
     if icarus:
-        need = cells * COMPILE_KB_PER_CELL / 2**20
+        # Every cell that is not written in place must have a platform model.
+        copies = {name: 0 for name in modules}
+
+        def place(name, count):
+            copies[name] += count
+            for child in modules[name][2]:
+                if child in modules:
+                    place(child, count)
+
+        place("ksv_top_syn", 1)
+        counts = {}
+        for name, (_, _, children) in modules.items():
+            for kind in children:
+                if kind.endswith("_ASAP7_75t_R"):
+                    counts[kind] = counts.get(kind, 0) + copies[name]
+        placed_kinds = {kind: count for kind, count in counts.items() if kind not in inlined}
+        missing = sorted(set(placed_kinds) - inline_cells.defined(stdcell / name for name in CELL_MODELS))
+        if missing:
+            print(f"FAIL gl {args.build}: no cell model for {', '.join(missing)}")
+            return 1
+        if args.cells == "liberty":
+            written = sum(counts[kind] for kind in inlined)
+            print(f"gl {args.build}: {written} elaborated cells of {len(inlined)} combinational types written in "
+                  f"place from their Liberty functions, {cells - written} of {len(placed_kinds)} types placed as "
+                  "platform models (" + ", ".join(f"{kind} {count}" for kind, count in sorted(placed_kinds.items()))
+                  + ")", flush=True)
+            need = (written * COMPILE_KB_PER_INLINED_CELL + (cells - written) * COMPILE_KB_PER_PLACED_CELL) / 2**20
+        else:
+            need = cells * COMPILE_KB_PER_CELL / 2**20
         free = available_gb()
         print(f"gl {args.build}: {attributes} attribute lines left out of {copy}. The Icarus compile "
               f"should take about {need:.1f} GB and each simulation {cells * SIM_KB_PER_CELL / 2**20:.1f} GB, "
@@ -403,6 +502,9 @@ def main():
         if wanted and run(strip, out / "cells_strip.log")[0] != 0:
             print(f"FAIL gl {args.build}: the copies of the cell models were not written, see {out / 'cells_strip.log'}")
             tail(out / "cells_strip.log", 3)
+        elif wanted and args.cells == "liberty" and not check_cells(args, out, models, set(inlined)):
+            print(f"FAIL gl {args.build}: the netlist was not compiled, because the cells written in place "
+                  f"differ from the platform models")
         elif wanted:
             env = dict(os.environ, KSV_GL_NETLIST=str(copy), KSV_GL_MODELS=str(models))
             vvp = icarus_compile(args, env, out)
