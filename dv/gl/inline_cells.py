@@ -5,7 +5,8 @@ import sys
 import lib_models
 
 INSTANCE = re.compile(r"^(\s+)(\S+)\s+(\\\S+\s|\S+)\s*\(\s*$")
-PORT = re.compile(r"^\s*\.(\w+)\((.*)\),?\s*$")
+# One pin per line, connected to a net, a bit of a net, a constant or nothing
+PORT = re.compile(r"^\s*\.(\w+)\(\s*((?:\\\S+\s|[A-Za-z_][\w$]*)(?:\s*\[\d+\])?|\d+'[bhd][0-9a-fA-FxXzZ_]+|)\s*\),?\s*$")
 END = re.compile(r"^\s*\);\s*$")
 MODULE = re.compile(r"^\s*module\s+(\w+)", re.M)
 

@@ -49,8 +49,9 @@ SIM_KB_PER_CELL = 4.0
 
 # The same with the combinational cells written in place, for those cells and for the flops
 # that stay instances of the platform models
-COMPILE_KB_PER_INLINED_CELL = 5.1
-COMPILE_KB_PER_PLACED_CELL = 15.9
+COMPILE_KB_PER_INLINED_CELL = 5.2
+COMPILE_KB_PER_PLACED_CELL = 17.8
+SIM_KB_PER_CELL_INLINED = 2.5
 
 # A few rows with small and table coefficients, answered after 16 cycles. A run of the whole
 # block in Icarus took about 0.7 s per cycle with its image load, so the cases are kept this small. The full build's
@@ -444,7 +445,6 @@ def main():
           f"{sum(m[1] for m in modules.values())} macros in {len(modules)} modules, {cells} cells and "
           f"{macros} macros elaborated, {len(repeated)} modules placed more than once", flush=True)
     icarus = {"xreset", "case"} & set(names)
-    placed_kinds = {}
     if icarus:
         # Every cell that is not written in place must have a platform model.
         copies = {name: 0 for name in modules}
@@ -476,8 +476,9 @@ def main():
         else:
             need = cells * COMPILE_KB_PER_CELL / 2**20
         free = available_gb()
+        sim = cells * (SIM_KB_PER_CELL_INLINED if args.cells == "liberty" else SIM_KB_PER_CELL) / 2**20
         print(f"gl {args.build}: {attributes} attribute lines left out of {copy}. The Icarus compile "
-              f"should take about {need:.1f} GB and each simulation {cells * SIM_KB_PER_CELL / 2**20:.1f} GB, "
+              f"should take about {need:.1f} GB and each simulation {sim:.1f} GB, "
               f"with {free:.1f} GB available now", flush=True)
         if free < need:
             print(f"WARNING gl {args.build}: the Icarus compile may not fit in the memory available")
