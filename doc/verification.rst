@@ -672,8 +672,10 @@ Verilator check is asked for, it fails the same way when that build or run
 fails. ``GL_ARGS`` passes options to it: ``--only xreset``, ``--only case``
 or ``--only top`` runs one check, ``--case-dir DIR`` runs a case folder
 written by ``build_case.py`` instead of generating the default case,
-``--test NAME`` another top-level test of the same build, ``--timeout S``
-bounds each simulation (4 hours by default) and ``--memory-limit GB``
+``--test NAME`` another top-level test of the same build, ``--cells
+platform`` places the platform model of every cell instead of the models
+described below, ``--timeout S`` bounds each simulation (4 hours by
+default) and ``--memory-limit GB``
 limits the address space of each process, so that a step too large for a
 shared machine fails alone. Before the first step the runner prints the
 memory that the Icarus compile and each simulation should take, from the
@@ -689,10 +691,9 @@ runner compiles once into ``build/gl/<build>/gl.vvp`` and runs twice, as two
 independent. ``+xreset`` selects the reset test and ``+case_dir=<dir>`` the
 case test. If the compile fails, both checks fail.
 
-- The reset test runs with the platform's ASAP7 cell models (the
-  ``*RVT*.v`` files, copied without their timing-only gates as described
-  below, and ``empty.v``) and our own macro models from ``rtl/macros``. Every flop, every macro word and the reset input start at
-  X. The clock runs, every input is idle (valids, readies and data at 0),
+- The reset test runs with the cell models described in the next section
+  and our own macro models from ``rtl/macros``. Every flop, every macro
+  word and the reset input start at X. The clock runs, every input is idle (valids, readies and data at 0),
   and reset is held low for 16 cycles and released. For the next 500 cycles
   every control output is sampled on the falling clock edge: ``pready_o``,
   ``pslverr_o``, ``irq_o``, ``m0_arvalid_o``, ``m0_rready_o``,
@@ -750,6 +751,59 @@ case test. If the compile fails, both checks fail.
 
   For the full build the same commands take ``tiny_check_standard.txt``,
   ``--build full``, ``-GLite=0`` and ``rtl/ksv_full.f``.
+
+Cell models
+~~~~~~~~~~~
+
+Icarus gives every cell instance a scope of its own with a net for each
+port, and that takes more of its memory than the gates inside the models.
+The runner therefore writes every combinational cell in place in its copy
+of the netlist, ``build/gl/<build>/netlist.v``. ``dv/gl/inline_cells.py``
+takes each cell's function from the typical-corner Liberty files that
+synthesis mapped to, the same files that ``lib_models.py`` reads, and
+writes each output as one continuous assignment, with ``!``, ``*`` and
+``+`` as ``~``, ``&`` and ``|``. These operators treat X and Z as the
+``not``, ``and`` and ``or`` gates of the platform models do, and the Liberty
+functions are the same sums of products from which those models are built.
+Two cases differ:
+
+- A function that is a single input or its inverse (the ``BUF``, ``HB``,
+  ``INV`` and ``CKINVDC`` cells) becomes a ``buf`` or ``not`` gate with the
+  instance's name, because an assignment would pass on a Z that the
+  platform's gate turns into X.
+- An input left unconnected is written as ``1'bz``, which is what the
+  cell's port would carry.
+
+Flops, latches and clock gates stay instances of the platform models
+(the ``*RVT*.v`` files copied without their timing-only gates, see below,
+and ``empty.v``). Their models hold UDP tables, and the order in which
+Icarus evaluates them against the zero-delay clock and data nets is part of
+their behaviour, so we have not replaced them. ``--cells platform``
+(``GL_ARGS="--cells platform"``) places the platform model of every cell,
+as the earlier runs below did.
+
+The substitution is checked in every run, before the netlist is compiled.
+For each combinational cell type that the netlist uses, the runner writes
+into ``build/gl/<build>/cell_check.v`` the platform model beside the text
+that stands in the netlist for such an instance, produced by the same
+function. The bench drives all 4^n combinations of 0, 1, X and Z on the n
+inputs, compares every output with ``!==`` one time step later and prints
+the number of 0/1 combinations, of combinations with X or Z and of
+differences, in a ``gl cells`` line. The run fails, and the netlist is not
+compiled, on any difference, a compile error of the bench, a missing
+summary line or a time-out. It also fails before any compile on a cell
+that is neither written in place nor defined in the platform models, on a
+pin line of a substituted instance that it cannot read (it takes one pin
+per line, connected to a net, a bit of a net, a constant or nothing) and on
+a pin that the cell does not have.
+
+We ran the same bench over all 169 combinational cells of the five files,
+used or not, and found no difference in 7,876 0/1 combinations and
+2,176,146 combinations with X or Z (164 s). It fails when it should: on a
+copy where the AO21x1 function read ``(A1 | A2) & B`` it reported 22
+differences, and with a buffer written as an assignment it reported the
+one combination where the platform model gives X and the assignment Z.
+Both plants were made in a copy of the generator, outside the runner.
 
 Icarus memory
 ~~~~~~~~~~~~~
@@ -835,58 +889,59 @@ given. Sharing one compile saves a whole compile and its time (163 s and
 Each of the two ``vvp`` runs loads the image, which took about 0.13 ms of
 CPU time per cell with both steps.
 
-With both steps the compile took 10.0 kB per elaborated cell on
-``ksv_struct`` and 10.2 kB on ``ksv_gather``, and the simulation 3.7 kB on
-both. A larger stand-in through the runner itself, a ``ksv_top_syn`` that
-places the ``ksv_gather`` and ``ksv_coef`` netlists, whose outputs are left
-open, beside the ``ksv_struct`` stand-in of the failing runs below and a
-second ``ksv_struct`` (509,102 elaborated cells, 190 macros, one module
-placed twice), compiled in 94 s of CPU time at 4,787 MiB (9.6 kB per cell)
-and passed the reset test in 176 s at 1,789 MiB (3.6 kB per cell). That
-leaves about 0.21 s per cycle after a load of 0.13 ms per cell. The earlier
-lite runs in the results below took about 10 kB and 4 kB per cell with the
-platform models (11.4 GB and 4.6 GB for 1,176,279 cells), and their reset
-test 351 s for 516 cycles. The table gives two estimates for each figure.
-The lower one scales those lite runs by the savings measured here (6% to
-11% for the compile, 3% to 11% for the simulation, 20% to 53% for the time
-per cycle), and the higher one takes the per-cell figures of the 509,102-cell
-stand-in. The runner's warning uses 10 kB and 4 kB per cell, which gives
-11.2 GB and 17.4 GB for the two compiles.
+With both steps and the platform models the compile took 10.0 kB per
+elaborated cell on ``ksv_struct`` and 10.2 kB on ``ksv_gather``, and the
+simulation 3.7 kB on both. A larger stand-in through the runner, a
+``ksv_top_syn`` of 509,102 elaborated cells, took 9.6 kB and 3.6 kB per
+cell. At that rate the full netlist needs more memory than the machine
+has, which is what the first full run below found.
+
+Writing the combinational cells in place saves more than any of these
+steps. We measured it on the yosys netlist of ``make pnr UNIT=ksv_struct``
+(module ``ksv_struct_pnr``, 39,269 cells of which 8,034 are flops, and 7
+macros), with the same kind of idle testbench and the file list of
+``make gl``. Both rows below also have the two steps above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 16 24 22 22
+   :widths: 40 15 15 15 15
 
-   * - build
-     - elaborated cells
-     - Icarus compile, once
-     - each ``vvp`` run
-     - time of ``make gl``
-   * - lite
-     - 1,176,279
-     - 10.2 to 10.8 GB, 3 to 4 minutes
-     - 4.1 to 4.5 GB, 4 to 7 minutes
-     - 11 to 18 minutes
-   * - full
-     - 1,828,134
-     - 15.8 to 16.7 GB, 4.5 to 6 minutes
-     - 6.3 to 6.9 GB, 6 to 11 minutes
-     - 16 to 28 minutes
+   * - cell models
+     - compile peak
+     - ``vvp`` peak
+     - image load, CPU
+     - CPU per idle cycle
+   * - platform models (``--cells platform``)
+     - 402 MiB
+     - 148 MiB
+     - 5.0 s
+     - 18.5 ms
+   * - combinational cells in place, flops as platform models (default)
+     - 291 MiB
+     - 95 MiB
+     - 3.2 s
+     - 12.5 ms
+   * - every cell cut down to its ports, a measurement only
+     - 299 MiB
+     - not run
+     - not run
+     - not run
+   * - flops also replaced by an assignment of D, a measurement only
+     - 195 MiB
+     - not run
+     - not run
+     - not run
 
-The times assume a machine with nothing else on it, where wall time is
-close to CPU time. All of these are estimates, because neither whole-block
-netlist existed on the machine while this was measured.
-
-The two builds can run one after the other on the 24 GB machine with
-nothing else on it, because only one step runs at a time and the largest
-is the full compile.
-They cannot run beside the two whole-block synthesis runs (up to 14 GB
-together). The commands are:
-
-.. code-block:: sh
-
-   make gl BUILD=lite GL_ARGS="--memory-limit 14"
-   make gl BUILD=full GL_ARGS="--memory-limit 20"
+The last two rows do not simulate the netlist. They show that the
+instances alone, without any logic, take three quarters of the compile's
+peak, and that the flops, a fifth of the cells, take about a third of it
+once the other cells are written in place. The ``vvp`` load counts the
+16 reset cycles, and CPU per idle cycle is the CPU time of a run of 1,000
+cycles after reset less that of a run of none, over 1,000 cycles. The
+runner's estimate takes 5.2 kB per cell written in place and 17.8 kB per
+cell that stays an instance, from these rows, and 2.5 kB per cell for each
+simulation. With ``--cells platform`` it takes 10 kB and 4 kB per cell, as
+before.
 
 With ``--memory-limit`` the address space of ``ivl`` and ``vvp`` is bounded,
 so a compile that outgrows it fails with its own error rather than through
@@ -951,6 +1006,26 @@ failed the run with a nonzero exit code:
   ``strip_timing.py`` stopped the run before the compile
 
 Stopping the runner with SIGTERM during a compile also ended the compile.
+
+Those runs used the platform models. With the combinational cells written
+in place we ran the reset test on a new stand-in of six cells, where a
+``DFFASRHQNx1`` holds its own value through an ``AO21x1`` and drives
+``sa_tvalid_o`` through an ``INVx1`` and ``sb_tvalid_o`` through a further
+``BUFx2``, a ``TIELOx1`` drives ``sc_tvalid_o`` and every other output is
+tied to 0. The cell comparison passed for its five combinational types and
+the reset test passed, with ``--cells platform`` too. Each of these then
+failed the run with exit code 1:
+
+- the flop's reset removed by ``plant_fault.py``, where the reset test
+  reported ``sa_tvalid_o`` and ``sb_tvalid_o`` unknown in all 500 cycles
+- ``FLOW_HOME`` pointing at a copy whose Liberty function of ``AND2x2`` read
+  ``(A + B)``, where the cell comparison reported 10 differences and the
+  netlist was not compiled
+- the ``BUFx2`` renamed to a cell that no model defines, which stopped the
+  run before any compile
+- a second pin connection added to the line of an ``AND2x2`` pin, and a
+  pin that ``AND2x2`` does not have, which stopped the run before any
+  compile
 
 We also ran the present runner on a second stand-in, the ``ksv_struct``
 netlist of ``make synth UNIT=ksv_struct BUILD=full`` (71,887 cells and 34
