@@ -805,6 +805,20 @@ differences, and with a buffer written as an assignment it reported the
 one combination where the platform model gives X and the assignment Z.
 Both plants were made in a copy of the generator, outside the runner.
 
+The comparison covers each cell type, not the rewriting of each instance.
+We checked the rewriting once, outside ``make gl``, on the yosys netlist of
+``make pnr UNIT=ksv_struct`` (39,269 cells, 31,235 of them written in
+place). Yosys read the original netlist with the two-state models of
+``lib_models.py`` for the combinational cells and the flops and macros as
+black boxes, and the copy that the runner writes, flattened both and proved
+every one of the 17,388 ``$equiv`` cells that ``equiv_make`` paired
+(``equiv_simple``, then ``equiv_status -assert``, 1,533 s and 1.7 GB).
+This is a two-state proof of the wiring, while the cell comparison above
+covers X and Z. A random simulation of both copies side by side over 600
+cycles, which compared every net, found no difference, but it also missed
+a planted change of one assignment, because it toggled only 5,555 of the
+39,426 nets. We therefore rely on the proof.
+
 Icarus memory
 ~~~~~~~~~~~~~
 
