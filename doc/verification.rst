@@ -813,6 +813,8 @@ place). Yosys read the original netlist with the two-state models of
 black boxes, and the copy that the runner writes, flattened both and proved
 every one of the 17,388 ``$equiv`` cells that ``equiv_make`` paired
 (``equiv_simple``, then ``equiv_status -assert``, 1,533 s and 1.7 GB).
+With one assignment of the copy changed from ``|`` to ``&`` the same script
+left 39 ``$equiv`` cells unproven and failed.
 This is a two-state proof of the wiring, while the cell comparison above
 covers X and Z. A random simulation of both copies side by side over 600
 cycles, which compared every net, found no difference, but it also missed
