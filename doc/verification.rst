@@ -954,10 +954,10 @@ peak, and that the flops, a fifth of the cells, take about a third of it
 once the other cells are written in place. The ``vvp`` load counts the
 16 reset cycles, and CPU per idle cycle is the CPU time of a run of 1,000
 cycles after reset less that of a run of none, over 1,000 cycles. The
-runner's estimate takes 5.2 kB per cell written in place and 17.8 kB per
-cell that stays an instance, from these rows, and 2.5 kB per cell for each
-simulation. With ``--cells platform`` it takes 10 kB and 4 kB per cell, as
-before.
+runner's estimate takes 5.6 kB per cell written in place and 20 kB per
+cell that stays an instance, and 2.3 kB per cell for each simulation,
+fitted to the two whole-block runs below (1 kB is 1,024 bytes here). With
+``--cells platform`` it takes 10 kB and 4 kB per cell, as before.
 
 With ``--memory-limit`` the address space of ``ivl`` and ``vvp`` is bounded,
 so a compile that outgrows it fails with its own error rather than through
@@ -1108,11 +1108,21 @@ through the runner, but compiles the netlist again.
 Results
 ~~~~~~~
 
-The lite netlist of the present RTL was written by ``make synth
-BUILD=lite``. It holds 718,177 cells and 78 macros in 51 modules, which
-elaborate to 1,537,877 cells and 213 macros. We ran ``make gl BUILD=lite
-GL_ARGS="--memory-limit 20"`` once, on a machine with no other large job,
-and it took 13 min 22 s and peaked at 15.2 GB.
+The netlists are those of ``make synth BUILD=lite`` and ``make synth
+BUILD=full`` on the present RTL. The lite netlist holds 718,177 cells and
+78 macros in 51 modules, which elaborate to 1,537,877 cells and 213
+macros. The full netlist holds 839,545 cells and 189 macros in 60 modules,
+which elaborate to 2,351,576 cells and 324 macros. In both every flop clock
+pin is on ``clk_i``, and the only sequential cells are ``DFFHQx4`` and
+``DFFASRHQNx1`` (113,321 of the lite cells and 146,917 of the full ones),
+so 92.6% and 93.8% of the elaborated cells are written in place.
+
+With the default cell models we ran ``make gl BUILD=lite
+GL_ARGS="--memory-limit 13"`` and then ``make gl BUILD=full
+GL_ARGS="--memory-limit 18"``, each beside layout runs of other blocks.
+The lite run passed in 11 min 19 s and the full run in 14 min 3 s, with
+peaks of 10,085 MiB and 14,950 MiB in the compile. Memory below is the
+runner's peak resident figure in MiB (2^20 bytes).
 
 .. list-table::
    :header-rows: 1
@@ -1121,33 +1131,55 @@ and it took 13 min 22 s and peaked at 15.2 GB.
    * - check
      - result
      - time and peak memory
+   * - cell comparison, lite
+     - passes: 67 combinational cell types, 618 0/1 and 10,168 X or Z input
+       combinations, no difference
+     - under 1 s and 75 MiB
    * - Icarus compile, lite
      - both checks in one image
-     - 212 s and 14.8 GB (the runner estimated 14.7 GB)
+     - 201 s and 10,085 MiB (the runner estimated 9.0 GiB with the figures
+       of the unit netlist)
    * - reset test, lite
      - passes: all 13 control outputs are known in every one of the 500
        cycles after reset
-     - 274 s and 6.1 GB
+     - 216 s and 3,452 MiB
    * - case test, lite
      - passes: the default case (44 APB operations, 3 beats on each stream,
        9 and 13 reads on the two ports, and the completion record) matched,
        485 cycles after reset
-     - 303 s and 6.1 GB
-   * - top-level test, lite (``GL_ARGS="--only top"``)
-     - not run, because its Verilator build of an earlier lite netlist ran
-       out of memory
-     - the first Verilator pass peaked at 6.2 GB and kept that memory while
-       the hierarchical blocks were built, two at a time at 3 GB or more
-       each, and after 549 s the kernel ended the build
-   * - every check, full
-     - fails: the Icarus compile ran out of memory at the 21 GB address
-       limit (``make gl BUILD=full GL_ARGS="--memory-limit 21"``, ``realloc()
-       ran out of memory`` in ``ivl``), so neither check ran
-     - 332 s and 21.5 GB resident when it stopped, against the runner's
-       estimate of 22.4 GB. The full netlist holds 839,545 cells and 189
-       macros in 60 modules, which elaborate to 2,351,576 cells and 324
-       macros. The machine has 24 GB, so the full build's gate-level checks
-       need a larger machine or less memory per cell
+     - 203 s and 3,452 MiB
+   * - cell comparison, full
+     - passes: 68 combinational cell types, 620 0/1 and 10,170 X or Z input
+       combinations, no difference
+     - under 1 s and 84 MiB
+   * - Icarus compile, full
+     - both checks in one image
+     - 267 s and 14,950 MiB (the runner estimated 13.4 GiB with the
+       figures of the unit netlist)
+   * - reset test, full
+     - passes: all 13 control outputs are known in every one of the 500
+       cycles after reset
+     - 248 s and 5,205 MiB
+   * - case test, full
+     - passes: the default case (44 APB operations, 5 beats on each stream,
+       8 and 5 reads on the two ports, and the completion record with
+       ``CMP_CHECK_ROW`` 2) matched, 523 cycles after reset, as on the RTL
+     - 286 s and 5,205 MiB
+
+Before this change the lite checks ran with ``--cells platform``'s models
+(``make gl BUILD=lite GL_ARGS="--memory-limit 20"``, on a netlist of the
+same cell counts). They passed with the same cycle counts in 13 min 22 s,
+with a compile of 212 s and 14.8 GB and two simulations of 274 s and 303 s
+at 6.1 GB each. The full compile then ran out of memory at the 21 GB
+address limit (``make gl BUILD=full GL_ARGS="--memory-limit 21"``,
+``realloc() ran out of memory`` in ``ivl``, 332 s and 21.5 GB resident),
+so neither full check ran.
+
+The top-level test in Verilator (``GL_ARGS="--only top"``) has not run on
+a whole-block netlist. Its build of an earlier lite netlist peaked at
+6.2 GB in the first Verilator pass, kept that memory while the hierarchical
+blocks were built, two at a time at 3 GB or more each, and the kernel ended
+it after 549 s.
 
 Earlier runs of each check alone, on a lite netlist of the RTL with the
 128-row ring (1,176,279 elaborated cells) and with the runner before the
@@ -1156,12 +1188,12 @@ simulations of 4.6 GB.
 
 The same case passes on the RTL in Verilator in the same 508 cycles.
 
-The full build's case has run only on the RTL in Verilator, with the
-commands above, because the full netlist does not compile in this machine's
-memory. It passed in 527 cycles after reset on the RTL of that time
-and in 523 on the present RTL. With copies of its files that expect
+The full build's case also passes on the RTL in Verilator, with the
+commands above, in 523 cycles after reset on the present RTL (527 on the
+RTL of an earlier run). With copies of its files that expect
 ``CMP_CHECK_ROW`` to read 3, or ``CMP_INFO`` to read without
-``CHECK_FAIL``, it failed on that register.
+``CHECK_FAIL``, it failed on that register there. Those copies have not run
+on the full netlist.
 
 An earlier lite netlist, synthesized before ``tlast`` was gated with
 ``tvalid``, failed the reset test with ``sa_tlast_o``, ``sb_tlast_o`` and
@@ -1179,6 +1211,9 @@ Not checked by ``make gl``:
 - the data outputs (``prdata_o``, the AR fields, ``tdata`` and ``tuser``),
   which may stay unknown while their valid is low
 - the routed netlist of ``make pnr``
+- the rewriting of each instance of the whole-block netlists. Every run
+  compares each substituted cell type with its platform model, and the
+  wiring of the rewrite was proven once, on a unit netlist
 - X behaviour in the Verilator top-level test, because Verilator has two
   states and starts from random values. The Icarus case test checks it for
   its one case only

@@ -48,10 +48,10 @@ COMPILE_KB_PER_CELL = 10.0
 SIM_KB_PER_CELL = 4.0
 
 # The same with the combinational cells written in place, for those cells and for the flops
-# that stay instances of the platform models
-COMPILE_KB_PER_INLINED_CELL = 5.2
-COMPILE_KB_PER_PLACED_CELL = 17.8
-SIM_KB_PER_CELL_INLINED = 2.5
+# that stay instances of the platform models, fitted to the runs of both whole-block netlists
+COMPILE_KB_PER_INLINED_CELL = 5.6
+COMPILE_KB_PER_PLACED_CELL = 20.0
+SIM_KB_PER_CELL_INLINED = 2.3
 
 # A few rows with small and table coefficients, answered after 16 cycles. A run of the whole
 # block in Icarus took about 0.7 s per cycle with its image load, so the cases are kept this small. The full build's
