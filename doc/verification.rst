@@ -803,7 +803,9 @@ used or not, and found no difference in 7,876 0/1 combinations and
 copy where the AO21x1 function read ``(A1 | A2) & B`` it reported 22
 differences, and with a buffer written as an assignment it reported the
 one combination where the platform model gives X and the assignment Z.
-Both plants were made in a copy of the generator, outside the runner.
+Both plants were made by a one-off script that changed the generator's
+output, outside the runner. A plant through the runner is among the failing
+runs below.
 
 The comparison covers each cell type, not the rewriting of each instance.
 We checked the rewriting once, outside ``make gl``, on the yosys netlist of
@@ -814,8 +816,7 @@ black boxes, and the copy that the runner writes, flattened both and proved
 every one of the 17,388 ``$equiv`` cells that ``equiv_make`` paired
 (``equiv_simple``, then ``equiv_status -assert``, 1,533 s and 1.7 GB).
 With one assignment of the copy changed from ``|`` to ``&`` the same script
-left 39 ``$equiv`` cells unproven and failed.
-This is a two-state proof of the wiring, while the cell comparison above
+left 39 ``$equiv`` cells unproven and failed. This is a two-state proof of the wiring, while the cell comparison above
 covers X and Z. A random simulation of both copies side by side over 600
 cycles, which compared every net, found no difference, but it also missed
 a planted change of one assignment, because it toggled only 5,555 of the

@@ -504,8 +504,8 @@ def main():
             print(f"FAIL gl {args.build}: the copies of the cell models were not written, see {out / 'cells_strip.log'}")
             tail(out / "cells_strip.log", 3)
         elif wanted and args.cells == "liberty" and not check_cells(args, out, models, set(inlined)):
-            print(f"FAIL gl {args.build}: the netlist was not compiled, because the cells written in place "
-                  f"differ from the platform models")
+            print(f"FAIL gl {args.build}: the netlist was not compiled, because the comparison of the cells "
+                  f"written in place with the platform models did not pass")
         elif wanted:
             env = dict(os.environ, KSV_GL_NETLIST=str(copy), KSV_GL_MODELS=str(models))
             vvp = icarus_compile(args, env, out)
