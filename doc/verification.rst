@@ -960,6 +960,16 @@ cell that stays an instance, and 2.3 kB per cell for each simulation,
 fitted to the two whole-block runs below (1 kB is 1,024 bytes here). With
 ``--cells platform`` it takes 10 kB and 4 kB per cell, as before.
 
+The two builds run one after the other on the 24 GB machine, because only
+one step runs at a time. The full compile, the largest step, needs about
+15 GiB, so it cannot run beside a whole-block synthesis at its timing step.
+We use these commands:
+
+.. code-block:: sh
+
+   make gl BUILD=lite GL_ARGS="--memory-limit 13"
+   make gl BUILD=full GL_ARGS="--memory-limit 18"
+
 With ``--memory-limit`` the address space of ``ivl`` and ``vvp`` is bounded,
 so a compile that outgrows it fails with its own error rather than through
 the kernel's out-of-memory killer, which may end another process.
