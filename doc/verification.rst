@@ -1210,7 +1210,10 @@ commands above, in 523 cycles after reset on the present RTL (527 on the
 RTL of an earlier run). With copies of its files that expect
 ``CMP_CHECK_ROW`` to read 3, or ``CMP_INFO`` to read without
 ``CHECK_FAIL``, it failed on that register there. Those copies have not run
-on the full netlist.
+on the full netlist. The copy with ``Cz`` of row 4 changed, made with the
+commands of the failing runs above, ran against the image of the full run.
+It failed on that beat of stream C in cycle 262, as on the RTL, with exit
+code 1 (376 s and 5.3 GB).
 
 An earlier lite netlist, synthesized before ``tlast`` was gated with
 ``tvalid``, failed the reset test with ``sa_tlast_o``, ``sb_tlast_o`` and
