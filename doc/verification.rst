@@ -1183,9 +1183,9 @@ runner's peak resident figure in MiB (2^20 bytes).
        ``CMP_CHECK_ROW`` 2) matched, 523 cycles after reset, as on the RTL
      - 286 s and 5,205 MiB
 
-Before this change the lite checks ran with ``--cells platform``'s models
-(``make gl BUILD=lite GL_ARGS="--memory-limit 20"``, on a netlist of the
-same cell counts). They passed with the same cycle counts in 13 min 22 s,
+Before this change the lite checks ran with the platform model of every
+cell, as ``--cells platform`` does now (``make gl BUILD=lite
+GL_ARGS="--memory-limit 20"``, on a netlist of the same cell counts). They passed with the same cycle counts in 13 min 22 s,
 with a compile of 212 s and 14.8 GB and two simulations of 274 s and 303 s
 at 6.1 GB each. The full compile then ran out of memory at the 21 GB
 address limit (``make gl BUILD=full GL_ARGS="--memory-limit 21"``,
@@ -1213,7 +1213,7 @@ RTL of an earlier run). With copies of its files that expect
 on the full netlist. The copy with ``Cz`` of row 4 changed, made with the
 commands of the failing runs above, ran against the image of the full run.
 It failed on that beat of stream C in cycle 262, as on the RTL, with exit
-code 1 (376 s and 5.3 GB).
+code 1 (376 s and 5,205 MiB).
 
 An earlier lite netlist, synthesized before ``tlast`` was gated with
 ``tvalid``, failed the reset test with ``sa_tlast_o``, ``sb_tlast_o`` and
