@@ -666,7 +666,8 @@ with this reason before the first check and again after the summary.
 
 ``dv/gl/run_gl.py`` runs the checks in turn and prints the wall time, CPU
 time and peak memory of every step, then a summary line. It fails on a
-missing netlist, cell model or tool, on a compile error, on a failed check,
+missing netlist, cell model or tool, on a difference in the cell comparison
+described below, on a compile error, on a failed check,
 on a time-out and on a simulation log without its result line. When the
 Verilator check is asked for, it fails the same way when that build or run
 fails. ``GL_ARGS`` passes options to it: ``--only xreset``, ``--only case``
