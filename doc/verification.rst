@@ -763,14 +763,17 @@ with this reason before the first check and again after the summary.
 
 ``dv/gl/run_gl.py`` runs the checks in turn and prints the wall time, CPU
 time and peak memory of every step, then a summary line. It fails on a
-missing netlist, cell model or tool, on a compile error, on a failed check,
+missing netlist, cell model or tool, on a difference in the cell comparison
+described below, on a compile error, on a failed check,
 on a time-out and on a simulation log without its result line. When the
 Verilator check is asked for, it fails the same way when that build or run
 fails. ``GL_ARGS`` passes options to it: ``--only xreset``, ``--only case``
 or ``--only top`` runs one check, ``--case-dir DIR`` runs a case folder
 written by ``build_case.py`` instead of generating the default case,
-``--test NAME`` another top-level test of the same build, ``--timeout S``
-bounds each simulation (4 hours by default) and ``--memory-limit GB``
+``--test NAME`` another top-level test of the same build, ``--cells
+platform`` places the platform model of every cell instead of the models
+described below, ``--timeout S`` bounds each simulation (4 hours by
+default) and ``--memory-limit GB``
 limits the address space of each process, so that a step too large for a
 shared machine fails alone. Before the first step the runner prints the
 memory that the Icarus compile and each simulation should take, from the
@@ -786,10 +789,9 @@ runner compiles once into ``build/gl/<build>/gl.vvp`` and runs twice, as two
 independent. ``+xreset`` selects the reset test and ``+case_dir=<dir>`` the
 case test. If the compile fails, both checks fail.
 
-- The reset test runs with the platform's ASAP7 cell models (the
-  ``*RVT*.v`` files, copied without their timing-only gates as described
-  below, and ``empty.v``) and our own macro models from ``rtl/macros``. Every flop, every macro word and the reset input start at
-  X. The clock runs, every input is idle (valids, readies and data at 0),
+- The reset test runs with the cell models described in the next section
+  and our own macro models from ``rtl/macros``. Every flop, every macro
+  word and the reset input start at X. The clock runs, every input is idle (valids, readies and data at 0),
   and reset is held low for 16 cycles and released. For the next 500 cycles
   every control output is sampled on the falling clock edge: ``pready_o``,
   ``pslverr_o``, ``irq_o``, ``m0_arvalid_o``, ``m0_rready_o``,
@@ -847,6 +849,76 @@ case test. If the compile fails, both checks fail.
 
   For the full build the same commands take ``tiny_check_standard.txt``,
   ``--build full``, ``-GLite=0`` and ``rtl/ksv_full.f``.
+
+Cell models
+~~~~~~~~~~~
+
+Icarus gives every cell instance a scope of its own with a net for each
+port, and that takes more of its memory than the gates inside the models.
+The runner therefore writes every combinational cell in place in its copy
+of the netlist, ``build/gl/<build>/netlist.v``. ``dv/gl/inline_cells.py``
+takes each cell's function from the typical-corner Liberty files that
+synthesis mapped to, the same files that ``lib_models.py`` reads, and
+writes each output as one continuous assignment, with ``!``, ``*`` and
+``+`` as ``~``, ``&`` and ``|``. These operators treat X and Z as the
+``not``, ``and`` and ``or`` gates of the platform models do, and the Liberty
+functions are the same sums of products from which those models are built.
+Two cases differ:
+
+- A function that is a single input or its inverse (the ``BUF``, ``HB``,
+  ``INV`` and ``CKINVDC`` cells) becomes a ``buf`` or ``not`` gate with the
+  instance's name, because an assignment would pass on a Z that the
+  platform's gate turns into X.
+- An input left unconnected is written as ``1'bz``, which is what the
+  cell's port would carry.
+
+Flops, latches and clock gates stay instances of the platform models
+(the ``*RVT*.v`` files copied without their timing-only gates, see below,
+and ``empty.v``). Their models hold UDP tables, and the order in which
+Icarus evaluates them against the zero-delay clock and data nets is part of
+their behaviour, so we have not replaced them. ``--cells platform``
+(``GL_ARGS="--cells platform"``) places the platform model of every cell,
+as the earlier runs below did.
+
+The substitution is checked in every run, before the netlist is compiled.
+For each combinational cell type that the netlist uses, the runner writes
+into ``build/gl/<build>/cell_check.v`` the platform model beside the text
+that stands in the netlist for such an instance, produced by the same
+function. The bench drives all 4^n combinations of 0, 1, X and Z on the n
+inputs, compares every output with ``!==`` one time step later and prints
+the number of 0/1 combinations, of combinations with X or Z and of
+differences, in a ``gl cells`` line. The run fails, and the netlist is not
+compiled, on any difference, a compile error of the bench, a missing
+summary line or a time-out. It also fails before any compile on a cell
+that is neither written in place nor defined in the platform models, on a
+pin line of a substituted instance that it cannot read (it takes one pin
+per line, connected to a net, a bit of a net, a constant or nothing) and on
+a pin that the cell does not have.
+
+We ran the same bench over all 169 combinational cells of the five files,
+used or not, and found no difference in 7,876 0/1 combinations and
+2,176,146 combinations with X or Z (164 s). It fails when it should: on a
+copy where the AO21x1 function read ``(A1 | A2) & B`` it reported 22
+differences, and with a buffer written as an assignment it reported the
+one combination where the platform model gives X and the assignment Z.
+Both plants were made by a one-off script that changed the generator's
+output, outside the runner. A plant through the runner is among the failing
+runs below.
+
+The comparison covers each cell type, not the rewriting of each instance.
+We checked the rewriting once, outside ``make gl``, on the yosys netlist of
+``make pnr UNIT=ksv_struct`` (39,269 cells, 31,235 of them written in
+place). Yosys read the original netlist with the two-state models of
+``lib_models.py`` for the combinational cells and the flops and macros as
+black boxes, and the copy that the runner writes, flattened both and proved
+every one of the 17,388 ``$equiv`` cells that ``equiv_make`` paired
+(``equiv_simple``, then ``equiv_status -assert``, 1,533 s and 1.7 GB).
+With one assignment of the copy changed from ``|`` to ``&`` the same script
+left 39 ``$equiv`` cells unproven and failed. This is a two-state proof of the wiring, while the cell comparison above
+covers X and Z. A random simulation of both copies side by side over 600
+cycles, which compared every net, found no difference, but it also missed
+a planted change of one assignment, because it toggled only 5,555 of the
+39,426 nets. We therefore rely on the proof.
 
 Icarus memory
 ~~~~~~~~~~~~~
@@ -932,58 +1004,69 @@ given. Sharing one compile saves a whole compile and its time (163 s and
 Each of the two ``vvp`` runs loads the image, which took about 0.13 ms of
 CPU time per cell with both steps.
 
-With both steps the compile took 10.0 kB per elaborated cell on
-``ksv_struct`` and 10.2 kB on ``ksv_gather``, and the simulation 3.7 kB on
-both. A larger stand-in through the runner itself, a ``ksv_top_syn`` that
-places the ``ksv_gather`` and ``ksv_coef`` netlists, whose outputs are left
-open, beside the ``ksv_struct`` stand-in of the failing runs below and a
-second ``ksv_struct`` (509,102 elaborated cells, 190 macros, one module
-placed twice), compiled in 94 s of CPU time at 4,787 MiB (9.6 kB per cell)
-and passed the reset test in 176 s at 1,789 MiB (3.6 kB per cell). That
-leaves about 0.21 s per cycle after a load of 0.13 ms per cell. The earlier
-lite runs in the results below took about 10 kB and 4 kB per cell with the
-platform models (11.4 GB and 4.6 GB for 1,176,279 cells), and their reset
-test 351 s for 516 cycles. The table gives two estimates for each figure.
-The lower one scales those lite runs by the savings measured here (6% to
-11% for the compile, 3% to 11% for the simulation, 20% to 53% for the time
-per cycle), and the higher one takes the per-cell figures of the 509,102-cell
-stand-in. The runner's warning uses 10 kB and 4 kB per cell, which gives
-11.2 GB and 17.4 GB for the two compiles.
+With both steps and the platform models the compile took 10.0 kB per
+elaborated cell on ``ksv_struct`` and 10.2 kB on ``ksv_gather``, and the
+simulation 3.7 kB on both. A larger stand-in through the runner, a
+``ksv_top_syn`` of 509,102 elaborated cells, took 9.6 kB and 3.6 kB per
+cell. At that rate the full netlist needs more memory than the machine
+has, which is what the first full run below found.
+
+Writing the combinational cells in place saves more than any of these
+steps. We measured it on the yosys netlist of ``make pnr UNIT=ksv_struct``
+(module ``ksv_struct_pnr``, 39,269 cells of which 8,034 are flops, and 7
+macros), with the same kind of idle testbench and the file list of
+``make gl``. Both rows below also have the two steps above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 16 24 22 22
+   :widths: 40 15 15 15 15
 
-   * - build
-     - elaborated cells
-     - Icarus compile, once
-     - each ``vvp`` run
-     - time of ``make gl``
-   * - lite
-     - 1,176,279
-     - 10.2 to 10.8 GB, 3 to 4 minutes
-     - 4.1 to 4.5 GB, 4 to 7 minutes
-     - 11 to 18 minutes
-   * - full
-     - 1,828,134
-     - 15.8 to 16.7 GB, 4.5 to 6 minutes
-     - 6.3 to 6.9 GB, 6 to 11 minutes
-     - 16 to 28 minutes
+   * - cell models
+     - compile peak
+     - ``vvp`` peak
+     - image load, CPU
+     - CPU per idle cycle
+   * - platform models (``--cells platform``)
+     - 402 MiB
+     - 148 MiB
+     - 5.0 s
+     - 18.5 ms
+   * - combinational cells in place, flops as platform models (default)
+     - 291 MiB
+     - 95 MiB
+     - 3.2 s
+     - 12.5 ms
+   * - every cell cut down to its ports, a measurement only
+     - 299 MiB
+     - not run
+     - not run
+     - not run
+   * - flops also replaced by an assignment of D, a measurement only
+     - 195 MiB
+     - not run
+     - not run
+     - not run
 
-The times assume a machine with nothing else on it, where wall time is
-close to CPU time. All of these are estimates, because neither whole-block
-netlist existed on the machine while this was measured.
+The last two rows do not simulate the netlist. They show that the
+instances alone, without any logic, take three quarters of the compile's
+peak, and that the flops, a fifth of the cells, take about a third of it
+once the other cells are written in place. The ``vvp`` load counts the
+16 reset cycles, and CPU per idle cycle is the CPU time of a run of 1,000
+cycles after reset less that of a run of none, over 1,000 cycles. The
+runner's estimate takes 5.6 kB per cell written in place and 20 kB per
+cell that stays an instance, and 2.3 kB per cell for each simulation,
+fitted to the two whole-block runs below (1 kB is 1,024 bytes here). With
+``--cells platform`` it takes 10 kB and 4 kB per cell, as before.
 
-The two builds can run one after the other on the 24 GB machine with
-nothing else on it, because only one step runs at a time and the largest
-is the full compile.
-They cannot run beside the two whole-block synthesis runs (up to 14 GB
-together). The commands are:
+The two builds run one after the other on the 24 GB machine, because only
+one step runs at a time. The full compile, the largest step, needs about
+15 GiB, so it cannot run beside a whole-block synthesis at its timing step.
+We use these commands:
 
 .. code-block:: sh
 
-   make gl BUILD=lite GL_ARGS="--memory-limit 14"
-   make gl BUILD=full GL_ARGS="--memory-limit 20"
+   make gl BUILD=lite GL_ARGS="--memory-limit 13"
+   make gl BUILD=full GL_ARGS="--memory-limit 18"
 
 With ``--memory-limit`` the address space of ``ivl`` and ``vvp`` is bounded,
 so a compile that outgrows it fails with its own error rather than through
@@ -1049,6 +1132,26 @@ failed the run with a nonzero exit code:
 
 Stopping the runner with SIGTERM during a compile also ended the compile.
 
+Those runs used the platform models. With the combinational cells written
+in place we ran the reset test on a new stand-in of six cells, where a
+``DFFASRHQNx1`` holds its own value through an ``AO21x1`` and drives
+``sa_tvalid_o`` through an ``INVx1`` and ``sb_tvalid_o`` through a further
+``BUFx2``, a ``TIELOx1`` drives ``sc_tvalid_o`` and every other output is
+tied to 0. The cell comparison passed for its five combinational types and
+the reset test passed, with ``--cells platform`` too. Each of these then
+failed the run with exit code 1:
+
+- the flop's reset removed by ``plant_fault.py``, where the reset test
+  reported ``sa_tvalid_o`` and ``sb_tvalid_o`` unknown in all 500 cycles
+- ``FLOW_HOME`` pointing at a copy whose Liberty function of ``AND2x2`` read
+  ``(A + B)``, where the cell comparison reported 10 differences and the
+  netlist was not compiled
+- the ``BUFx2`` renamed to a cell that no model defines, which stopped the
+  run before any compile
+- a second pin connection added to the line of an ``AND2x2`` pin, and a
+  pin that ``AND2x2`` does not have, which stopped the run before any
+  compile
+
 We also ran the present runner on a second stand-in, the ``ksv_struct``
 netlist of ``make synth UNIT=ksv_struct BUILD=full`` (71,887 cells and 34
 macros) placed in a ``ksv_top_syn`` whose three ``tvalid`` outputs are its
@@ -1078,7 +1181,13 @@ within its module, which the three streams share:
    python3 dv/gl/plant_fault.py NETLIST build/gl/planted.v 'u_slice\.out_valid_o' --module ksv_out_stream
    make gl BUILD=lite NETLIST=build/gl/planted.v GL_ARGS="--only xreset"
 
-That run on the whole block has not been made.
+We ran these two commands on the lite netlist of the present RTL with the
+default cell models. The copy has three ``DFFHQNx1`` in place of the flop,
+one for each stream. The cell comparison passed and the compile took 188 s
+and 10,084 MiB. The reset test then failed with ``sa_tvalid_o``,
+``sb_tvalid_o``, ``sc_tvalid_o`` and the three ``tlast`` outputs, which are
+gated with ``tvalid``, unknown in all 500 cycles, and ``make gl`` exited
+with an error.
 
 We checked that the case test can fail, on the RTL in Verilator with copies
 of the files that ``case_to_gl.py`` writes for the default case. One copy
@@ -1114,11 +1223,21 @@ through the runner, but compiles the netlist again.
 Results
 ~~~~~~~
 
-The lite netlist of the present RTL was written by ``make synth
-BUILD=lite``. It holds 718,177 cells and 78 macros in 51 modules, which
-elaborate to 1,537,877 cells and 213 macros. We ran ``make gl BUILD=lite
-GL_ARGS="--memory-limit 20"`` once, on a machine with no other large job,
-and it took 13 min 22 s and peaked at 15.2 GB.
+The netlists are those of ``make synth BUILD=lite`` and ``make synth
+BUILD=full`` on the present RTL. The lite netlist holds 718,177 cells and
+78 macros in 51 modules, which elaborate to 1,537,877 cells and 213
+macros. The full netlist holds 839,545 cells and 189 macros in 60 modules,
+which elaborate to 2,351,576 cells and 324 macros. In both every flop clock
+pin is on ``clk_i``, and the only sequential cells are ``DFFHQx4`` and
+``DFFASRHQNx1`` (113,321 of the lite cells and 146,917 of the full ones),
+so 92.6% and 93.8% of the elaborated cells are written in place.
+
+With the default cell models we ran ``make gl BUILD=lite
+GL_ARGS="--memory-limit 13"`` and then ``make gl BUILD=full
+GL_ARGS="--memory-limit 18"``, each beside layout runs of other blocks.
+The lite run passed in 11 min 19 s and the full run in 14 min 3 s, with
+peaks of 10,085 MiB and 14,950 MiB in the compile. Memory below is the
+runner's peak resident figure in MiB (2^20 bytes).
 
 .. list-table::
    :header-rows: 1
@@ -1127,33 +1246,55 @@ and it took 13 min 22 s and peaked at 15.2 GB.
    * - check
      - result
      - time and peak memory
+   * - cell comparison, lite
+     - passes: 67 combinational cell types, 618 0/1 and 10,168 X or Z input
+       combinations, no difference
+     - under 1 s and 75 MiB
    * - Icarus compile, lite
      - both checks in one image
-     - 212 s and 14.8 GB (the runner estimated 14.7 GB)
+     - 201 s and 10,085 MiB (the runner estimated 9.0 GiB with the figures
+       of the unit netlist)
    * - reset test, lite
      - passes: all 13 control outputs are known in every one of the 500
        cycles after reset
-     - 274 s and 6.1 GB
+     - 216 s and 3,452 MiB
    * - case test, lite
      - passes: the default case (44 APB operations, 3 beats on each stream,
        9 and 13 reads on the two ports, and the completion record) matched,
        485 cycles after reset
-     - 303 s and 6.1 GB
-   * - top-level test, lite (``GL_ARGS="--only top"``)
-     - not run, because its Verilator build of an earlier lite netlist ran
-       out of memory
-     - the first Verilator pass peaked at 6.2 GB and kept that memory while
-       the hierarchical blocks were built, two at a time at 3 GB or more
-       each, and after 549 s the kernel ended the build
-   * - every check, full
-     - fails: the Icarus compile ran out of memory at the 21 GB address
-       limit (``make gl BUILD=full GL_ARGS="--memory-limit 21"``, ``realloc()
-       ran out of memory`` in ``ivl``), so neither check ran
-     - 332 s and 21.5 GB resident when it stopped, against the runner's
-       estimate of 22.4 GB. The full netlist holds 839,545 cells and 189
-       macros in 60 modules, which elaborate to 2,351,576 cells and 324
-       macros. The machine has 24 GB, so the full build's gate-level checks
-       need a larger machine or less memory per cell
+     - 203 s and 3,452 MiB
+   * - cell comparison, full
+     - passes: 68 combinational cell types, 620 0/1 and 10,170 X or Z input
+       combinations, no difference
+     - under 1 s and 84 MiB
+   * - Icarus compile, full
+     - both checks in one image
+     - 267 s and 14,950 MiB (the runner estimated 13.4 GiB with the
+       figures of the unit netlist)
+   * - reset test, full
+     - passes: all 13 control outputs are known in every one of the 500
+       cycles after reset
+     - 248 s and 5,205 MiB
+   * - case test, full
+     - passes: the default case (44 APB operations, 5 beats on each stream,
+       8 and 5 reads on the two ports, and the completion record with
+       ``CMP_CHECK_ROW`` 2) matched, 523 cycles after reset, as on the RTL
+     - 286 s and 5,205 MiB
+
+Before this change the lite checks ran with the platform model of every
+cell, as ``--cells platform`` does now (``make gl BUILD=lite
+GL_ARGS="--memory-limit 20"``, on a netlist of the same cell counts). They passed with the same cycle counts in 13 min 22 s,
+with a compile of 212 s and 14.8 GB and two simulations of 274 s and 303 s
+at 6.1 GB each. The full compile then ran out of memory at the 21 GB
+address limit (``make gl BUILD=full GL_ARGS="--memory-limit 21"``,
+``realloc() ran out of memory`` in ``ivl``, 332 s and 21.5 GB resident),
+so neither full check ran.
+
+The top-level test in Verilator (``GL_ARGS="--only top"``) has not run on
+a whole-block netlist. Its build of an earlier lite netlist peaked at
+6.2 GB in the first Verilator pass, kept that memory while the hierarchical
+blocks were built, two at a time at 3 GB or more each, and the kernel ended
+it after 549 s.
 
 Earlier runs of each check alone, on a lite netlist of the RTL with the
 128-row ring (1,176,279 elaborated cells) and with the runner before the
@@ -1162,12 +1303,15 @@ simulations of 4.6 GB.
 
 The same case passes on the RTL in Verilator in the same 508 cycles.
 
-The full build's case has run only on the RTL in Verilator, with the
-commands above, because the full netlist does not compile in this machine's
-memory. It passed in 527 cycles after reset on the RTL of that time
-and in 523 on the present RTL. With copies of its files that expect
+The full build's case also passes on the RTL in Verilator, with the
+commands above, in 523 cycles after reset on the present RTL (527 on the
+RTL of an earlier run). With copies of its files that expect
 ``CMP_CHECK_ROW`` to read 3, or ``CMP_INFO`` to read without
-``CHECK_FAIL``, it failed on that register.
+``CHECK_FAIL``, it failed on that register there. Those copies have not run
+on the full netlist. The copy with ``Cz`` of row 4 changed, made with the
+commands of the failing runs above, ran against the image of the full run.
+It failed on that beat of stream C in cycle 262, as on the RTL, with exit
+code 1 (376 s and 5,205 MiB).
 
 An earlier lite netlist, synthesized before ``tlast`` was gated with
 ``tvalid``, failed the reset test with ``sa_tlast_o``, ``sb_tlast_o`` and
@@ -1185,6 +1329,9 @@ Not checked by ``make gl``:
 - the data outputs (``prdata_o``, the AR fields, ``tdata`` and ``tuser``),
   which may stay unknown while their valid is low
 - the routed netlist of ``make pnr``
+- the rewriting of each instance of the whole-block netlists. Every run
+  compares each substituted cell type with its platform model, and the
+  wiring of the rewrite was proven once, on a unit netlist
 - X behaviour in the Verilator top-level test, because Verilator has two
   states and starts from random values. The Icarus case test checks it for
   its one case only
