@@ -76,7 +76,7 @@ any of its targets fails.
 | `make model` | the Murphi models (`doc/models.rst`), outside CI |
 | `make synth` | synthesis and timing of the whole block, `BUILD=full` or `lite`, or of one unit with `UNIT=` (`doc/synthesis.rst`), outside CI |
 | `make pnr` | layout of every unit at its reduced configuration and of the largest modules of `ksv_coef`, `ksv_gather` and `ksv_acc`, or one run with `UNIT=` (`doc/layout.rst`), outside CI |
-| `make gl` | on the `ksv_top_syn` netlist of `make synth` (`BUILD=full` or `lite`, or `NETLIST=`): the reset test from X and a generated top-level case in Icarus, and with `GL_ARGS=--verilator` also a top-level test of `make test` in Verilator, which is not run by default because it ran out of memory on the 24 GB machine (`doc/verification.rst`), outside CI |
+| `make gl` | on the `ksv_top_syn` netlist of `make synth` (`BUILD=full` or `lite`, or `NETLIST=`): compares every combinational cell that it writes in place from its Liberty function with the platform's model of that cell, then runs the reset test from X and a generated top-level case in Icarus (`GL_ARGS="--cells platform"` keeps the platform model of every cell), and with `GL_ARGS=--verilator` also a top-level test of `make test` in Verilator, which is not run by default because it ran out of memory on the 24 GB machine (`doc/verification.rst`), outside CI |
 
 `.ci/run` installs ccache and the Python packages, checks that every tool
 of every target is present, runs `make ci` and fails if no test passed or
@@ -116,7 +116,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small` and `ksv_out` pass, the others not laid out at their present configurations (see the layout table and known issues) | `make pnr UNIT=<unit>` |
-| gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles (both in Icarus). Full: not run, because its Icarus compile ran out of memory at 21.5 GB of the machine's 24 GB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
+| gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles. Full: 13 of 13 known, and `tiny_check_standard` (a table coefficient and the checker) matches in 523 cycles. Both in Icarus, with compile peaks of 10,085 and 14,950 MiB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
 | `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 17 min 52 s at low priority beside the full whole-block synthesis, a layout router and a gate-level run. It used 107 CPU minutes (6,026 s user and 407 s system, from `/usr/bin/time`), so about 54 minutes on 2 cores if nothing waits. No run with nothing else on the machine was made | `.ci/run` |
 
 | unit | build | cells | macros | worst setup slack | make target |
@@ -224,8 +224,8 @@ is reported and does not fail `make test`.
   the frontend marks experimental, to share one module among the stages of a
   multiplier. A random simulation of the shared stage against its RTL, a
   one-off check outside the make targets, showed no mismatch
-  (`doc/synthesis.rst`), and the lite whole-block netlist
-  passes the reset test and the top-level case of `make gl`.
+  (`doc/synthesis.rst`), and both whole-block netlists pass the reset test
+  and the top-level case of `make gl`.
 - The unit runs put 500 ps of input and output delay on every unit port, so
   there a combinational path that crosses two units is not timed as one path.
   The whole-block run times such paths.
@@ -340,15 +340,16 @@ is reported and does not fail `make test`.
   is enabled, if the beat arrives no earlier than the rise of `irq_o`. Two
   runs of the same job back to back (`iface_flush_edge` when job 1 is
   flushed) cannot be told apart by address.
-- `make gl BUILD=full` fails: the Icarus compile of the full whole-block
-  netlist (2,351,576 elaborated cells) ran out of memory at 21.5 GB, so its
-  reset test and its case (`tiny_check_standard`, with a table coefficient
-  and the checker) have run only on the RTL in Verilator. The lite netlist
-  passes the reset test and its case of three rows (`tiny_montgomery`) in
-  Icarus. The Verilator top-level check ran out of the machine's 24 GB while
-  building an earlier lite netlist and has never run, so `make gl` leaves it
-  out unless `GL_ARGS=--verilator` is given, and prints that it was not run
-  (`doc/verification.rst`).
+- The Verilator top-level check of `make gl` ran out of the machine's 24 GB
+  while building an earlier lite netlist and has never run on a whole-block
+  netlist, so `make gl` leaves it out unless `GL_ARGS=--verilator` is
+  given, and prints that it was not run. In the Icarus checks the
+  combinational cells are written in place from their Liberty functions.
+  Every cell type is compared with its platform model in each run, but the
+  rewriting of the instances was proven equal to the netlist only once, on
+  a unit netlist, and the flops keep the platform models. The full
+  compile needs about 15 GiB, so it cannot run beside a whole-block
+  synthesis at its timing step (`doc/verification.rst`).
 - The replay of the fill model's reuse counterexample
   (`coef_gather_full_mc1`, `coef_gather_lite_mc1`) sees a fill register
   freed at its fill return, before its result is sent, only through the
