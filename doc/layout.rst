@@ -351,8 +351,7 @@ We ran the floorplan target of the same command on every run, then
 ``run RUN_SCRIPT=syn/layout/pins.tcl``). The flow's own pin placer runs
 only after global placement, and this script runs ``place_pins`` with the
 flow's layers on the floorplan, so that a die edge too short for the ports
-shows before a layout run. Neither place, route nor ``make pnr`` was run on
-any of the three. The results:
+shows before a layout run. The results:
 
 - ``ksv_acc_loop``: the macro placer placed the 36 macros in 135 s on a
   136.6 um die, and the pin placer assigned 702 pins to 5,632 slots.
@@ -361,8 +360,8 @@ any of the three. The results:
 - ``ksv_acc_lanes``: no macros, 51.6 um die, 123 pins in 2,088 slots.
 
 None of the port counts needs a lower utilization for the pin placer, as
-the glue does. None of the three has been laid out, and their timing has not
-been measured. A path between modules of ``ksv_acc`` is timed in these runs
+the glue does. ``ksv_acc_rows`` and ``ksv_acc_lanes`` have since passed
+layout (see Results). A path between modules of ``ksv_acc`` is timed in these runs
 only as far as the module ports, with the 500 ps of input or output delay
 of the SDC, so only the whole-unit run times it end to end. The whole unit
 has not been laid out at this configuration either.
@@ -734,6 +733,20 @@ simulation or other layout runs.
      - +1382.34 / +7.85
      - 136 min / 6.3 GB
      - pass
+   * - ``ksv_acc_lanes`` (module)
+     - 9,038 / 0
+     - 0 / 0
+     - +240.64 / +103.21
+     - +931.50 / +46.58
+     - 89 min / 5.5 GB
+     - pass
+   * - ``ksv_acc_rows`` (module)
+     - 12,300 / 0
+     - 0 / 0
+     - +899.68 / +103.12
+     - +1231.63 / +46.84
+     - 63 min / 5.0 GB
+     - pass
 
 The glue and ``ksv_mont`` rows ran with ``PNR_CORES=2``. The ``ksv_small``
 row is from ``make pnr-resume UNIT=ksv_small PNR_CORES=6`` on an otherwise
@@ -751,6 +764,20 @@ syntheses and the CI run, on the tree with the present ``ksv_out`` RTL and
 layout wrapper (``OutDepth`` 64, ``ElemWidth`` 32). Its die is 108.5 um on a
 side at 40%. Detailed routing took 80 minutes at up to 6.4 GB, in five
 passes (3,514 violations after the first, then 341, 177, 2 and none).
+
+The module runs and the ``ksv_struct`` run were made on a copy of the tree
+with the flow steps of ``make pnr UNIT=<run>`` called one after the other:
+the flow to global routing (the flow target ``grt``), then the rest of the
+flow, then ``make pnr-corners pnr-check UNIT=<run>``. Several runs went
+through the steps before detailed routing side by side, and a lock let one
+detailed router run at a time, with ``NUM_CORES`` 6 for the router and 2
+for the other steps. The machine was shared with the two whole-block
+syntheses and several simulations. The first detailed routing of
+``ksv_acc_lanes`` ran on two threads and was stopped after ten minutes and
+started again from its global route on six. Its router took 64 minutes
+at 5.7 GB in seven passes (4,026 violations after the first, then 1,106,
+917, 49, 1, 1 and none), on a loaded machine. That of ``ksv_acc_rows``
+took 12 minutes at 5.2 GB in four passes (2,470, 168, 41, none).
 
 The other units have not reached the end of the flow. The figures below are
 the flow's worst slack over both corners at the last finished step (from

@@ -91,7 +91,11 @@ whose name or build contains NAME, `-x NAME` leaves tests out, and
 
 Each figure is from one run of the make target named beside it, on the
 tree as committed, except the synthesis rows that the known issues name as
-older. The rate figures count nonzeros from the job's push to
+older. The whole-block syntheses, the gate-level runs and the layout runs
+of `ksv_struct` and the module runs were made on the RTL just before it was
+formatted with Verible, which
+changed only white space and line breaks (every file has the same tokens,
+comments included). The rate figures count nonzeros from the job's push to
 its completion interrupt, with fixed memory latency and always-ready sinks.
 
 | figure | target | measured | make target |
@@ -158,6 +162,8 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 | `ksv_mont` | `ElemWidth` 32 | 15,302 / 0 | 0 / 0 | +552 / +92 | +1,595 / +46 | `make pnr UNIT=ksv_mont` |
 | `ksv_small` | `ElemWidth` 48 | 26,490 / 0 | 0 / 0 | +635 / +37 | +1,646 / +13 | `make pnr-resume UNIT=ksv_small` (a full rerun, see `doc/layout.rst`) |
 | `ksv_out` | `OutDepth` 64, `ElemWidth` 32 | 20,920 / 9 | 0 / 0 | +415 / +88 | +1,382 / +8 | `make pnr UNIT=ksv_out` |
+| `ksv_acc_lanes` (module of `ksv_acc`) | as in the `ksv_acc` layout | 9,038 / 0 | 0 / 0 | +241 / +103 | +932 / +47 | `make pnr UNIT=ksv_acc_lanes` (by steps, see `doc/layout.rst`) |
+| `ksv_acc_rows` (module of `ksv_acc`) | as in the `ksv_acc` layout | 12,300 / 0 | 0 / 0 | +900 / +103 | +1,232 / +47 | `make pnr UNIT=ksv_acc_rows` (by steps) |
 
 The other units have not passed layout (see known issues). Their layout
 configurations change these fields of the full build's configuration:
@@ -176,8 +182,7 @@ get inside their unit's layout configuration: `ksv_coef_lookup` and
 and `ksv_acc_loop`, `ksv_acc_rows` and `ksv_acc_lanes` of `ksv_acc`. Those
 three units stay above 40,000 cells at their layout configurations. The
 module runs do not hold the rest of any of them, so the three whole-unit
-runs stay in `make pnr`. No module run has been placed or routed, and their
-synthesis and floorplan figures are in `doc/layout.rst`.
+runs stay in `make pnr`.
 
 
 ## Known issues
