@@ -804,10 +804,11 @@ the reset pins are timed. They are not sign-off figures.
      - stopped in global routing, at the earlier configuration (16 tags
        at full element width)
    * - ``ksv_acc``
-     - 60,906 / 55
-     - clock tree (``4_1_cts``)
-     - +39.28 / +20.01
-     - stopped in global routing
+     - 56,439 / 43
+     - global routing (``5_1_grt``)
+     - +154.73 / -41.19
+     - stopped before detailed routing, at the present configuration,
+       with hold failing at BC (below)
    * - ``ksv_struct``, ``StructBursts`` 8 only
      - 70,234 / 26
      - floorplan (``2_1_floorplan``)
@@ -842,9 +843,17 @@ The ``ksv_out`` run repaired hold to the 10 ps margin of
 ``syn/layout/ksv_out.mk``. Without it, global routing ended at -0.44 ps at 15
 endpoints, and the run was taken back to the clock tree with the margin.
 ``ksv_gather`` and ``ksv_acc`` use a 20 ps margin, and both held it after the
-clock tree. The ``ksv_acc`` setup margin after the clock tree (+39 ps,
-against +679 ps after synthesis of the full-size unit) is thin, and we have
-not examined its worst path.
+clock tree. The ``ksv_acc`` row above is of the present configuration,
+run to global routing with the hooks of ``syn/layout/ksv_acc.mk``. It
+stopped first in the clock tree (DPL-0036, two clock buffers in the halo
+gaps between the packed bank tiles) and then in global routing (5 gcells
+of overflow at a layer adjustment of 0.25). With the hooks, global routing
+ends with no overflow at +154.73 / +64.02 ps (WC setup / hold) and
++1007.86 / -41.19 ps (BC), with 56,439 instances. The BC hold failure is
+on bank write data and the flow's repair stopped at -38.4 ps
+(``doc/ksv_acc.rst``). The earlier configuration had +39.28 ps setup after
+the clock tree, on a path through a 64-bit adder piece that is now 32 bits
+wide.
 
 An earlier ``ksv_gather`` run without the hold margin took 1 h 36 min to
 the end of global routing, 49 minutes of it in global routing, and peaked
