@@ -1301,7 +1301,7 @@ Earlier runs of each check alone, on a lite netlist of the RTL with the
 steps of the memory section, passed too, with compiles of 11.4 GB and
 simulations of 4.6 GB.
 
-The same case passes on the RTL in Verilator in the same 508 cycles.
+On that earlier RTL the same case passed in Verilator in the same 508 cycles.
 
 The full build's case also passes on the RTL in Verilator, with the
 commands above, in 523 cycles after reset on the present RTL (527 on the
