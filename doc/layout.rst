@@ -217,7 +217,8 @@ configuration, split as follows with the earlier figures in parentheses:
 with its open queue (10,704), the emitter's ``ksv_struct_rowq`` 5,322
 (6,745), ``ksv_struct_emit`` 3,676 (5,499) and 699 in ``ksv_struct``
 itself (699). The fetch logic, whose 68-bit stream positions do not depend
-on any field, is now the largest part.
+on any field, is now the largest part. This configuration passes
+``make pnr`` (see Results).
 
 ``ksv_coef`` stays above 40,000 cells at every size that we synthesized
 with its data RAMs in macros. We measured the layout flow's synthesis step alone
@@ -733,6 +734,13 @@ simulation or other layout runs.
      - +1382.34 / +7.85
      - 136 min / 6.3 GB
      - pass
+   * - ``ksv_struct``
+     - 42,501 / 7
+     - 0 / 0
+     - +759.49 / +55.57
+     - +1355.25 / +19.33
+     - 153 min / 14.6 GB
+     - pass
    * - ``ksv_acc_lanes`` (module)
      - 9,038 / 0
      - 0 / 0
@@ -778,6 +786,16 @@ started again from its global route on six. Its router took 64 minutes
 at 5.7 GB in seven passes (4,026 violations after the first, then 1,106,
 917, 49, 1, 1 and none), on a loaded machine. That of ``ksv_acc_rows``
 took 12 minutes at 5.2 GB in four passes (2,470, 168, 41, none).
+
+``ksv_struct`` took 153 minutes in all, of which the macro placer took 6,
+global placement 15, the clock tree 13, global routing 41 and detailed
+routing 60. The router peaked at 15.3 GB (14.6 GiB) on six threads, and
+cleared 8,618 violations after its first pass in six more (710, 339, 2, 1,
+1 and none). Its die is at 40% utilization with the 7
+``fakeregfile_128x64`` macros placed by the macro placer. The hold repair after the clock tree started from -26.3 ps
+at macro write data pins and ended with +55.57 ps at WC and +19.33 ps at BC
+after routing. The router's memory is about 0.36 MB per instance here,
+against 0.3 for ``ksv_out``.
 
 The other units have not reached the end of the flow. The figures below are
 the flow's worst slack over both corners at the last finished step (from

@@ -119,7 +119,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | Murphi models of the gather and fill protocols | no error or deadlock | none in any: 983,816 states (gather messages), 513,601 (lookup pipeline), 1,699,848 (fill messages) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small` and `ksv_out` pass, the others not laid out at their present configurations (see the layout table and known issues) | `make pnr UNIT=<unit>` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out` and `ksv_struct` pass, and of the module runs `ksv_acc_lanes` and `ksv_acc_rows`. `ksv_coef`, `ksv_gather` and `ksv_acc` have not passed as whole units, nor the other six module runs (see the layout table and known issues) | `make pnr UNIT=<unit>` |
 | gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles. Full: 13 of 13 known, and `tiny_check_standard` (a table coefficient and the checker) matches in 523 cycles. Both in Icarus, with compile peaks of 10,085 and 14,950 MiB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
 | `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 17 min 52 s at low priority beside the full whole-block synthesis, a layout router and a gate-level run. It used 107 CPU minutes (6,026 s user and 407 s system, from `/usr/bin/time`), so about 54 minutes on 2 cores if nothing waits. No run with nothing else on the machine was made | `.ci/run` |
 
@@ -162,11 +162,13 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 | `ksv_mont` | `ElemWidth` 32 | 15,302 / 0 | 0 / 0 | +552 / +92 | +1,595 / +46 | `make pnr UNIT=ksv_mont` |
 | `ksv_small` | `ElemWidth` 48 | 26,490 / 0 | 0 / 0 | +635 / +37 | +1,646 / +13 | `make pnr-resume UNIT=ksv_small` (a full rerun, see `doc/layout.rst`) |
 | `ksv_out` | `OutDepth` 64, `ElemWidth` 32 | 20,920 / 9 | 0 / 0 | +415 / +88 | +1,382 / +8 | `make pnr UNIT=ksv_out` |
+| `ksv_struct` | `StructBursts` 8, `NumOpenRows` 64, 128-bit beat | 42,501 / 7 | 0 / 0 | +759 / +56 | +1,355 / +19 | `make pnr UNIT=ksv_struct` (by steps) |
 | `ksv_acc_lanes` (module of `ksv_acc`) | as in the `ksv_acc` layout | 9,038 / 0 | 0 / 0 | +241 / +103 | +932 / +47 | `make pnr UNIT=ksv_acc_lanes` (by steps, see `doc/layout.rst`) |
 | `ksv_acc_rows` (module of `ksv_acc`) | as in the `ksv_acc` layout | 12,300 / 0 | 0 / 0 | +900 / +103 | +1,232 / +47 | `make pnr UNIT=ksv_acc_rows` (by steps) |
 
-The other units have not passed layout (see known issues). Their layout
-configurations change these fields of the full build's configuration:
+`ksv_coef`, `ksv_gather` and `ksv_acc` have not passed layout as whole
+units (see known issues). The layout configurations change these fields of
+the full build's configuration:
 `ksv_gather` `NumTags` 64, `WitnessCacheLines` 512 and `ElemWidth` 33 with a
 128-bit read beat, `ksv_acc` `NumOpenRows` 32 and
 `ElemWidth` 130, `ksv_out` `OutDepth` 64 and `ElemWidth` 32, `ksv_struct`
@@ -243,25 +245,30 @@ is reported and does not fail `make test`.
 - The simulation models of the macros hold read data between reads and
   return the old contents on a read of the address written in the same
   cycle. The fake macros' Liberty files state neither.
-- `make pnr` passes for the glue, `ksv_regs`, `ksv_mont`, `ksv_small` and
-  `ksv_out` only (`doc/layout.rst`). `ksv_struct`, `ksv_coef`, `ksv_gather`,
-  `ksv_acc` and the eight module runs have not been laid out at their
-  present configurations. The synthesis step of the layout flow gives
-  39,276 cells for `ksv_struct`, 43,777 for `ksv_acc`, 47,754 for
-  `ksv_gather` and 51,119 for `ksv_coef`. The last three stay above 40,000
-  at every size that we synthesized with their RAMs in the same kind of
-  part as in the full build, so their largest modules have runs of their
-  own (7,763 to 25,414 cells), which have passed synthesis, floorplan and a
-  pin placement check only. The rest of each of those units (about 9,400
-  cells of `ksv_acc`, 6,000 of `ksv_coef` and 14,000 of `ksv_gather`) is in
-  no module run, because the flow could not read back a netlist with the
-  modules as black boxes, so the whole-unit runs stay in `make pnr`. At about
-  0.3 MB per instance their detailed routers need 13 to 16 GB, an estimate
-  from the finished runs. Earlier runs at larger configurations stopped
-  before detailed routing: `ksv_gather` and `ksv_acc` after the clock tree
-  at +568 and +39 ps setup. The thin `ksv_acc` margin is likely a lane bank
-  read into a 64-bit carry chain of the adder, which now adds 32 bits per
-  stage, and it has not been laid out again (`doc/ksv_acc.rst`).
+- `make pnr` does not pass for every run. It passes for the glue,
+  `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out` and `ksv_struct`, and for
+  the module runs `ksv_acc_lanes` and `ksv_acc_rows` (`doc/layout.rst`).
+  `ksv_coef`, `ksv_gather` and `ksv_acc` stay above 40,000 cells at every
+  size that keeps their RAMs in the same kind of part as in the full build
+  (51,119, 47,754 and 43,777 after synthesis), which is the second attempt
+  at reducing them, so their largest modules have runs of their own. The
+  rest of each unit is in no module run, because the flow could not read
+  back a netlist with the modules as black boxes, so the whole-unit runs
+  stay in `make pnr`. Their best figures:
+  - `ksv_acc` at its present configuration reached global routing, with
+    hooks for two flow stops (clock buffers between packed bank macros, and
+    5 gcells of routing overflow), at +155 ps setup and +64 ps hold at WC and
+    -41 ps hold at BC, on bank write data, which the flow's repair did not
+    close. Its router would need about 17 GB, an estimate.
+  - `ksv_gather` and `ksv_coef` have not been placed at their present
+    configurations. An earlier, larger `ksv_gather` run stopped after the
+    clock tree at +568 ps setup. At the 0.36 MB per instance measured on
+    `ksv_struct`, their routers would need 17 to 19 GB.
+  - Of the module runs, `ksv_gather_small_dispatch`,
+    `ksv_gather_mont_dispatch`, `ksv_gather_tags` and `ksv_acc_loop`
+    reached global routing and had not finished detailed routing when this
+    list was written, and `ksv_coef_lookup` and `ksv_coef_fill` have passed
+    synthesis, floorplan and a pin placement check only.
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
   add, so the carry select between pieces is not laid out. It first appears
