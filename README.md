@@ -46,6 +46,17 @@ The specification is `doc/interface.rst`. The unit contracts are in
 by the design review and by the tests, with the tests that cover them, and
 `doc/verification.rst` is the test plan.
 
+## Release 1.0
+
+This is release 1.0 of the block, in both builds and with every feature
+above. On its tree `make ci` passes, `make synth` meets 2.5 ns at the slow
+corner in both builds, `make gl` passes on both whole-block netlists and
+`make model` finds no error or deadlock (Measured results). `make pnr`
+passes for the runs in the layout table but not for the whole-unit runs of
+`ksv_coef`, `ksv_gather` and `ksv_acc` or six of the module runs, which is
+the one release check not met. None of the known issues is a wrong output
+or a hang of either build, and the gaps that remain are listed there.
+
 ## Layout
 
 | folder | contents |
