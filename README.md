@@ -373,6 +373,17 @@ is reported and does not fail `make test`.
   a unit netlist, and the flops keep the platform models. The full
   compile needs about 15 GiB, so it cannot run beside a whole-block
   synthesis at its timing step (`doc/verification.rst`).
+- Since a table miss no longer parks its entry, entries reach `ksv_gather`
+  in row order, so the top-level tests `top_*_dr2_kill_waiter` can no longer
+  build a waiter below its primary's row. Only the unit test
+  `gather_cache_dr2`, which injects rows out of order, and the `gather_msg`
+  model cover that case. In `top_*_coef_miss_stress` only two of the three
+  jobs hold the failing fill beat until all 256 witness reads are
+  outstanding (`doc/design_review.rst`, DR2, DR13 and DR14).
+- Verible's formatter leaves 15 lines of `rtl/` over 100 columns (up to
+  108), which its line wrapping does not fix, and its `--verify` exits 0 on
+  a syntax error, so `make lint` runs it file by file and fails on any
+  message.
 - The replay of the fill model's reuse counterexample
   (`coef_gather_full_mc1`, `coef_gather_lite_mc1`) sees a fill register
   freed at its fill return, before its result is sent, only through the
