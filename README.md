@@ -132,7 +132,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out` and `ksv_struct` pass, and of the module runs `ksv_acc_lanes` and `ksv_acc_rows`. `ksv_coef`, `ksv_gather` and `ksv_acc` have not passed as whole units, nor the other six module runs (see the layout table and known issues) | `make pnr UNIT=<unit>` |
 | gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles. Full: 13 of 13 known, and `tiny_check_standard` (a table coefficient and the checker) matches in 523 cycles. Both in Icarus, with compile peaks of 10,085 and 14,950 MiB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
-| `make ci` from a clean clone with an empty HOME, 8 cores | half an hour | 17 min 52 s at low priority beside the full whole-block synthesis, a layout router and a gate-level run. It used 107 CPU minutes (6,026 s user and 407 s system, from `/usr/bin/time`), so about 54 minutes on 2 cores if nothing waits. No run with nothing else on the machine was made | `.ci/run` |
+| `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On this tree, with `.ci/run` held to two CPUs (`taskset`, so `make ci` ran 2 jobs) beside a six-thread layout router: 58 min 31 s, 114 CPU minutes (6,422 s user and 418 s system, from `/usr/bin/time`), 474 tests passed and the 2 listed known issues failed. No 8-core run was made on this tree. An earlier tree with 19 fewer tests took 17 min 52 s on 8 cores at low priority beside other runs | `.ci/run` |
 
 | unit | build | cells | macros | worst setup slack | make target |
 |---|---|---|---|---|---|
