@@ -741,6 +741,13 @@ simulation or other layout runs.
      - +1355.25 / +19.33
      - 153 min / 14.6 GB
      - pass
+   * - ``ksv_gather_small_dispatch`` (module)
+     - 13,226 / 4
+     - 0 / 0
+     - +572.66 / +81.01
+     - +1548.82 / +21.87
+     - 34 min / 6.8 GB
+     - pass
    * - ``ksv_acc_lanes`` (module)
      - 9,038 / 0
      - 0 / 0
@@ -785,7 +792,12 @@ syntheses and several simulations. The first detailed routing of
 started again from its global route on six. Its router took 64 minutes
 at 5.7 GB in seven passes (4,026 violations after the first, then 1,106,
 917, 49, 1, 1 and none), on a loaded machine. That of ``ksv_acc_rows``
-took 12 minutes at 5.2 GB in four passes (2,470, 168, 41, none).
+took 12 minutes at 5.2 GB in four passes (2,470, 168, 41, none). The
+first detailed routing of ``ksv_gather_small_dispatch`` was stopped after
+eleven minutes to let ``ksv_struct`` route first, and started again from
+its global route. Its router then took 20 minutes at 7.2 GB in six passes
+(2,416, 254, 88, 3, 3, none), so its run time above leaves out the stopped
+attempt.
 
 ``ksv_struct`` took 153 minutes in all, of which the macro placer took 6,
 global placement 15, the clock tree 13, global routing 41 and detailed

@@ -53,7 +53,7 @@ above. On its tree `make ci` passes, `make synth` meets 2.5 ns at the slow
 corner in both builds, `make gl` passes on both whole-block netlists and
 `make model` finds no error or deadlock (Measured results). `make pnr`
 passes for the runs in the layout table but not for the whole-unit runs of
-`ksv_coef`, `ksv_gather` and `ksv_acc` or six of the module runs, which is
+`ksv_coef`, `ksv_gather` and `ksv_acc` or five of the module runs, which is
 the one release check not met. None of the known issues is a wrong output
 or a hang of either build, and the gaps that remain are listed there.
 
@@ -130,7 +130,7 @@ its completion interrupt, with fixed memory latency and always-ready sinks.
 | Murphi models of the gather and fill protocols | no error or deadlock | none in any: 983,816 states (gather messages), 513,601 (lookup pipeline), 1,699,848 (fill messages) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out` and `ksv_struct` pass, and of the module runs `ksv_acc_lanes` and `ksv_acc_rows`. `ksv_coef`, `ksv_gather` and `ksv_acc` have not passed as whole units, nor the other six module runs (see the layout table and known issues) | `make pnr UNIT=<unit>` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out` and `ksv_struct` pass, and of the module runs `ksv_gather_small_dispatch`, `ksv_acc_lanes` and `ksv_acc_rows`. `ksv_coef`, `ksv_gather` and `ksv_acc` have not passed as whole units, nor the other five module runs (see the layout table and known issues) | `make pnr UNIT=<unit>` |
 | gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles. Full: 13 of 13 known, and `tiny_check_standard` (a table coefficient and the checker) matches in 523 cycles. Both in Icarus, with compile peaks of 10,085 and 14,950 MiB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
 | `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On this tree, with `.ci/run` held to two CPUs (`taskset`, so `make ci` ran 2 jobs) beside a six-thread layout router: 58 min 31 s, 114 CPU minutes (6,422 s user and 418 s system, from `/usr/bin/time`), 474 tests passed and the 2 listed known issues failed. No 8-core run was made on this tree. An earlier tree with 19 fewer tests took 17 min 52 s on 8 cores at low priority beside other runs | `.ci/run` |
 
@@ -174,6 +174,7 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 | `ksv_small` | `ElemWidth` 48 | 26,490 / 0 | 0 / 0 | +635 / +37 | +1,646 / +13 | `make pnr-resume UNIT=ksv_small` (a full rerun, see `doc/layout.rst`) |
 | `ksv_out` | `OutDepth` 64, `ElemWidth` 32 | 20,920 / 9 | 0 / 0 | +415 / +88 | +1,382 / +8 | `make pnr UNIT=ksv_out` |
 | `ksv_struct` | `StructBursts` 8, `NumOpenRows` 64, 128-bit beat | 42,501 / 7 | 0 / 0 | +759 / +56 | +1,355 / +19 | `make pnr UNIT=ksv_struct` (by steps) |
+| `ksv_gather_small_dispatch` (module of `ksv_gather`) | as in the `ksv_gather` layout | 13,226 / 4 | 0 / 0 | +573 / +81 | +1,549 / +22 | `make pnr UNIT=ksv_gather_small_dispatch` (by steps) |
 | `ksv_acc_lanes` (module of `ksv_acc`) | as in the `ksv_acc` layout | 9,038 / 0 | 0 / 0 | +241 / +103 | +932 / +47 | `make pnr UNIT=ksv_acc_lanes` (by steps, see `doc/layout.rst`) |
 | `ksv_acc_rows` (module of `ksv_acc`) | as in the `ksv_acc` layout | 12,300 / 0 | 0 / 0 | +900 / +103 | +1,232 / +47 | `make pnr UNIT=ksv_acc_rows` (by steps) |
 
@@ -258,7 +259,8 @@ is reported and does not fail `make test`.
   cycle. The fake macros' Liberty files state neither.
 - `make pnr` does not pass for every run. It passes for the glue,
   `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out` and `ksv_struct`, and for
-  the module runs `ksv_acc_lanes` and `ksv_acc_rows` (`doc/layout.rst`).
+  the module runs `ksv_gather_small_dispatch`, `ksv_acc_lanes` and
+  `ksv_acc_rows` (`doc/layout.rst`).
   `ksv_coef`, `ksv_gather` and `ksv_acc` stay above 40,000 cells at every
   size that keeps their RAMs in the same kind of part as in the full build
   (51,119, 47,754 and 43,777 after synthesis), which is the second attempt
@@ -275,11 +277,11 @@ is reported and does not fail `make test`.
     configurations. An earlier, larger `ksv_gather` run stopped after the
     clock tree at +568 ps setup. At the 0.36 MB per instance measured on
     `ksv_struct`, their routers would need 17 to 19 GB.
-  - Of the module runs, `ksv_gather_small_dispatch`,
-    `ksv_gather_mont_dispatch`, `ksv_gather_tags` and `ksv_acc_loop`
-    reached global routing and had not finished detailed routing when this
-    list was written, and `ksv_coef_lookup` and `ksv_coef_fill` have passed
-    synthesis, floorplan and a pin placement check only.
+  - Of the module runs, `ksv_gather_mont_dispatch`, `ksv_gather_tags` and
+    `ksv_acc_loop` reached global routing, with one detailed router at a
+    time, and had not finished detailed routing when this list was written.
+    `ksv_coef_lookup` and `ksv_coef_fill` have passed synthesis, floorplan
+    and a pin placement check only.
 - The `ksv_mont` layout configuration (`ElemWidth` 32, also the checker's
   multiplier in the `ksv_out` layout) has one 64-bit piece in its final
   add, so the carry select between pieces is not laid out. It first appears
