@@ -442,8 +442,10 @@ UNIT=<run> BUILD=full synth``, cells, macros and port bits from
 the pin placer runs in the placement step, after a global placement, so we
 ran it alone on the floorplan database with ``syn/layout/pins.tcl`` (the
 same command with ``run RUN_SCRIPT=$PWD/syn/layout/pins.tcl
-RUN_LOG_NAME_STEM=2_pins``), which writes nothing back. No module run has
-been placed or routed.
+RUN_LOG_NAME_STEM=2_pins``), which writes nothing back. Of these runs
+``ksv_gather_small_dispatch`` has since passed layout, ``ksv_gather_tags``
+and ``ksv_gather_mont_dispatch`` reached global routing, and the two
+``ksv_coef`` runs have not been placed (see Results).
 
 .. list-table::
    :header-rows: 1
