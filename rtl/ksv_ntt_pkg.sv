@@ -279,6 +279,18 @@ package ksv_ntt_pkg;
     logic         restart;
   } ksv_ntt_factor_cmd_t;
 
+  // Meta of the load and store sides through ksv_ntt_scale
+  typedef struct packed {
+    buf_idx_t              buffer;
+    logic [MaxTileLog-1:0] addr;
+    logic                  tile_last;  // last element of the tile
+  } ksv_ntt_ld_meta_t;
+
+  typedef struct packed {
+    logic upper;      // element 1 of its beat
+    logic tile_last;  // last element of the tile
+  } ksv_ntt_st_meta_t;
+
   // EVENTS AND RECORD
   // An event reaches the sequencer exactly one cycle after its event cycle.
   typedef struct packed {
