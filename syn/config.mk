@@ -4,8 +4,8 @@ KSV_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 UNIT  ?= ksv_top_syn
 BUILD ?= full
 
-ifeq ($(filter $(BUILD),full lite),)
-  $(error BUILD must be full or lite, not $(BUILD))
+ifeq ($(filter $(BUILD),full lite ntt),)
+  $(error BUILD must be full, lite or ntt, not $(BUILD))
 endif
 KSV_LITE := $(if $(filter lite,$(BUILD)),1,0)
 
@@ -15,6 +15,11 @@ KSV_LITE := $(if $(filter lite,$(BUILD)),1,0)
 # its own wrapper, because the slang frontend cannot blackbox a module with a type
 # parameter. ksv_top_syn is the whole block flat. Any other module keeps its defaults.
 KSV_UNITS := ksv_regs ksv_struct ksv_coef ksv_gather ksv_small ksv_mont ksv_acc ksv_out
+
+# BUILD=ntt synthesizes the NTT engine, whole (ksv_ntt_top_syn) or one unit through its
+# wrapper at the shipped configuration.
+KSV_NTT_UNITS := ksv_ntt_regs ksv_ntt_seq ksv_ntt_load ksv_ntt_store ksv_ntt_tile ksv_ntt_bfly \
+                 ksv_ntt_twiddle ksv_ntt_scale
 
 # FILES
 # The .sv lines of the build's file list only. The -y line naming the macro models is
@@ -26,7 +31,14 @@ ifeq ($(wildcard $(KSV_FILE_LIST)),)
 endif
 KSV_FILES := $(addprefix $(KSV_ROOT)/,$(filter %.sv,$(shell cat $(KSV_FILE_LIST))))
 
-ifneq ($(filter $(UNIT),$(KSV_UNITS) ksv_glue),)
+ifeq ($(BUILD),ntt)
+  ifneq ($(filter $(UNIT),$(KSV_NTT_UNITS)),)
+    KSV_DESIGN := $(UNIT)_syn
+    KSV_FILES  += $(KSV_ROOT)/syn/wrappers/$(UNIT)_syn.sv
+  else
+    KSV_DESIGN := $(UNIT)
+  endif
+else ifneq ($(filter $(UNIT),$(KSV_UNITS) ksv_glue),)
   KSV_DESIGN := $(UNIT)_syn
   KSV_FILES  += $(KSV_ROOT)/syn/wrappers/$(UNIT)_syn.sv
   export VERILOG_TOP_PARAMS = Lite $(KSV_LITE)
@@ -66,7 +78,8 @@ export ADDER_MAP_FILE     =
 # every instance with the same parameters, so the sixteen ksv_mont_iter stages are
 # mapped once. Other runs stay flat, and so do the layout runs (KSV_LAYOUT set), whose
 # reduced multiplier is small. KSV_HIERARCHICAL=0 or 1 overrides the choice.
-KSV_HIER_UNITS   := ksv_mont ksv_out ksv_top_syn
+KSV_HIER_UNITS   := ksv_mont ksv_out ksv_top_syn ksv_ntt_top_syn ksv_ntt_bfly ksv_ntt_twiddle \
+                    ksv_ntt_scale
 KSV_HIERARCHICAL ?= $(if $(KSV_LAYOUT),0,$(if $(filter $(UNIT),$(KSV_HIER_UNITS)),1,0))
 export SYNTH_HIERARCHICAL = $(KSV_HIERARCHICAL)
 export SYNTH_SLANG_ARGS   = $(if $(filter 1,$(KSV_HIERARCHICAL)),--disable-instance-caching=false)

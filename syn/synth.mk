@@ -17,8 +17,8 @@ SYN_TIME       = /usr/bin/time -f 'Elapsed time: %E[h:]min:sec. CPU time: user %
 .PHONY: synth synth-unit synth-units synth-timing synth-summary synth-table
 
 ifneq ($(filter synth%,$(MAKECMDGOALS)),)
-  ifeq ($(filter $(BUILD),full lite),)
-    $(error BUILD must be full or lite, not $(BUILD))
+  ifeq ($(filter $(BUILD),full lite ntt),)
+    $(error BUILD must be full, lite or ntt, not $(BUILD))
   endif
 endif
 
