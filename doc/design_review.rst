@@ -277,7 +277,8 @@ severity, and we rate them low because the targets hold by its own figures.
        checks that the allocating entry's element is still unread. Also
        ``make model`` (``fill_msg``, a cover of the case).
      - Every test passes. The failing beats of jobs 1 and 2 went out with
-       256 reads outstanding and the element unread, in both builds.
+       256 reads outstanding and the element unread, in both builds. Job 3
+       fails its fill without that hold.
        ``fill_msg``: no error or deadlock, 1,699,848 states (``make model``).
    * - DR14
      - Tag 17 (fill register 3, generation 1) returns and reads buffer entry
@@ -428,13 +429,17 @@ has a top-level test.
        ``ARSIZE`` 5 and is never a hit or a merge. One job of 864 entries
        showed ``COEF_MISSES`` 318 against ``WIT_READS`` 296.
      - low
-     - None yet. The outputs are correct. Either the specification is
-       reworded so that the rule covers only entries that leave
-       ``ksv_coef`` pending, or ``ksv_gather`` gives such entries their
-       own read. Listed in the known issues.
+     - The specification now counts such an entry as a coefficient hit
+       that carries its value and may use the witness cache, and the own
+       read covers only entries counted in ``COEF_MISSES``. The miss event
+       of ``ksv_coef`` leaves out the bypass. The outputs were correct
+       before and did not change.
      - The top-level tests ``top_full_coef_bypass_counters`` and
-       ``top_lite_coef_bypass_counters``.
-     - Full fails (known issue), lite passes.
+       ``top_lite_coef_bypass_counters``. The unit test
+       ``coef_bypass_sweep`` counts the miss events of each lookup around
+       the return.
+     - All pass. The same job now counts 290 misses against 296 reads
+       in the full build.
    * - RV2
      - The ring holds rows 0 to 255 with row 256 offered. A witness SLVERR
        for row 10 returns after 2,000 cycles, or for row 200 with stream B

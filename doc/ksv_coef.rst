@@ -115,7 +115,8 @@ as they stand in that cycle:
 - the register is pending and returns nothing this cycle: push the entry as
   pending on it (a merge);
 - the register holds data, or its data returns in this cycle: the entry
-  takes the data and leaves as a hit (the bypass);
+  takes the data and leaves as a hit (the bypass), which ``ksv_gather``
+  treats like a cache hit;
 - the register failed, or its error returns in this cycle: the entry is
   dropped and its row is reported.
 
@@ -290,8 +291,11 @@ Events
 
 ``perf_coef_lookup_o`` pulses once for every table lookup with a valid
 index that leaves S2, killed rows included. ``perf_coef_miss_o`` pulses
-with it when the lookup did not hit the cache, which includes merges and
-the bypass. A held miss counts once.
+with it when the lookup neither hit the cache nor took the bypass, so an
+allocation, a merge and a lookup on a failed register count as misses. A
+held miss counts once. A lookup of a killed row that matches a register
+with data counts as a hit, as it would below the kill, so ``bypass_o``
+of ``ksv_coef_fill`` ignores the kill.
 
 Assertions
 ----------
@@ -374,7 +378,8 @@ event per valid table entry.
    * - ``coef_bypass_sweep``
      - one matching lookup in each cycle from 12 before to 12 after the
        return: pending before a single change point, a hit after it, with
-       the bypass seen in the return cycle and from the register
+       the bypass seen in the return cycle and from the register, and a
+       miss event only for the allocation and a lookup that left pending
    * - ``coef_pass_miss``
      - 400 small and hitting entries pass one held miss without a stall
    * - ``coef_drain_first``
@@ -444,6 +449,7 @@ Results
 We ran the tests of ``make test`` for this unit alone
 (``python3 dv/run_tests.py -k coef_ -x top_``), each at its own seed, with
 the input always valid and the output always ready in the measured part.
+A lookup served by a fill register counts as a hit, as in ``COEF_MISSES``.
 
 .. list-table::
    :header-rows: 1
@@ -458,7 +464,7 @@ the input always valid and the output always ready in the measured part.
      - 1.000
    * - 512 values, 100% table
      - ``coef_target_100``
-     - 2.3%
+     - 2.2%
      - 0.984
    * - stride of 1,024, 100% table
      - ``coef_stride_1024``

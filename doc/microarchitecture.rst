@@ -196,7 +196,8 @@ Each event is a one-cycle pulse, at most one per cycle.
      - table-coefficient lookups
    * - ``perf_coef_miss``
      - ``ksv_coef``
-     - lookups that do not find their element in the cache
+     - lookups that find their element neither in the cache nor in a
+       returned fill
    * - ``perf_out_stall``
      - ``ksv_out``
      - cycles in which a stream holds TVALID with TREADY low

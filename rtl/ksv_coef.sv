@@ -377,7 +377,7 @@ module ksv_coef
       perf_miss_q   <= 1'b0;
     end else begin
       perf_lookup_q <= s2_valid && s2_is_table && !fill_stall;
-      perf_miss_q   <= s2_valid && s2_is_table && !s2_hit && !fill_stall;
+      perf_miss_q   <= s2_valid && s2_is_table && !s2_hit && !bypass && !fill_stall;
     end
   end
 

@@ -162,7 +162,7 @@ module ksv_coef_fill
   assign match_failed    = (state_q[match_id] == FillFailed) || (match_returning && ret_err_q);
   assign match_pending   = (state_q[match_id] == FillPending) && !match_returning;
 
-  assign bypass_o        = miss_valid_i && matched && match_data;
+  assign bypass_o        = miss_any_i && matched && match_data;
   assign bypass_data_o   = (state_q[match_id] == FillReady) ? data_q[match_id] : ret_data_q;
   assign join_fill       = miss_valid_i && matched && match_pending;
   assign alloc           = miss_valid_i && !matched && have_idle;

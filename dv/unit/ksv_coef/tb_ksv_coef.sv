@@ -1333,6 +1333,7 @@ module tb_ksv_coef;
 
   // Design review DR1 on the bypass: one matching lookup in each cycle around the
   // return of a fill. Lookups before it leave pending, later ones take the data.
+  // Only the allocation and a lookup that leaves pending count as misses.
   task automatic test_bypass_sweep();
     int unsigned index;
     bit outcome[$];
@@ -1340,8 +1341,10 @@ module tb_ksv_coef;
     index = 2000;
     for (int offset = -12; offset <= 12; offset++) begin
       longint unsigned back;
+      longint unsigned misses_before;
       int unsigned column;
       index += 13;
+      misses_before = misses;
       u_mem.hold[index] = 1'b1;
       send(make_entry(row_t'(offset + 20), table_word(index)));
       while (!u_mem.is_held(
@@ -1361,6 +1364,10 @@ module tb_ksv_coef;
         fail($sformatf("offset %0d: the matching lookup got no value", offset));
       end
       outcome.push_back(expected[column].pending);
+      if ((misses - misses_before) != (expected[column].pending ? 2 : 1)) begin
+        fail($sformatf("offset %0d: %0d misses for a lookup that left %s", offset,
+                       misses - misses_before, expected[column].pending ? "pending" : "as a hit"));
+      end
     end
     changes = 0;
     for (int i = 1; i < outcome.size(); i++) begin
