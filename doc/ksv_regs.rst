@@ -37,10 +37,10 @@ assertion checks it. A read returns the register value of the setup cycle.
 - ``PADDR[1:0]`` are ignored, so the word is selected by ``PADDR[11:2]``.
 - An address that holds no register gives PSLVERR on a read and a write,
   whatever ``PSTRB`` is. So does a write to an RO register.
-- The refusals that depend on state (push to a full job queue, pop of an
-  empty completion queue, write to a named context) are only raised when
-  ``PSTRB`` is not 0. A write with ``PSTRB`` = 0 is a no-op without an
-  error.
+- The refusals that depend on state (push to a full job queue, push of a
+  context at or above ``NumContexts``, pop of an empty completion queue,
+  write to a named context) are only raised when ``PSTRB`` is not 0. A
+  write with ``PSTRB`` = 0 is a no-op without an error.
 - ``JOB_PUSH`` and ``CMP_POP`` act on any write with a nonzero ``PSTRB``.
   ``CTRL``, ``IRQ_STATUS`` and ``IRQ_ENABLE`` keep their fields in byte 0,
   so they need ``PSTRB[0]``.
@@ -53,7 +53,11 @@ The job queue keeps its 618-bit descriptors in a ``ksv_ram_1r1w`` of
 ``Cfg.JobDepth`` entries, because the array is over 4,096 bits. Each slot
 also has a valid bit and the context number in flops. A context is named
 when a valid slot or the running job names it, and a write to a named
-context is refused. ``CTRL.FLUSH`` clears every valid bit, so a flushed job
+context is refused. The staged context field has two bits whatever
+``Cfg.NumContexts`` is, so a push whose context is at or above
+``NumContexts`` is refused. Without that check the slot would keep only the
+low bits of the number, and the job would run on another context. At four
+contexts the compare is constant. ``CTRL.FLUSH`` clears every valid bit, so a flushed job
 stops naming its context at once. The job being started is already out of
 the queue and is not flushed.
 
@@ -174,6 +178,10 @@ The cases are:
    * - ``context``
      - refusal while queued and while running, release after the record
        and after a flush
+   * - ``context_range``
+     - pushes naming every context 0 to 3, refused with PSLVERR at and above
+       ``NumContexts`` without a queue entry, a named context or a record,
+       and accepted below it, each job started with its own context
    * - ``abort``
      - abort with no job, naming another job, with the id bytes or the
        ``ABORT`` byte strobed off, while running, while starting, together
@@ -219,7 +227,8 @@ The mocks release rows in order and go idle, so the cases do not cover the
 real units' timing. That is left to the top-level tests.
 
 Built with ``TB_LAYOUT``, the testbench places ``ksv_regs_pnr``
-(``NumContexts`` 2) and runs twelve of the cases (the ``regs_layout_``
-tests) on contexts 0 and 1. Its sweep takes the reset values of the table,
+(``NumContexts`` 2) and runs thirteen of the cases (the ``regs_layout_``
+tests) on contexts 0 and 1, where ``regs_layout_context_range`` also pushes
+jobs naming contexts 2 and 3. Its sweep takes the reset values of the table,
 except that ``CAPS.NUM_CONTEXTS`` reads 2 and the registers of contexts 2
 and 3 answer every read and write as holes.

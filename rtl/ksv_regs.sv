@@ -255,6 +255,7 @@ module ksv_regs
   logic      [   CtxBits-1:0] jq_ctx_q     [JobDepth];
   logic      [  JobDepth-1:0] jq_valid_q;
   logic                       jq_full;
+  logic                       ctx_absent;
   logic                       jq_push;
   logic                       jq_pop;
   logic                       push_refused;
@@ -267,8 +268,9 @@ module ksv_regs
   endfunction
 
   assign jq_full      = (jq_count_q == JobCntBits'(JobDepth));
-  assign jq_push      = wr_any && (sel == SelJobPush) && !jq_full;
-  assign push_refused = wr_any && (sel == SelJobPush) && jq_full;
+  assign ctx_absent   = (32'(staged.context_idx) >= NumContexts);
+  assign jq_push      = wr_any && (sel == SelJobPush) && !jq_full && !ctx_absent;
+  assign push_refused = wr_any && (sel == SelJobPush) && (jq_full || ctx_absent);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

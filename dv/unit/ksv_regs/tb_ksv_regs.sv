@@ -599,6 +599,49 @@ module tb_ksv_regs;
     mock_busy_cycles = 20;
   endtask
 
+  // A push naming a context at or above NumContexts is refused and changes nothing. Every
+  // context below it is accepted and its job runs on that context.
+  task automatic test_context_range();
+    logic [31:0] v;
+    int unsigned ids[$];
+    set_enable(1'b0);
+    for (int c = 0; c < NumContexts; c++) begin
+      write_context(c, 1'b0);
+    end
+
+    // Refused pushes alone enter nothing and name no context
+    for (int c = NumContexts; c < 4; c++) begin
+      push_job(make_desc(40 + c, c, 3), 1'b1);
+    end
+    rd(STATUS_OFFSET, v);
+    expect_true(v[STATUS_JOBQ_EMPTY_LSB], "a push naming an absent context entered the queue");
+    for (int c = 0; c < NumContexts; c++) begin
+      write_context(c, 1'b0);
+    end
+
+    // Pushes in every context, in and out of range, interleaved
+    for (int i = 0; i < JobDepth; i++) begin
+      int unsigned c = i % 4;
+      push_job(make_desc(60 + i, c, 3 + i), c >= NumContexts);
+      if (c < NumContexts) begin
+        ids.push_back(60 + i);
+      end
+      rd(STATUS_OFFSET, v);
+      expect_true(field(v, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH) == ids.size(),
+                  $sformatf("JOBQ_COUNT %0d after %0d accepted pushes",
+                            field(v, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH), ids.size()));
+    end
+
+    // Only the accepted jobs run and write records
+    set_enable(1'b1);
+    wait_idle_engine(2000);
+    check_started();
+    foreach (ids[k]) begin
+      pop_record(ids[k], StatusOk, 0, 1'b0, 1'b0, 0);
+    end
+    rd_expect(CMP_INFO_OFFSET, 32'h0, "a record for a refused push");
+  endtask
+
   function automatic logic [31:0] abort_word(int unsigned id, bit enable);
     return (32'(id) << CTRL_ABORT_JOB_LSB) | CTRL_ABORT_MASK | (32'(enable) << CTRL_ENABLE_LSB);
   endfunction
@@ -1408,6 +1451,7 @@ module tb_ksv_regs;
       "access":    test_access();
       "push_full": test_push_full();
       "context":   test_context();
+      "context_range": test_context_range();
       "abort":     test_abort();
       "flush":     test_flush();
       "flush_edge": test_flush_edge();
