@@ -128,7 +128,8 @@ order in which the engine adds them is not visible.
 Jobs
 ----
 
-A job is described by a descriptor and names one of four modulus contexts.
+A job is described by a descriptor and names one of the modulus contexts.
+``CAPS.NUM_CONTEXTS`` gives their number, which is 4 in both shipped builds.
 
 .. list-table::
    :header-rows: 1
@@ -145,7 +146,7 @@ A job is described by a descriptor and names one of four modulus contexts.
    * - ``table_base``, ``table_len``
      - the coefficient table and its length in elements (0 to 2^20)
    * - ``context``
-     - modulus context 0 to 3
+     - modulus context, below ``CAPS.NUM_CONTEXTS``
    * - ``mont_domain``
      - 1 when the witness is in Montgomery form. Only the checker uses it.
    * - ``check_en``
@@ -396,8 +397,9 @@ the record write, both included.
      - read requests issued on port 1
    * - ``CACHE_LOOKUPS``
      - entries with a column in range, in the full build. An entry whose
-       table coefficient missed the coefficient cache is counted here and
-       reads its own element (see below), so it is never a hit or a merge
+       coefficient waits for a table read (see ``COEF_MISSES``) is counted
+       here and reads its own element (see below), so it is never a hit or
+       a merge
    * - ``CACHE_HITS``
      - lookups that found their element in the cache
    * - ``CACHE_MERGES``
@@ -405,7 +407,10 @@ the record write, both included.
    * - ``COEF_LOOKUPS``
      - table-coefficient lookups
    * - ``COEF_MISSES``
-     - table lookups whose element was not in the coefficient cache
+     - table lookups that found their element neither in the coefficient
+       cache nor in a fill whose data had returned. Such an entry waits for
+       a table read, its own or one already in flight, unless that read
+       has failed
    * - ``OUT_STALLS``
      - cycles in which at least one stream holds ``tvalid`` high with
        ``tready`` low. Such a cycle counts once however many streams are
@@ -413,6 +418,11 @@ the record write, both included.
 
 The hit rate is ``CACHE_HITS / CACHE_LOOKUPS``. A merged access counts as a
 miss. The cache counters read 0 in the lite build.
+
+A table lookup that arrives after the fill of its index has returned, but
+before the element is written into the coefficient cache, takes the element
+from the fill. It counts as a coefficient hit, carries its coefficient like
+any other hit and uses the witness cache.
 
 AXI behaviour
 -------------
@@ -451,8 +461,8 @@ reads. On both ports:
        for the line of elements 2k and 2k + 1. ``ARSIZE`` 5 reads one
        element when the other lies at or past ``witness_len``, when the
        element's cache line was busy with a read of other columns at the
-       entry's lookup, and for every entry whose table coefficient missed
-       the coefficient cache. Such a read does not fill the cache.
+       entry's lookup, and for every entry whose coefficient waits for a
+       table read. Such a read does not fill the cache.
 
 An element read with ``ARSIZE`` 5 is taken from byte lanes 0 to 31 of the
 beat when address bit 5 is clear and 32 to 63 when it is set.
@@ -506,6 +516,8 @@ Refused requests
 The following writes return PSLVERR and change nothing:
 
 - ``JOB_PUSH`` while the job queue holds 8 jobs;
+- ``JOB_PUSH`` while the staged ``context`` is at or above
+  ``CAPS.NUM_CONTEXTS``. The refused job names no context;
 - ``CMP_POP`` while the completion queue is empty;
 - any register of context k while a queued or running job names context k.
   A job names its context from its push until its completion record is
@@ -529,6 +541,9 @@ Where requests meet
      - every product is added. A row may have any number of entries.
    * - ``JOB_PUSH`` with the job queue full
      - refused with PSLVERR, the queue is unchanged
+   * - ``JOB_PUSH`` naming a context at or above ``CAPS.NUM_CONTEXTS``
+     - refused with PSLVERR, the queue is unchanged. A full queue and such
+       a context in one push give one refusal
    * - context write while a queued or running job names the context
      - refused with PSLVERR, the context is unchanged
    * - ``CTRL.FLUSH``
