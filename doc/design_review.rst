@@ -278,7 +278,8 @@ severity, and we rate them low because the targets hold by its own figures.
        ``make model`` (``fill_msg``, a cover of the case).
      - Every test passes. The failing beats of jobs 1 and 2 went out with
        256 reads outstanding and the element unread, in both builds. Job 3
-       fails its fill without that hold.
+       fails a fill among rows that are mostly table coefficients, without
+       that hold.
        ``fill_msg``: no error or deadlock, 1,699,848 states (``make model``).
    * - DR14
      - Tag 17 (fill register 3, generation 1) returns and reads buffer entry

@@ -103,7 +103,8 @@ check outside the make targets, we simulated the shared module of the
 operands for 398 cycles, comparing every output in every cycle, and found no
 mismatch. The same bench with the netlist's carry input tied low mismatched
 in every cycle. A gate-level simulation of the block remains the check of
-the whole netlist.
+the whole netlist, and both whole-block netlists pass the reset test and the
+top-level case of ``make gl`` (``doc/verification.rst``).
 
 The netlist database that the timing step reads is flat, because the flow's
 ``OPENROAD_HIERARCHICAL`` is off, so timing crosses module boundaries as in
@@ -135,6 +136,11 @@ unit in 75 minutes on a loaded machine (36 CPU minutes), to 259,233 cells and
 ``kill_row_i`` input port to a lane bank (``make synth UNIT=ksv_acc
 BUILD=full``, on the RTL before the lane table was updated through decoded
 slots).
+
+A speed-mapped 256-row ``ksv_acc`` of the present RTL has no figure. Its
+run (``make synth UNIT=ksv_acc BUILD=full`` with the speed script, made
+before the area script was chosen) was still in ABC mapping after 90
+minutes, and it was lost when the machine's disk filled.
 
 The area script does not balance long chains. A lite whole-block run with it,
 on the RTL before the change below, met timing everywhere except in
@@ -251,7 +257,9 @@ synthesis setup takes only the ``.sv`` lines of the file list, and the flow
 blackboxes every cell of ``ADDITIONAL_LIBS``, so synthesis sees the macros
 as Liberty cells only. A macro substituted for these must hold its read data
 between reads and, for the register files, return old data on a read of the
-address being written, or the wrapper needs a holding register.
+address being written, or the wrapper needs a holding register. The
+Liberty files of the fake macros state neither behaviour, so our models
+assume it.
 
 The mapping below was read from the elaborated design (slang, both builds).
 
@@ -626,14 +634,38 @@ beat width followed the bus type, ``ksv_acc`` before the lane table was
 updated through decoded slots and before the adder moved to 32-bit pieces
 (see Mapping script), ``ksv_modadd`` before that adder change, and both
 ``ksv_gather`` rows before the tag picks used ``ksv_pick_first``. The
-figures marked as not recorded were not kept from those runs. Both
+figures marked as not recorded were not kept from those runs. Of these, the
+``ksv_acc``, ``ksv_gather`` and ``ksv_struct`` runs passed every test but were not
+checked for equivalence with the present RTL, and the ``ksv_struct`` row
+is for the full build only. Both
 ``ksv_out`` rows are for the RTL before ``ElemWidth`` governed its buffers,
 with the hierarchy kept (the lite build gave 8,222 cells and +1,290.7 ps
-flat on earlier RTL).
+flat on earlier RTL). For ``ksv_out`` a one-off Yosys equivalence check
+outside the make targets showed the same logic before and after that
+change.
+
+The unit table of the README leaves out the rows of ``ksv_acc``,
+``ksv_gather``, ``ksv_struct`` and ``ksv_out``, because they are of earlier
+RTL. They were not rerun, because the machine was taken by layout runs at
+the time. The rows stay in the table above with the RTL they were run on.
+
+Two RTL changes came after every run in this section, and none was rerun
+for them:
+
+- ``ksv_regs`` refuses a ``JOB_PUSH`` whose context is at or above
+  ``NumContexts``. At the four contexts of both shipped builds the compare
+  is constant, so the logic of the ``ksv_regs`` and whole-block rows is
+  unchanged.
+- The coefficient miss event of ``ksv_coef`` leaves out lookups served by
+  a fill register, and the fill register match behind it no longer depends
+  on ``kill_row``. This changes the logic of the ``ksv_coef`` and
+  whole-block runs, in the event flop's input and that match.
 
 The worst hold slack of the whole block is a ``ksv_small`` result flop that
 drives the write data of an intake macro of ``ksv_acc`` directly, as in
-``ksv_coef`` below. The worst setup path of both builds runs from the fill
+``ksv_coef`` below. Such flops drive macro pins with no cell between them,
+and the -2.3 ps of both builds is left to the hold repair after clock tree
+synthesis. The worst setup path of both builds runs from the fill
 state of ``ksv_coef`` to a tag flop of its lookup, as in the lite run with
 the speed script. The witness-cache return path, which was the worst of the
 full build with the speed script (+316.0 ps in the ``ksv_gather`` run), is
@@ -667,3 +699,23 @@ Yosys took 55 minutes for ``ksv_coef`` with the miss buffer (43 without), 75 for
 ``ksv_gather`` and ``ksv_out`` read the build options, so ``ksv_struct``,
 ``ksv_coef``, ``ksv_small``, ``ksv_mont`` and ``ksv_acc`` elaborate to the
 same logic in both builds.
+
+Layout notes
+------------
+
+The layout runs are described in ``doc/layout.rst``. These figures of the
+unfinished runs are kept here:
+
+- ``ksv_coef``, ``ksv_gather`` and ``ksv_acc`` stay above 40,000 cells at
+  every size that keeps their RAMs in the same kind of part as in the full
+  build (51,119, 47,754 and 43,777 cells after synthesis). Their present
+  layout configurations are the second attempt at reducing them.
+- At the 0.36 MB per instance measured on ``ksv_struct``, the detailed
+  routers of ``ksv_gather`` and ``ksv_coef`` at their present
+  configurations would need 17 to 19 GB, and that of ``ksv_acc`` about
+  17 GB. These are estimates, not measurements.
+- The module runs ``ksv_gather_mont_dispatch``, ``ksv_gather_tags`` and
+  ``ksv_acc_loop`` reached global routing, with one detailed router at a
+  time, and had not finished detailed routing when this note was written.
+  ``ksv_coef_lookup`` and ``ksv_coef_fill`` have passed synthesis, the
+  floorplan and a pin placement check only.

@@ -410,6 +410,25 @@ for each test.
        table) placed 0 or 32 bytes below 2^64, with the other arrays at their
        usual place and odd witness and table lengths
 
+The sweeps of ``iface_irq_race`` and ``iface_flush_edge`` place their write
+from a timing calibrated in one run at fixed latency. They therefore check
+the order of the outcomes and one kept cause, not the cycle at which the
+outcome changes.
+
+Not covered at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some cases are tested only in a unit testbench, or not at all:
+
+- the ``_LO``/``_HI`` counter shadow across a carry, only in the
+  ``ksv_regs`` unit testbench, which forces a counter value;
+- structure arrays across 2^64 and entry indices of 2^61 or more, only in
+  the ``ksv_struct`` unit testbench (``struct_wrap``);
+- every layout configuration, only in its unit testbench and only at the
+  sizes it uses (``doc/layout.rst``);
+- the elaboration and time-0 checks of an illegal unit size or width, which
+  never fire in a test, because every build has a legal size.
+
 Performance counters
 --------------------
 
@@ -432,7 +451,11 @@ that end on an error are checked only on ``WIT_READS``, ``OUT_STALLS`` and
        ``CACHE_LOOKUPS - CACHE_HITS`` (full) or the entries (lite).
    * - ``COEF_MISSES``
      - between the table reads accepted on port 0 and ``COEF_LOOKUPS``. The
-       table reads are at least the distinct table indices.
+       table reads are at least the distinct table indices. With the knob
+       ``coef_miss_reads`` (the ``coef_bypass`` cases), also at most
+       ``WIT_READS`` and, in the full build, at most the lookups that were
+       neither hits nor merges, because every entry counted as a miss reads
+       its own element.
    * - ``CACHE_LOOKUPS``, ``CACHE_HITS``, ``CACHE_MERGES``
      - full build: lookups equal the entries, hits and merges together at
        most the lookups. Lite build: 0.
@@ -443,6 +466,9 @@ that end on an error are checked only on ``WIT_READS``, ``OUT_STALLS`` and
      - at least the cycles from the first read on port 0 to the last stream
        transfer, at most the cycles from the push to the rise of ``irq_o``
        plus 2
+
+``CYCLES`` is checked only within these bounds, because the start and the
+record cycles that bound it are not seen at the ports.
 
 After a job of no rows every counter but ``CYCLES`` must read 0, and every
 counter must read the same 100 cycles after its record is popped.
@@ -747,6 +773,24 @@ rule above. A run before that, with lighter load on the machine, took
 28 min 21 s and about 180 minutes of CPU time.
 In that run the two top-level builds, whose testbench still had its tasks
 inlined into one C++ function, set the wall time of ``test``.
+
+Lint
+----
+
+``make lint`` runs four checks, and ``make format`` formats every file of
+``rtl/`` in place with the same Verible flags, outside CI:
+
+- every file of ``rtl/`` is formatted by Verible with the flags in
+  ``.verible-format``;
+- Verilator ``-Wall`` on ``ksv_top_syn`` of both builds, with the waivers
+  of ``rtl/ksv_lint.vlt``;
+- slang on both builds;
+- the generated register files match the register table.
+
+The formatter leaves 15 lines of ``rtl/`` over 100 columns (up to 108),
+which its line wrapping does not fix, and its ``--verify`` exits 0 on a
+syntax error. The format check therefore runs it file by file and fails on
+any message.
 
 Gate-level test
 ---------------
@@ -1324,6 +1368,8 @@ without a reset, which loads RAM data while it is empty.
 
 Not checked by ``make gl``:
 
+- a flop without a reset whose input does not depend on unknown state,
+  because the reset test holds every input idle
 - any top-level test of ``make test``, unless ``GL_ARGS=--verilator`` is
   given, and that check has not passed on a whole-block netlist
 - timing, because the netlist runs with zero delay and both simulators
