@@ -130,8 +130,12 @@ Preconditions, which the engine does not check:
   moduli of 64 to 255 bits.
 - Every input element, w, a, g, c, h and ``mont_one`` is below p. Every
   output is then below p.
-- w^N = 1. A root of lower order (w = 1 for example) is legal and gives the
-  formula with that w.
+- w has order exactly N, so w^(N/2) = p - 1. The butterflies rely on it,
+  because u - v stands for u + w^(N/2) * v. The one exception is w = 1,
+  for which the engine computes the Walsh-Hadamard form
+  X[j] = c * h^j * sum over i of (a * g^i * x[i]) * (-1)^popcount(i & rev(j)),
+  where rev(j) reverses the k low bits of j. Any other root of lower order
+  gives no defined result.
 - With more than one pass, the scratch region of a vector overlaps no
   destination region, and no region of one vector overlaps a region of
   another vector except that the source may be the destination or the
