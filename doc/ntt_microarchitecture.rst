@@ -52,9 +52,13 @@ every other unit reads as ``job`` (descriptor and context) and ``plan``
 ``job_start``. Every unit is idle at ``job_start`` and clears its per-job
 state there.
 
+If the hand-off is in cycle S, the sequencer checks the descriptor in
+S + 1 and pulses ``job_start`` in S + 2 with ``job`` and ``plan`` valid, and
+the job runs from S + 3. ``busy`` is high from S + 1 to the record cycle.
 A descriptor that fails the checks of the specification ends at once with
-``NttStatusBadDescriptor``: the sequencer writes the record without a
-``job_start`` pulse to the other units and issues no command.
+``NttStatusBadDescriptor``: the sequencer writes the record in S + 2 without
+a ``job_start`` pulse to the other units and issues no command.
+``job_ready`` rises again in the cycle after a record.
 
 The sequencer's record (``ksv_ntt_record_t``, one-cycle ``record_valid``)
 goes to the completion queue in ``ksv_ntt_regs``.
@@ -135,9 +139,29 @@ holds it until the record. With ``abandon``:
 - the twiddle unit drops its queued commands and the rest of its streams;
 - the scale unit takes no new pair and drops its results as they arrive.
 
-Each of these units keeps ``idle`` low while it holds any work. The
-sequencer writes the record when every unit has been idle for two
-consecutive cycles, and then frees all three buffers.
+A command whose valid is up when the first event reaches the sequencer is
+withdrawn in the cycle ``abandon`` rises, without a handshake, so no unit
+may rely on its command input staying valid across the rise of ``abandon``.
+A unit that reports an event halts at once (no new burst, read data
+dropped) and reports nothing more until ``abandon`` has risen and fallen.
+An abort that arrives before the job runs (cycles S to S + 2) is held and
+ranked in S + 3, and one that arrives in the record cycle or later does
+nothing.
+
+Each of these units drops ``idle`` in the cycle after it accepts a command
+and keeps it low while it holds any work, until its last ``done``,
+``acked`` or event has been given. The sequencer writes the record when
+every unit has been idle for two consecutive cycles, and then frees all
+three buffers.
+
+Completion signals are timed as follows. The load's ``done`` is high in the
+cycle the write of the tile's last element is presented to the buffers, so
+a tile without a factor that follows one with a factor can finish first
+(the buffer index tells them apart). The store's ``read_done`` is high in
+the cycle the last element's data returns from the buffer, and
+``aw_done`` and ``acked`` one cycle after the AW or B handshake. The lanes'
+``done`` follows the tile's last write by one cycle and is suppressed under
+``abandon``.
 
 An abort is ignored when the store's ``aw_done`` for the job's last tile
 shows that its last AW handshake took place before the abort cycle.
