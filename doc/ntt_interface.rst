@@ -447,8 +447,12 @@ Bursts
 - Up to ``ReadBursts`` reads are in flight and up to ``WriteBursts``
   writes await their response. Read data returns in order, as AXI requires
   for one ID, and so do write responses.
-- An AW is raised only when every beat of its burst is ready, and its beats
-  follow without a gap caused by the engine. W beats never lead their AW.
+- ARs are raised in the order above, tile after tile, and so are AWs. The
+  reads of one tile never interleave with those of the next, nor the writes.
+- An AW is raised only when every beat of its burst is ready. Its first W
+  beat comes in the cycle of the AW or later, and the beats of one burst
+  follow each other without a gap caused by the engine. W beats never lead
+  their AW.
 - ``rready`` is low only while the engine cannot take a beat. ``bready`` is
   high whenever the engine is out of reset.
 - The engine accepts OKAY and EXOKAY as success and SLVERR and DECERR as
@@ -555,8 +559,9 @@ of the record write, both included.
    * - ``CYCLES``
      - cycles from the start of the job to its record
    * - ``BUTTERFLIES``
-     - butterflies issued by the lanes, including those on the unused
-       columns of the last tile of a single pass
+     - butterflies issued by the lanes. The last tile of a single pass, with
+       G vectors, computes 2^ceil(log2 G) columns, and the unused ones are
+       counted too
    * - ``READ_BEATS``
      - R beats received
    * - ``WRITE_BEATS``

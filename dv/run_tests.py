@@ -49,7 +49,7 @@ VERILATOR_FLAGS = [
 # the coverage set-up function alone. The RTL and the checks are the same
 # either way.
 CXX_OPT = "-O0"
-CXX_OPT_HIGH_BUILDS = {"top_full", "top_lite"}
+CXX_OPT_HIGH_BUILDS = {"top_full", "top_lite", "ntt_test", "ntt_ship"}
 CXX_OPT_HIGH_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
