@@ -136,9 +136,9 @@ Preconditions, which the engine does not check:
   X[j] = c * h^j * sum over i of (a * g^i * x[i]) * (-1)^popcount(i & rev(j)),
   where rev(j) reverses the k low bits of j. Any other root of lower order
   gives no defined result.
-- With more than one pass, the scratch region of a vector overlaps no
-  destination region, and no region of one vector overlaps a region of
-  another vector except that the source may be the destination or the
+- No region of one vector overlaps a region of another vector, in any
+  pass. With more than one pass, the scratch region of a vector also
+  overlaps no destination region. The source may be the destination or the
   scratch of the same vector.
 
 Memory format
@@ -476,8 +476,9 @@ Errors, abort and drain
    * - 11
      - ``BAD_DESCRIPTOR``
      - at the start: k = 0 or above ``MaxLog``, V = 0, a base or the stride
-       not a multiple of 64 bytes, or a context not below ``NumContexts``.
-       No memory access is made.
+       not a multiple of 64 bytes, or a context not below ``NumContexts``
+       (possible only in a configuration of fewer than four contexts). No
+       memory access is made.
      - 0, 0
    * - 12
      - ``ADDRESS_RANGE``
@@ -503,9 +504,9 @@ vector of a tile of a single pass is its first vector.
 
 The first event of a job ends it, and later events of the job are not
 recorded. Events in one cycle are ranked by the lowest (pass, vector), then
-read before write, then errors before an abort. On the read side, an R
-error of a burst already raised ranks before the address error of a burst
-not yet raised. The event cycle is the R handshake of an error beat, the B
+read before write, then errors before an abort. On either side, the
+response error of a burst already raised ranks before the address error of
+a burst not yet raised. The event cycle is the R handshake of an error beat, the B
 handshake of an error response, the abort cycle of an abort, and for
 ``ADDRESS_RANGE`` the cycle in which the burst would have been raised.
 
@@ -526,8 +527,9 @@ Abort
 An abort is a write to ``CTRL`` with ``ABORT`` set, naming its job in
 ``ABORT_JOB`` of the same write. Like every write it takes effect at the
 end of its setup phase, and the next cycle is the abort cycle. It acts only
-when a job with that id is running in the abort cycle, from its start until
-its record is written. An abort whose job's last AW handshake took place
+when a job with that id is running in the abort cycle, from the cycle after
+its start to the cycle before its record. An abort whose abort cycle is the
+record cycle or later does nothing, and never reaches the next job. An abort whose job's last AW handshake took place
 before the abort cycle is ignored, and the job completes normally with
 status OK. An abort that names no running job does nothing.
 
@@ -594,6 +596,14 @@ The following writes return PSLVERR and change nothing:
 - ``JOB_PUSH`` while the job queue is full;
 - ``CMP_POP`` while the completion queue is empty;
 - any register of context n while a queued or running job names context n.
+
+Refusals and ``FLUSH`` act on the state of the setup cycle, before a job
+leaves the queue or a record enters the completion queue in that cycle. A
+push to a full queue is refused even when a job leaves it in the same
+cycle, a pop of an empty completion queue is refused even when a record
+arrives in the same cycle, and a context stays named through the record
+cycle of its last job. A job that leaves the queue in the cycle of a flush
+is not flushed and runs.
 
 Where requests meet
 -------------------
