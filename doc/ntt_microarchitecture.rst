@@ -134,10 +134,13 @@ holds it until the record. With ``abandon``:
   flight, and writes nothing more into a buffer;
 - the lanes issue no new butterfly. Butterflies in the pipeline finish and
   write their buffer, and no ``done`` is given for an abandoned tile;
-- the store raises no new AW. A burst whose AW was raised sends all its
-  beats, and every outstanding B is awaited;
+- the store raises no new AW and stops reading its buffer. A burst whose AW
+  was raised sends all its beats, and every outstanding B is awaited. The
+  beats of bursts whose AW was not raised, and the elements it still
+  expects from the scale unit, are dropped;
 - the twiddle unit drops its queued commands and the rest of its streams;
-- the scale unit takes no new pair and drops its results as they arrive.
+- the scale unit takes no new pair, drops the inputs of both sides that wait
+  for their partner, and drops its results as they arrive.
 
 A command whose valid is up when the first event reaches the sequencer is
 withdrawn in the cycle ``abandon`` rises, without a handshake, so no unit
@@ -150,9 +153,11 @@ nothing.
 
 Each of these units drops ``idle`` in the cycle after it accepts a command
 and keeps it low while it holds any work, until its last ``done``,
-``acked`` or event has been given. The sequencer writes the record when
-every unit has been idle for two consecutive cycles, and then frees all
-three buffers.
+``acked`` or event has been given. For every job, ended early or not, the
+sequencer writes the record when every unit has been idle for two
+consecutive cycles and the last ``acked`` is at least a cycle old, so an
+event of the job's last B response, which arrives with that ``acked``, is
+ranked first. It then frees all three buffers.
 
 Completion signals are timed as follows. The load's ``done`` is high in the
 cycle the write of the tile's last element is presented to the buffers, so
@@ -186,7 +191,9 @@ row * B + col.
    * - port group
      - rule
    * - ``buf_phase_i``, ``buf_log_cols_i``
-     - one phase and shape per buffer, from the sequencer
+     - one phase and shape per buffer, from the sequencer. Each port group
+       below names its buffer, because two buffers can be in one phase
+       while one tile ends and the next begins
    * - load writes (``ld_wr_*``), 2 elements
      - to the buffer in ``BufLoad``, taken in the cycle they are presented
    * - store reads (``st_rd_*``), 2 elements
@@ -198,7 +205,9 @@ row * B + col.
 
 There is no backpressure. The callers' access patterns never put two
 accesses on one bank port in a cycle, and an assertion checks it, together
-with the phase of every access.
+with the phase of the named buffer of every access. The two load writes of
+one cycle go to one buffer, so when the scaled results of one tile and the
+direct beats of the next meet, the load holds one of them.
 
 The shapes that must be conflict-free are: the two lane ports of a lane
 (rows n and n + 2^t of one column), the lanes of one group (below), the two
@@ -254,7 +263,10 @@ the two factor streams, one product per cycle.
   own lane (``tw_rd_*``, data ``TwiddleReadLatency`` cycles after the
   address).
 - ``ld_cmd`` and ``st_cmd`` (valid/ready) take the factor commands of each
-  side in tile order, and ``ld_factor`` and ``st_factor`` (valid/ready) give
+  side in tile order. The sequencer issues a tile's factor command no
+  earlier than its transfer command, and each stream reserves its output
+  space before a product enters, so a consumer that stalls one side never
+  blocks the other, and ``ld_factor`` and ``st_factor`` (valid/ready) give
   the factors in the order that side consumes its elements.
 - A product chain whose next value is needed sooner than L_m is split into
   interleaved chains, so a stream keeps one factor per cycle while it is the
