@@ -512,7 +512,7 @@ handshake of an error response, the abort cycle of an abort, and for
 
 When a job ends early:
 
-- no AR or AW rises from the second cycle after the event cycle on. One
+- no AR or AW rises from the third cycle after the event cycle on. One
   already raised stays up until its handshake, as AXI requires, and a write
   burst whose AW was raised sends every beat;
 - read data still in flight is accepted and dropped;
