@@ -72,12 +72,20 @@ lint-verilator:
 	  echo "verilator lint: $$build"; \
 	  verilator --lint-only -Wall --top-module ksv_top_syn -GLite=$$lite rtl/ksv_lint.vlt -f rtl/ksv_$$build.f; \
 	done
+	@for test in 0 1; do \
+	  echo "verilator lint: ntt, Test=$$test"; \
+	  verilator --lint-only -Wall --top-module ksv_ntt_top_syn -GTest=$$test rtl/ksv_lint.vlt -f rtl/ksv_ntt.f; \
+	done
 
 lint-slang:
 	@for build in $(BUILDS); do \
 	  lite=$$([ $$build = lite ] && echo 1 || echo 0); \
 	  echo "slang: $$build"; \
 	  slang --top ksv_top_syn -G Lite=$$lite -f rtl/ksv_$$build.f --error-limit 20 -Werror -q; \
+	done
+	@for test in 0 1; do \
+	  echo "slang: ntt, Test=$$test"; \
+	  slang --top ksv_ntt_top_syn -G Test=$$test -f rtl/ksv_ntt.f --error-limit 20 -Werror -q; \
 	done
 
 # TESTS
@@ -99,6 +107,17 @@ elab:
 	  yosys -q -l build/elab/$$build.log -p " \
 	    read_slang --top ksv_top_syn -G Lite=$$lite -D SYNTHESIS -f rtl/ksv_$$build.f; \
 	    hierarchy -check -top ksv_top_syn; \
+	    proc; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    flatten; \
+	    opt_clean; \
+	    check -assert"; \
+	done
+	@for test in 0 1; do \
+	  echo "yosys elab: ntt, Test=$$test"; \
+	  yosys -q -l build/elab/ntt_$$test.log -p " \
+	    read_slang --top ksv_ntt_top_syn -G Test=$$test -D SYNTHESIS -f rtl/ksv_ntt.f; \
+	    hierarchy -check -top ksv_ntt_top_syn; \
 	    proc; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    flatten; \
