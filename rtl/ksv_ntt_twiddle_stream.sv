@@ -231,9 +231,12 @@ module ksv_ntt_twiddle_stream
     endcase
   end
 
+  // The step waits for a credit too, so the first value follows it within the arbitration delay.
+  // Otherwise a stalled consumer holds the first value until the step product has replaced the
+  // seed it must read.
   assign prop_valid_o = prop_ready && !abandon_i && !clear_i
                      && (!prop_barrier || in_flight_q == '0)
-                     && (!prop_value || !UseCredit || credit_q != '0);
+                     && (!(prop_value || state_q == StStep) || !UseCredit || credit_q != '0);
   assign prop_chain_addr_o = prop_chain;
 
   // SEQUENCING
@@ -540,6 +543,13 @@ module ksv_ntt_twiddle_stream
       result_value && !accept |-> result_payload_i.index == expected_index_q;
   endproperty
   assert property (p_values_in_order);
+
+  // The first value of a run reads the seed before the step product replaces it
+  property p_seed_read_first;
+    @(posedge clk_i) disable iff (!rst_ni)
+      result_valid_i && result_payload_i.op == OpSeed |-> !(state_q == StValue && first_q);
+  endproperty
+  assert property (p_seed_read_first);
 `endif
 
 endmodule
