@@ -502,3 +502,188 @@ them at the table-only target, where ``ksv_mont`` sets the rate. The ring
 holds about 82 busy rows with one entry per row in each matrix, 21 with four
 per row, and about 247 with one entry in A only (0.912 measured). At the
 table-only target about 8 of the 16 fill registers are busy.
+
+NTT engine
+----------
+
+The plan of the NTT engine was reviewed before its design, by one reviewer
+with only the requirements and the plan. The pass decomposition was checked
+on N = 2^5 with a tile of 2^3 (passes of 2, 2 and 1 stages). DR15 to DR17
+are its findings. The specification and the unit contracts that refine the
+plan were then read once more, by a reviewer with only the requirements,
+the plan and those documents, who worked cases through them with small
+Python models. DR18 to DR28 are that reading's findings, and the documents
+were fixed before the units were finished. The lane schedule, the bank map,
+the pass split, the memory order and the factor streams held in every case
+it tried.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 25 7 25 24 14
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - result
+   * - DR15
+     - T = 3, N = 2^5, so three passes of 2, 2 and 1 stages. Row (k_0, k_1)
+       of the last pass sits at offset 8 k_0 + 2 k_1, so a tile of four rows
+       with consecutive k_0 is not one run. Reading four contiguous rows
+       scatters the outputs to X[0, 4, 8, 12].
+     - medium
+     - A last-pass load is B segments of N_(P-1) elements at a stride of
+       R_1 elements, one run only with two passes.
+     - ``ntt_test_k11`` to ``ntt_test_k16`` (three and four passes at
+       TileLog 6), with the memory model failing any burst outside the
+       vector's regions, and ``ntt_seq_sweep`` (every command of every k
+       against the specification's tables).
+     - RESULT_DR15
+   * - DR16
+     - k = 12, V = 8. Tile 3 is in the lanes and the last beat of tile 4
+       returns SLVERR. Both ports are quiet, so the record is written and
+       the next job (another modulus) rebuilds the twiddle table under
+       tile 3, whose products are then stored into the old destination.
+     - medium
+     - At the first event every tile loading or in the lanes is abandoned
+       and never stored. The job ends only when both ports are quiet and
+       the lanes, the scale and twiddle units and the three buffers are
+       empty.
+     - ``ntt_test_dr16_lanes`` and ``ntt_ship_dr16_lanes`` (a read error
+       with a tile in the lanes, then at once a job on another modulus,
+       with the memory model failing any write to the first job's regions
+       after its record), and the abandon tests of every unit.
+     - RESULT_DR16
+   * - DR17
+     - V = 1, k = 12. The last AW and W leave at t, the response returns at
+       t + 200 and software aborts at t + 100. The record would report a
+       first tile not stored that does not exist. Events in one cycle had
+       no rank.
+     - medium
+     - An abort after the job's last AW handshake is ignored. Events in
+       one cycle rank by (pass, vector), then read before write, then
+       errors before an abort. Only the first event is recorded.
+     - ``ntt_test_abort_last_aw``, ``ntt_test_abort_last_aw_single``,
+       ``ntt_test_abort_last_b``, ``ntt_test_abort_last_b_werr``,
+       ``ntt_test_same_cycle_read``, ``ntt_test_same_cycle_write``,
+       ``ntt_seq_abort_last`` and ``ntt_seq_rank``.
+     - RESULT_DR17
+   * - B3
+     - A coset job's pass 0 needs two factor products per element, so at
+       m = 8 the scale and twiddle streams are just short of the compute
+       time. The load and store rates halve when a factor is on.
+     - low
+     - The coset target runs one pass (k = 12). The two-pass coset rate is
+       measured and reported without a threshold.
+     - ``ntt_ship_perf_coset``, ``ntt_ship_perf_coset_two_pass``,
+       ``ntt_load_rate_factor`` and ``ntt_store_rate_factor``.
+     - RESULT_B3
+   * - DR18
+     - An abort whose abort cycle is the record cycle of job A is delayed a
+       cycle for ranking and reaches job B, which starts next with the
+       same id and ends ABORTED.
+     - medium
+     - The abort window ends the cycle before the record, and the
+       sequencer drops an abort that arrives in or after the record cycle.
+     - ``ntt_seq_abort_end`` (aborts from the last response to past the
+       record, with the next job queued).
+     - RESULT_DR18
+   * - DR19
+     - The last B of a job returns SLVERR. A record written on the last
+       acknowledgement could go out before the event, which arrives a
+       cycle later, and report OK.
+     - medium
+     - For every job the record waits until every unit has been idle for
+       two cycles after the last acknowledgement.
+     - ``ntt_test_abort_last_b_werr`` and ``ntt_seq_events``.
+     - RESULT_DR19
+   * - DR20
+     - Under abandon the store holds beats of an unraised burst and an
+       element that waits in the scale unit for a factor the twiddle unit
+       has dropped, so it never goes idle and the record hangs. A beat FIFO
+       below 16 beats could never raise a 16-beat AW.
+     - medium
+     - Under abandon the store stops reading its buffer and drops the beats
+       of unraised bursts and the elements it still expects, and the scale
+       unit drops the waiting inputs of both sides. The beat FIFO holds 64
+       beats.
+     - ``ntt_store_abandon_partial``, ``ntt_store_abandon``,
+       ``ntt_scale_w256_abandon``, ``ntt_scale_w64_abandon`` and
+       ``ntt_load_abandon``.
+     - RESULT_DR20
+   * - DR21
+     - While one tile ends and the next begins, two buffers are in one
+       phase, so routing an access by phase writes a tile's tail into the
+       next buffer. Scaled results of one tile and direct beats of the
+       next can meet, three writes on a two-element port.
+     - medium
+     - Every port group names its buffer, and the tile unit checks that
+       buffer's phase. The load gives the scaled results the write port
+       and holds the direct beat.
+     - ``ntt_load_overlap``, ``ntt_load_test_overlap`` and the
+       ``ksv_ntt_tile_*_ports`` tests.
+     - RESULT_DR21
+   * - DR22
+     - The B error of burst 50 and the address error of burst 64 of one
+       vector fall in one cycle, and no rule ranked them.
+     - medium
+     - On either side the response error of a raised burst ranks before
+       the address error of a burst not yet raised.
+     - ``ntt_store_rank``, ``ntt_load_rank`` and their test-configuration
+       copies.
+     - RESULT_DR22
+   * - DR23
+     - A flush in the cycle the head job is handed over, a push to a full
+       queue as a job starts, a pop of an empty queue as a record arrives
+       and a context write in the record cycle had no outcome.
+     - medium
+     - Refusals and the flush act on the state of the setup cycle. The job
+       handed over in the cycle of a flush runs.
+     - ``ntt_test_regs`` and ``ntt_test_enable_flush``.
+     - RESULT_DR23
+   * - DR24
+     - The store's ``aw_done`` had no timing, so the sequencer could not
+       tell whether the last AW handshake was before the abort cycle.
+     - low
+     - ``aw_done`` follows the handshake by exactly one cycle, like the
+       events.
+     - ``ntt_seq_abort_last`` and ``ntt_test_abort_last_aw``.
+     - RESULT_DR24
+   * - DR25
+     - The descriptor's context field has two bits, so at four contexts
+       the context check can never fire.
+     - low
+     - None in the RTL. The specification says the check fires only in a
+       configuration of fewer than four contexts.
+     - ``ntt_seq_bad`` checks the other descriptor faults.
+     - not testable at four contexts
+   * - DR26
+     - The unused columns of the last single-pass tile hold stale data,
+       possibly at or above p, which a result assertion could trip on.
+     - low
+     - Every assertion on a result below p is gated by its inputs being
+       below p.
+     - The ``ntt_bfly_*_padding`` tests of the lane testbench, and the
+       batch tests ``ntt_test_batch_k3`` and ``ntt_test_batch_3000``.
+     - RESULT_DR26
+   * - DR27
+     - The two factor streams share one multiplier. A full load stream
+       could stall it and starve the store stream, whose buffer the next
+       load waits for.
+     - low
+     - Each stream reserves its own output space before a product enters,
+       and a factor command goes out with its transfer command.
+     - ``ntt_twiddle_t6_w64_l2_factors_tight`` (random ready on both
+       streams) and ``ntt_seq_sweep``.
+     - RESULT_DR27
+   * - DR28
+     - One twiddle copy per lane makes the table 1 Mbit, not 512 kbit,
+       and nothing checked that the largest k of a configuration fits four
+       passes.
+     - low
+     - The budget says so (``ntt_microarchitecture.rst``), and the
+       sequencer stops elaboration when the split needs more passes than
+       ``MaxPasses``.
+     - ``make lint`` and ``make elab`` on both configurations.
+     - RESULT_DR28

@@ -272,6 +272,37 @@ the two factor streams, one product per cycle.
   interleaved chains, so a stream keeps one factor per cycle while it is the
   only one running. When both streams run they share the multiplier.
 
+The unit is built as follows. A round-robin arbiter shares the multiplier
+among four requesters: the root chains, the table run and the two factor
+streams. At job start the roots unit squares four chains (w, g, h and
+``mont_one``) into a power RAM of 64 slots each, and every power a stream
+needs is one of those slots (Q^(2^j) and A^(2^j) of the pre- and
+post-scale, the steps g^B and h^B, u = w^(2^(k - m_0)) for the table and
+w_(R_p)^(2^j) for the inter-pass factors). Nothing else starts until every
+chain has landed, about (top slot + 1) x 38 cycles at 256 bits, so about
+1,500 cycles at k = 32.
+
+A stream engine runs the table or one factor command at a time. Value i is
+made from value i - 2^l, l = min(floor(log2 i), d), read from a ring of the
+last D = 2^d values. D is at least L_m + 4 rounded up to a power of two and
+at least the widest column block, so 64 at 256 bits and 16 at 64 bits. From
+value D on every source is D values back and the stream gives one value per
+grant. An inter-pass run first makes X_t^(2^j) and the next tile's X, then
+builds the column ratios by doubling, about (d - c + 1)(2^c + 1) seed
+products per tile (66 at B = 32), against one for a multi-pass pre- or
+post-scale tile and none for a single pass.
+
+Each side has a factor queue of D + L_m + 8 entries on ``ksv_ram_1r1w``
+with a four-entry skid, reserved by credits at the grant. The first D values
+of a run are held in the queue until the last of them lands, so a tile
+reaches its consumer at one factor per cycle once it starts, after a
+start-up gap of about 310 cycles at 256 bits (90 at 64 bits). A tile of
+4,096 factors takes about 4,400 cycles alone, which fits the compute time
+of a tile from m = 5, and from m = 9 when both streams run. A run that
+advances its seed (S_(t+1) = S_t x Q^(2^c)) issues that product only when
+its first value has room in the queue, because the product overwrites the
+seed that the first value reads.
+
 ksv_ntt_scale
 ~~~~~~~~~~~~~
 
@@ -323,3 +354,17 @@ The register block of the specification. It keeps the job queue on a
 and the counters. ``abort`` is high for one cycle, the abort cycle, when an
 abort names the running job. ``perf`` (``ksv_ntt_perf_t``) carries the
 counter events of each cycle.
+
+Storage and cells
+-----------------
+
+At the shipped configuration the RAM wrappers place the arrays as follows.
+Each bank of a tile buffer (1,024 x 256) takes 32 ``fakeregfile_128x64``
+macros, so the three buffers take 384. The twiddle table has one copy per
+lane, each 2,048 x 256 on eight ``fakeram7_256x256``, so the table holds
+1 Mbit rather than the plan's 512 kbit. A second copy is needed only for
+one-column tiles, where the two lanes read different twiddles in one cycle.
+The factor and scale queues, the job queue and the store's beat FIFO take
+the rest of the fakeregfile macros. The ten ``ksv_mont`` (four per lane
+pair, two in the twiddle unit, two in the scale unit) are most of the
+engine's 4.7 million cells (``make synth UNIT=ksv_ntt_top_syn BUILD=ntt``).

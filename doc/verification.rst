@@ -1386,3 +1386,67 @@ Not checked by ``make gl``:
   states and starts from random values. The Icarus case test checks it for
   its one case only
 - every top-level test but one
+
+NTT engine
+----------
+
+The NTT engine has its own reference model and testbenches, written from
+``doc/ntt_interface.rst`` and the unit contracts of
+``doc/ntt_microarchitecture.rst`` without the RTL. Its tests are in the same
+manifests and runner as the SpMV engine's, with builds named ``ntt_*``,
+``ksv_ntt_*`` and ``ksv_modsub_*``.
+
+Unit testbenches:
+
+- ``dv/unit/ksv_modsub`` checks the modular subtractor at 64 and 256 bits
+  (edges, random, reset, galois vectors).
+- ``dv/unit/ksv_ntt_tile`` checks the bank map exhaustively at TileLog 6 and
+  12 over every tile shape, for bijection and for every access group of the
+  contract with one and two lanes, and writes and reads every buffer through
+  every port group.
+- ``dv/unit/ksv_ntt_bfly`` runs the lanes with the tile buffers on whole
+  tiles of every shape at TileLog 6 and of a sample at TileLog 12, at 64 and
+  256 bits, one and two lanes, both domains, moduli of 64 to 255 bits,
+  padding columns, abandon and back-to-back tiles. Each column is checked
+  against the DFT computed by ``dv/tb/ksv_ntt_model_pkg.sv``, which is itself
+  checked against galois. It also checks the write pattern against the
+  read pattern of the lane latency earlier, its own hazard scoreboard and
+  the issue rate of a full tile.
+- ``dv/unit/ksv_ntt_twiddle`` reads the whole table of each lane and checks
+  every factor of every stream kind against the formula at the element's
+  place in the load or store order, for k from 1 to 16 at TileLog 6 and a
+  sample at TileLog 12, with random backpressure, restarts, abandon and a
+  following job on another modulus. One stream alone must give at least
+  0.95 factors per cycle over a tile.
+- ``dv/unit/ksv_ntt_scale``, ``dv/unit/ksv_ntt_load``,
+  ``dv/unit/ksv_ntt_store`` and ``dv/unit/ksv_ntt_seq`` are the designers'
+  own unit tests, with stand-ins for the units around them. The
+  sequencer's test types in the expected command of every tile from the
+  specification's tables, for every k of the test configuration and most
+  of the shipped one.
+
+The top-level testbench (``dv/ntt``) drives ``ksv_ntt_top`` through the APB
+host of the SpMV testbench and an AXI memory with a read and a write port
+(``dv/tb/ksv_tb_ntt_mem.sv``). The memory has 50 to 300 cycles of latency,
+random gaps on all five channels and injected SLVERR and DECERR on chosen R
+beats and B responses. It computes the burst plan of every job from the
+specification's tables and fails any AR or AW out of that order, any burst
+against the burst rules or outside its vector's regions, any request that
+rises from the third cycle after an ending event, and any write to a job's
+regions after its record. The reference model (``dv/ntt/ksv_ntt_model.sv``)
+computes the formula directly up to 64 points and by a plain radix-2
+transform above, and the Walsh-Hadamard form for a root of one.
+``dv/gen/build_ntt_case.py`` builds the inputs and checks the model against
+galois on every job small enough. Every job's record and its
+``BUTTERFLIES``, ``READ_BEATS`` and ``WRITE_BEATS`` are checked exactly.
+
+The top-level tests cover every k of the test configuration (one to four
+passes), k = 1, 11, 12, 13 and 16 in the shipped configuration, both scales
+and round trips, batches up to 65,535 vectors, moduli of 64 to 255 bits in
+both domains, the source equal to the destination and to the scratch, read
+and write errors, DR16, aborts around the last AW and the last response,
+three events in one cycle, an abort at the pass barrier, reset under
+traffic, the register sweep and the refusal rules, and the rate targets.
+
+Not run for the NTT engine: formal proofs, mutants, gate-level tests and
+layout. These are listed in the README's known issues.
