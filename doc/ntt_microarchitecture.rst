@@ -365,6 +365,6 @@ lane, each 2,048 x 256 on eight ``fakeram7_256x256``, so the table holds
 1 Mbit rather than the plan's 512 kbit. A second copy is needed only for
 one-column tiles, where the two lanes read different twiddles in one cycle.
 The factor and scale queues, the job queue and the store's beat FIFO take
-the rest of the fakeregfile macros. The ten ``ksv_mont`` (four per lane
-pair, two in the twiddle unit, two in the scale unit) are most of the
+the rest of the fakeregfile macros. The eight ``ksv_mont`` (two per lane,
+two in the twiddle unit and two in the scale unit) are most of the
 engine's 4.7 million cells (``make synth UNIT=ksv_ntt_top_syn BUILD=ntt``).
