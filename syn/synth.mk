@@ -1,11 +1,18 @@
 # SYNTHESIS
-# make synth BUILD=full|lite synthesizes the whole block (ksv_top_syn) and fails on negative
-# setup slack. make synth UNIT=<unit> runs one unit, and make synth-units runs every unit
-# and the glue one after the other and prints their table. Results land in
-# build/syn/<unit>_<build>/.
+# make synth BUILD=full|lite synthesizes the whole SpMV engine (ksv_top_syn), and BUILD=ntt
+# the NTT engine (ksv_ntt_top_syn). make synth UNIT=<unit> runs one unit, and make
+# synth-units runs every unit of the build one after the other and prints their table.
+# Results land in build/syn/<unit>_<build>/.
 BUILD         ?= full
 SYN_CORES     ?= 2
-SYN_UNITS     := ksv_regs ksv_struct ksv_coef ksv_gather ksv_small ksv_mont ksv_acc ksv_out ksv_glue
+ifeq ($(BUILD),ntt)
+  SYN_TOP     := ksv_ntt_top_syn
+  SYN_UNITS   := ksv_ntt_regs ksv_ntt_seq ksv_ntt_load ksv_ntt_store ksv_ntt_tile ksv_ntt_bfly \
+                 ksv_ntt_twiddle ksv_ntt_scale
+else
+  SYN_TOP     := ksv_top_syn
+  SYN_UNITS   := ksv_regs ksv_struct ksv_coef ksv_gather ksv_small ksv_mont ksv_acc ksv_out ksv_glue
+endif
 SYN_DIR        = $(CURDIR)/build/syn
 SYN_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                  DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(1) BUILD=$(BUILD) \
@@ -26,8 +33,8 @@ ifdef UNIT
 synth: synth-unit
 else
 synth:
-	@$(MAKE) --no-print-directory synth-unit UNIT=ksv_top_syn BUILD=$(BUILD)
-	@$(MAKE) --no-print-directory synth-table BUILD=$(BUILD) SYN_UNITS=ksv_top_syn
+	@$(MAKE) --no-print-directory synth-unit UNIT=$(SYN_TOP) BUILD=$(BUILD)
+	@$(MAKE) --no-print-directory synth-table BUILD=$(BUILD) SYN_UNITS=$(SYN_TOP)
 endif
 
 synth-units:
