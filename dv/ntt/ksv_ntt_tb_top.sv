@@ -391,7 +391,10 @@ module ksv_ntt_tb_top;
                              r.r_beats, r.w_beats, r.plan.rd_beats, r.plan.wr_beats));
         end
       end
-      if (r.plan.bad_desc) expect_count(what, "BUTTERFLIES", c.butterflies, 0);
+      if (r.plan.bad_desc) begin
+        expect_count(what, "BUTTERFLIES", c.butterflies, 0);
+        expect_count(what, "TILE_WAITS", c.tile_waits, c.cycles);
+      end
       expect_count(what, "PORT_STALLS", c.port_stalls, r.stalls);
       if (c.tile_waits > c.cycles) tb_error($sformatf("%s: PERF_TILE_WAITS %0d above PERF_CYCLES %0d", what, c.tile_waits, c.cycles));
       if (r.started && r.last_b_cycle > r.first_ar_cycle && c.cycles < r.last_b_cycle - r.first_ar_cycle + 1) begin

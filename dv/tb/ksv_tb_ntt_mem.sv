@@ -62,6 +62,7 @@ module ksv_tb_ntt_mem
   int unsigned     aw_pct;
   int unsigned     w_pct;
   int unsigned     b_pct;
+  int unsigned     aw_wait_w;  // AWREADY waits for no W (0), the first W (1) or every W (2) of its burst
   bit              sync_errors;
 
   // figures the flows read
@@ -473,7 +474,18 @@ module ksv_tb_ntt_mem
         if (writes[0].resp[1]) sync_b_held = 1'b0;
       end
     end
-    next.aw_ready = chance(aw_pct);
+    // A subordinate may hold AWREADY until the burst's write data has arrived
+    begin
+      bit data_in = 1'b1;
+      foreach (writes[k]) begin
+        if (!writes[k].accepted) begin
+          if (aw_wait_w == 1) data_in = writes[k].got > 0 || wr_req_i.w_valid;
+          if (aw_wait_w == 2) data_in = writes[k].got == writes[k].beats;
+          break;
+        end
+      end
+      next.aw_ready = chance(aw_pct) && data_in;
+    end
     next.w_ready = chance(w_pct);
   endtask
 
@@ -499,6 +511,7 @@ module ksv_tb_ntt_mem
       aw_pct = knob("aw_pct", 100);
       w_pct = knob("w_pct", 100);
       b_pct = knob("b_pct", 100);
+      aw_wait_w = knob("aw_wait_w", 0);
       sync_errors = knob("sync_errors", 0) != 0;
       rd_rsp_o <= '0;
       wr_rsp_o <= '0;
