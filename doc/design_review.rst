@@ -509,13 +509,9 @@ NTT engine
 The plan of the NTT engine was reviewed before its design, by one reviewer
 with only the requirements and the plan. The pass decomposition was checked
 on N = 2^5 with a tile of 2^3 (passes of 2, 2 and 1 stages). DR15 to DR17
-are its findings. The specification and the unit contracts that refine the
-plan were then read once more, by a reviewer with only the requirements,
-the plan and those documents, who worked cases through them with small
-Python models. DR18 to DR28 are that reading's findings, and the documents
-were fixed before the units were finished. The lane schedule, the bank map,
-the pass split, the memory order and the factor streams held in every case
-it tried.
+are its findings. DR18 to DR28 were found later, while the specification
+and the unit contracts were written and the units were designed and tested,
+and the documents were fixed before the units were finished.
 
 .. list-table::
    :header-rows: 1

@@ -1419,17 +1419,20 @@ Unit testbenches:
   following job on another modulus. One stream alone must give at least
   0.95 factors per cycle over a tile.
 - ``dv/unit/ksv_ntt_scale``, ``dv/unit/ksv_ntt_load``,
-  ``dv/unit/ksv_ntt_store`` and ``dv/unit/ksv_ntt_seq`` are the designers'
-  own unit tests, with stand-ins for the units around them. The
-  sequencer's test types in the expected command of every tile from the
-  specification's tables, for every k of the test configuration and most
-  of the shipped one.
+  ``dv/unit/ksv_ntt_store`` and ``dv/unit/ksv_ntt_seq`` were written by
+  the units' designers, with stand-ins for the units around them, so they
+  are not independent of the RTL. They compute their expected values in
+  the testbench (products by a wide-integer model, burst plans from the
+  transfer commands, and, in the sequencer's test, the command of every
+  tile typed in from the specification's tables for every k of the test
+  configuration and most of the shipped one).
 
 The top-level testbench (``dv/ntt``) drives ``ksv_ntt_top`` through the APB
 host of the SpMV testbench and an AXI memory with a read and a write port
 (``dv/tb/ksv_tb_ntt_mem.sv``). The memory has 50 to 300 cycles of latency,
 random gaps on all five channels and injected SLVERR and DECERR on chosen R
-beats and B responses. It computes the burst plan of every job from the
+beats and B responses. It can hold AWREADY until the first or every W beat
+of the burst has arrived, as an AXI subordinate may. It computes the burst plan of every job from the
 specification's tables and fails any AR or AW out of that order, any burst
 against the burst rules or outside its vector's regions, any request that
 rises from the third cycle after an ending event, and any write to a job's
@@ -1437,8 +1440,13 @@ regions after its record. The reference model (``dv/ntt/ksv_ntt_model.sv``)
 computes the formula directly up to 64 points and by a plain radix-2
 transform above, and the Walsh-Hadamard form for a root of one.
 ``dv/gen/build_ntt_case.py`` builds the inputs and checks the model against
-galois on every job small enough. Every job's record and its
-``BUTTERFLIES``, ``READ_BEATS`` and ``WRITE_BEATS`` are checked exactly.
+galois on every job small enough. Every job's record is checked exactly.
+The counters are checked for a job that runs alone: ``READ_BEATS``,
+``WRITE_BEATS`` and ``PORT_STALLS`` exactly, ``BUTTERFLIES`` exactly for
+a job that ends OK or with a bad descriptor, ``TILE_WAITS`` exactly for a
+bad descriptor and otherwise only against ``CYCLES``, and ``CYCLES`` only
+within bounds, because the start and record cycles are not seen at the
+ports.
 
 The top-level tests cover every k of the test configuration (one to four
 passes), k = 1, 11, 12, 13 and 16 in the shipped configuration, both scales
