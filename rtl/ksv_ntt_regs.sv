@@ -9,7 +9,7 @@ module ksv_ntt_regs
     input logic clk_i,
     input logic rst_ni,
 
-    /* verilator lint_off UNUSEDSIGNAL */  // PPROT is accepted and ignored
+    /* verilator lint_off UNUSEDSIGNAL */
     input  apb_req_t apb_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output apb_rsp_t apb_rsp_o,
@@ -84,7 +84,7 @@ module ksv_ntt_regs
   localparam int unsigned JobCfgPostscaleBit = 13;
   localparam int unsigned JobCfgJobIdLsb = 16;
 
-  // Context c at 0x200 + 0x80 * c: modulus words 0 to 7, mont_ninv 8 and 9, mont_one 16 to 23
+  // Context c at 0x200 + 0x80 * c, modulus 0 to 7, mont_ninv 8 and 9, mont_one 16 to 23
   localparam int unsigned CtxWordBits = 5;
   localparam int unsigned CtxNinvLo = 8;
   localparam int unsigned CtxNinvHi = 9;
@@ -260,7 +260,7 @@ module ksv_ntt_regs
   end
 
   // STAGING DESCRIPTOR
-  /* verilator lint_off UNUSEDSIGNAL */  // masked bits are constant and removed in synthesis
+  /* verilator lint_off UNUSEDSIGNAL */
   reg_data_t stage_q[NumStageWords];
   /* verilator lint_on UNUSEDSIGNAL */
   reg_data_t elem_q[NumElemWords];
@@ -320,7 +320,7 @@ module ksv_ntt_regs
   end
 
   // CONTEXTS
-  /* verilator lint_off UNUSEDSIGNAL */  // unmapped words are never written
+  /* verilator lint_off UNUSEDSIGNAL */
   reg_data_t                      ctx_q       [NumContexts] [2**CtxWordBits];
   /* verilator lint_on UNUSEDSIGNAL */
   ksv_ntt_ctx_t                   contexts    [NumContexts];
@@ -353,16 +353,16 @@ module ksv_ntt_regs
   end
 
   // JOB QUEUE
-  // Descriptors live in a RAM. The context of each queued job is kept in flops as well,
-  // because a context write is checked against all of them.
-  job_ptr_t                       jq_wr_ptr_q;
-  job_ptr_t                       jq_rd_ptr_q;
-  logic          [JobCntBits-1:0] jq_count_q;
-  logic          [   CtxBits-1:0] jq_ctx_q     [JobDepth];
-  logic          [  JobDepth-1:0] jq_valid_q;
-  logic                           jq_full;
-  logic                           jq_push;
-  logic                           jq_pop;
+  // The context fields of queued jobs are kept in flops beside the RAM, at full width,
+  // because every context write is checked against them.
+  job_ptr_t                       queue_wr_ptr_q;
+  job_ptr_t                       queue_rd_ptr_q;
+  logic          [JobCntBits-1:0] queue_count_q;
+  logic          [CtxIdxBits-1:0] queue_ctx_q    [JobDepth];
+  logic          [  JobDepth-1:0] queue_valid_q;
+  logic                           queue_full;
+  logic                           queue_push;
+  logic                           queue_pop;
   logic                           push_refused;
   ksv_ntt_desc_t                  head_desc;
 
@@ -370,35 +370,35 @@ module ksv_ntt_regs
     return (ptr == job_ptr_t'(JobDepth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  assign jq_full      = (jq_count_q == JobCntBits'(JobDepth));
-  assign jq_push      = wr_any && (sel == SelJobPush) && !jq_full;
-  assign push_refused = wr_any && (sel == SelJobPush) && jq_full;
+  assign queue_full   = (queue_count_q == JobCntBits'(JobDepth));
+  assign queue_push   = wr_any && (sel == SelJobPush) && !queue_full;
+  assign push_refused = wr_any && (sel == SelJobPush) && queue_full;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      jq_wr_ptr_q <= '0;
-      jq_rd_ptr_q <= '0;
-      jq_count_q  <= '0;
-      jq_valid_q  <= '0;
+      queue_wr_ptr_q <= '0;
+      queue_rd_ptr_q <= '0;
+      queue_count_q  <= '0;
+      queue_valid_q  <= '0;
       for (int k = 0; k < JobDepth; k++) begin
-        jq_ctx_q[k] <= '0;
+        queue_ctx_q[k] <= '0;
       end
     end else begin
-      if (jq_pop) begin
-        jq_rd_ptr_q             <= next_job_ptr(jq_rd_ptr_q);
-        jq_valid_q[jq_rd_ptr_q] <= 1'b0;
+      if (queue_pop) begin
+        queue_rd_ptr_q                <= next_job_ptr(queue_rd_ptr_q);
+        queue_valid_q[queue_rd_ptr_q] <= 1'b0;
       end
       if (flush_req) begin
-        jq_valid_q  <= '0;
-        jq_count_q  <= '0;
-        jq_wr_ptr_q <= jq_pop ? next_job_ptr(jq_rd_ptr_q) : jq_rd_ptr_q;
+        queue_valid_q  <= '0;
+        queue_count_q  <= '0;
+        queue_wr_ptr_q <= queue_pop ? next_job_ptr(queue_rd_ptr_q) : queue_rd_ptr_q;
       end else begin
-        if (jq_push) begin
-          jq_wr_ptr_q             <= next_job_ptr(jq_wr_ptr_q);
-          jq_valid_q[jq_wr_ptr_q] <= 1'b1;
-          jq_ctx_q[jq_wr_ptr_q]   <= CtxBits'(staged.context_idx);
+        if (queue_push) begin
+          queue_wr_ptr_q                <= next_job_ptr(queue_wr_ptr_q);
+          queue_valid_q[queue_wr_ptr_q] <= 1'b1;
+          queue_ctx_q[queue_wr_ptr_q]   <= staged.context_idx;
         end
-        jq_count_q <= jq_count_q + JobCntBits'(jq_push) - JobCntBits'(jq_pop);
+        queue_count_q <= queue_count_q + JobCntBits'(queue_push) - JobCntBits'(queue_pop);
       end
     end
   end
@@ -409,17 +409,15 @@ module ksv_ntt_regs
   ) u_job_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .wr_en_i  (jq_push),
-      .wr_addr_i(jq_wr_ptr_q),
+      .wr_en_i  (queue_push),
+      .wr_addr_i(queue_wr_ptr_q),
       .wr_data_i(staged),
-      .rd_en_i  (jq_pop),
-      .rd_addr_i(jq_rd_ptr_q),
+      .rd_en_i  (queue_pop),
+      .rd_addr_i(queue_rd_ptr_q),
       .rd_data_o(head_desc)
   );
 
   // JOB HAND-OFF
-  // The head is popped, read from the RAM in the next cycle with its context, and offered
-  // to the sequencer until it is taken. The job then runs until its record.
   typedef enum logic [1:0] {
     HandIdle,
     HandFetch,
@@ -427,14 +425,14 @@ module ksv_ntt_regs
     HandRun
   } hand_state_e;
 
-  hand_state_e                hand_q;
-  ksv_ntt_job_t               job_q;
-  logic         [CtxBits-1:0] run_ctx_q;
-  logic                       cmp_room;
-  logic                       take;
-  logic                       running;
+  hand_state_e                   hand_q;
+  ksv_ntt_job_t                  job_q;
+  logic         [CtxIdxBits-1:0] run_ctx_q;
+  logic                          cmp_room;
+  logic                          take;
+  logic                          running;
 
-  assign jq_pop  = (hand_q == HandIdle) && enable_q && (jq_count_q != '0) && cmp_room;
+  assign queue_pop  = (hand_q == HandIdle) && enable_q && (queue_count_q != '0) && cmp_room;
   assign take    = (hand_q == HandOffer) && job_ready_i;
   assign running = (hand_q == HandRun);
 
@@ -446,15 +444,20 @@ module ksv_ntt_regs
     end else begin
       unique case (hand_q)
         HandIdle: begin
-          if (jq_pop) begin
+          if (queue_pop) begin
             hand_q    <= HandFetch;
-            run_ctx_q <= jq_ctx_q[jq_rd_ptr_q];
+            run_ctx_q <= queue_ctx_q[queue_rd_ptr_q];
           end
         end
         HandFetch: begin
           hand_q     <= HandOffer;
           job_q.desc <= head_desc;
-          job_q.ctx  <= contexts[run_ctx_q];
+          job_q.ctx  <= '0;
+          for (int c = 0; c < NumContexts; c++) begin
+            if (run_ctx_q == CtxIdxBits'(c)) begin
+              job_q.ctx <= contexts[c];
+            end
+          end
         end
         HandOffer: begin
           if (job_ready_i) begin
@@ -474,15 +477,14 @@ module ksv_ntt_regs
   assign job_o       = job_q;
   assign job_valid_o = (hand_q == HandOffer);
 
-  // The abort cycle follows the setup phase of the write. Only the job running then is hit.
   assign abort_o     = abort_req_q && running && (abort_job_q == job_q.desc.job_id);
 
-  // A context stays named from the push of a job that names it until the job's record
+  // Contexts named from push to record
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
-      ctx_named[c] = (hand_q != HandIdle) && (run_ctx_q == CtxBits'(c));
+      ctx_named[c] = (hand_q != HandIdle) && (run_ctx_q == CtxIdxBits'(c));
       for (int k = 0; k < JobDepth; k++) begin
-        ctx_named[c] |= jq_valid_q[k] && (jq_ctx_q[k] == CtxBits'(c));
+        ctx_named[c] |= queue_valid_q[k] && (queue_ctx_q[k] == CtxIdxBits'(c));
       end
     end
   end
@@ -517,7 +519,7 @@ module ksv_ntt_regs
   assign irq_set[IrqErrorBit] = record_valid_i && (record_i.status != NttStatusOk);
 
   // PERFORMANCE COUNTERS
-  // Cleared and counting from the cycle the sequencer takes the job, through its record.
+  // Counted from the take through the record
   logic [PerfBits-1:0] perf_q         [NumPerf];
   logic [HalfBits-1:0] shadow_q       [NumPerf];
   logic [ NumPerf-1:0] shadow_valid_q;
@@ -593,11 +595,11 @@ module ksv_ntt_regs
   always_comb begin
     status_value                     = '0;
     status_value[0]                  = (hand_q != HandIdle);
-    status_value[1]                  = jq_full;
-    status_value[2]                  = (jq_count_q == '0);
+    status_value[1]                  = queue_full;
+    status_value[2]                  = (queue_count_q == '0);
     status_value[3]                  = !cmp_room;
     status_value[4]                  = !cmp_valid;
-    status_value[8+:QueueCountBits]  = QueueCountBits'(jq_count_q);
+    status_value[8+:QueueCountBits]  = QueueCountBits'(queue_count_q);
     status_value[16+:QueueCountBits] = QueueCountBits'(cmp_count);
   end
 
@@ -695,8 +697,8 @@ module ksv_ntt_regs
 
   property p_jobq_valid_count;
     @(posedge clk_i) disable iff (!rst_ni) $countones(
-        jq_valid_q
-    ) == 32'(jq_count_q);
+        queue_valid_q
+    ) == 32'(queue_count_q);
   endproperty
   assert property (p_jobq_valid_count);
 
@@ -718,11 +720,6 @@ module ksv_ntt_regs
     );
   endproperty
   assert property (p_job_stable_while_running);
-
-  property p_abort_while_running;
-    @(posedge clk_i) disable iff (!rst_ni) abort_o |-> running;
-  endproperty
-  assert property (p_abort_while_running);
 
   initial begin
     assert (JobDepth < (1 << QueueCountBits))
