@@ -13,7 +13,6 @@ module ksv_ntt_seq
     input  logic            abort_i,
     output ksv_ntt_record_t record_o,
     output logic            record_valid_o,
-    output logic            busy_o,
 
     output ksv_ntt_job_t  job_o,
     output ksv_ntt_plan_t plan_o,
@@ -55,23 +54,21 @@ module ksv_ntt_seq
     input  logic                tw_st_cmd_ready_i,
     input  logic                tw_table_ready_i,
     input  logic                tw_idle_i,
-    input  logic                sc_idle_i,
+    input  logic                scale_idle_i,
     output logic                abandon_o,
     output logic                perf_tile_wait_o
 );
 
   localparam int unsigned TileLog = Cfg.TileLog;
   localparam int unsigned TileBits = (Cfg.MaxLog > Cfg.TileLog) ? Cfg.MaxLog - Cfg.TileLog : 1;
-  // Loaded tiles not yet acknowledged. Every stored tile holds at least one write burst or
-  // one beat of the store's FIFO, so the count stays far below this width.
-  localparam int unsigned OpenBits = 12;
+  localparam int unsigned OpenBits = 12;  // loaded tiles not yet acknowledged
 
   typedef logic [OpenBits-1:0] open_t;
   typedef logic [PassBits+VectorBits-1:0] rank_t;
 
   // CONFIGURATION CHECKS
-  if (Cfg.TileLog < 2 || Cfg.TileLog > MaxTileLog) begin : gen_bad_tile_log
-    $error("TileLog must lie from 2 to %0d", MaxTileLog);
+  if (Cfg.TileLog < 3 || Cfg.TileLog > MaxTileLog) begin : gen_bad_tile_log
+    $error("TileLog must lie from 3 to %0d", MaxTileLog);
   end
   if ((Cfg.MaxLog + Cfg.TileLog - 2) / (Cfg.TileLog - 1) > MaxPasses) begin : gen_bad_max_log
     $error("MaxLog %0d needs more than %0d passes", Cfg.MaxLog, MaxPasses);
@@ -114,8 +111,6 @@ module ksv_ntt_seq
   logic          single;
 
   assign take_job = (state_q == StIdle) && job_valid_i;
-  // The generator and the stored-tile counter restart at the edge after start_q, so the
-  // job is live from the cycle after
   assign live = (state_q == StRun) && !start_q;
   assign log_n = job_q.desc.log_n;
   assign log_in_range = (log_n != '0) && (32'(log_n) <= Cfg.MaxLog);
@@ -134,7 +129,7 @@ module ksv_ntt_seq
     end
   end
 
-  // Per-job constants of the tile order
+  // TILE ORDER CONSTANTS
   vector_t vector_step_q;
   logic [TileBits-1:0] tile_last_q;
   open_t barrier_open_q;  // loaded tiles that may lack their ack at a barrier
@@ -202,7 +197,6 @@ module ksv_ntt_seq
   );
 
   // STORED TILES
-  // Follows st_aw_done_i, so it names the first tile not stored for an abort
   pass_t   stored_pass;
   vector_t stored_vector;
   logic    all_stored;
@@ -236,9 +230,9 @@ module ksv_ntt_seq
   logic            abort_q;
   logic            abort_hold_q;
   logic            event_seen_q;
-  logic            ld_cand;
-  logic            st_cand;
-  logic            abort_cand;
+  logic            ld_candidate;
+  logic            st_candidate;
+  logic            abort_candidate;
   rank_t           ld_rank;
   rank_t           st_rank;
   rank_t           abort_rank;
@@ -253,23 +247,23 @@ module ksv_ntt_seq
       abort_q      <= 1'b0;
       abort_hold_q <= 1'b0;
     end else begin
-      abort_q      <= abort_i && (take_job || (state_q == StCheck) || (state_q == StRun));
+      abort_q      <= abort_i && ((state_q == StCheck) || (state_q == StRun));
       abort_hold_q <= (abort_q || abort_hold_q) && ((state_q == StCheck) || start_q);
     end
   end
 
-  assign ld_cand = ld_event_i.valid;
-  assign st_cand = st_event_i.valid;
-  assign abort_cand = (abort_q || abort_hold_q) && live && !all_stored;
+  assign ld_candidate = ld_event_i.valid;
+  assign st_candidate = st_event_i.valid;
+  assign abort_candidate = (abort_q || abort_hold_q) && live && !all_stored;
   assign ld_rank = {ld_event_i.pass, ld_event_i.vector};
   assign st_rank = {st_event_i.pass, st_event_i.vector};
   assign abort_rank = {stored_pass, stored_vector};
 
-  // Lowest (pass, vector) first, ties to the read, then the write, then the abort
-  assign pick_ld    = ld_cand && (!st_cand || (ld_rank <= st_rank))
-                   && (!abort_cand || (ld_rank <= abort_rank));
-  assign pick_st = st_cand && !pick_ld && (!abort_cand || (st_rank <= abort_rank));
-  assign pick_abort = abort_cand && !pick_ld && !pick_st;
+  // Rank by pass and vector, then read, write, abort
+  assign pick_ld    = ld_candidate && (!st_candidate || (ld_rank <= st_rank))
+                   && (!abort_candidate || (ld_rank <= abort_rank));
+  assign pick_st = st_candidate && !pick_ld && (!abort_candidate || (st_rank <= abort_rank));
+  assign pick_abort = abort_candidate && !pick_ld && !pick_st;
   assign event_now = live && !event_seen_q && (pick_ld || pick_st || pick_abort);
 
   always_comb begin
@@ -389,8 +383,6 @@ module ksv_ntt_seq
   end
 
   // COMMANDS
-  // A command still waiting when the first event arrives is withdrawn, because every unit
-  // drops its work under abandon.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ld_cmd_o          <= '0;
@@ -491,7 +483,7 @@ module ksv_ntt_seq
   ksv_ntt_record_t record_q;
   logic            all_acked;
 
-  assign all_idle   = ld_idle_i && bf_idle_i && st_idle_i && tw_idle_i && sc_idle_i;
+  assign all_idle   = ld_idle_i && bf_idle_i && st_idle_i && tw_idle_i && scale_idle_i;
   assign all_acked  = gen_end && (open_q == '0);
   assign finished   = event_seen_q || all_acked;
   assign record_now = live && finished && all_idle && idle_run_q && !event_now;
@@ -549,19 +541,22 @@ module ksv_ntt_seq
     end
   end
 
+  // OUTPUTS
+  logic job_cycle;
+
+  assign job_cycle        = take_job || (state_q != StIdle);
   assign job_ready_o      = (state_q == StIdle);
   assign record_o         = record_q;
   assign record_valid_o   = (state_q == StRecord);
-  assign busy_o           = (state_q != StIdle);
   assign job_o            = job_q;
   assign plan_o           = plan_q;
   assign job_start_o      = start_q;
   assign abandon_o        = event_seen_q;
-  assign perf_tile_wait_o = busy_o && ((lane_tiles_q == '0) || (event_seen_q && bf_idle_i));
+  assign perf_tile_wait_o = job_cycle && ((lane_tiles_q == '0) || (event_seen_q && bf_idle_i));
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Handshakes hold until taken, except for the withdrawal at the first event
+  // Commands hold until taken
   property p_hold(logic valid, logic ready, logic [$bits(
 ksv_ntt_xfer_cmd_t
 )-1:0] payload);
@@ -584,7 +579,7 @@ ksv_ntt_xfer_cmd_t
   endproperty
   assert property (p_job_hold);
 
-  // A command goes only to a buffer in its unit's phase
+  // Commands follow buffer phases
   property p_ld_phase;
     @(posedge clk_i) disable iff (!rst_ni) ld_cmd_valid_o |-> phase_q[ld_cmd_o.buffer] == BufLoad;
   endproperty
@@ -601,7 +596,7 @@ ksv_ntt_xfer_cmd_t
   endproperty
   assert property (p_st_phase);
 
-  // The units report a buffer only in its phase
+  // Done reports follow buffer phases
   property p_ld_done_phase;
     @(posedge clk_i) disable iff (!rst_ni) ld_done_i |-> phase_q[ld_done_buffer_i] == BufLoad;
   endproperty
@@ -618,7 +613,7 @@ ksv_ntt_xfer_cmd_t
   endproperty
   assert property (p_st_done_phase);
 
-  // A buffer only moves one phase forward, or back to free at the end of a job
+  // Phases step forward or free
   for (genvar b = 0; b < NumBuffers; b++) begin : gen_phase_check
     property p_phase_step;
       @(posedge clk_i) disable iff (!rst_ni) phase_q[b] != $past(
@@ -637,8 +632,7 @@ ksv_ntt_xfer_cmd_t
     assert property (p_phase_known);
   end
 
-  // Barrier: a vector's first load after pass 0 follows the ack of its every tile of the
-  // pass before. Acks come in tile order, so a count of them is enough.
+  // Barrier on the acked tile count
   longint unsigned acked_total;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -658,7 +652,7 @@ ksv_ntt_xfer_cmd_t
   endproperty
   assert property (p_barrier);
 
-  // Nothing is issued after the first event
+  // Quiet after the first event
   property p_quiet_after_event;
     @(posedge clk_i) disable iff (!rst_ni) abandon_o |->
         !ld_cmd_valid_o && !bf_cmd_valid_o && !st_cmd_valid_o && !tw_ld_cmd_valid_o
@@ -677,7 +671,7 @@ ksv_ntt_xfer_cmd_t
   endproperty
   assert property (p_record_idle);
 
-  // A normal end leaves every buffer free
+  // Buffers free at a normal end
   property p_record_free;
     @(posedge clk_i) disable iff (!rst_ni) record_now && !event_seen_q |-> (phase_q == '0);
   endproperty
@@ -695,10 +689,11 @@ ksv_ntt_xfer_cmd_t
   endproperty
   assert property (p_lanes_no_wrap);
 
-  property p_one_job;
-    @(posedge clk_i) disable iff (!rst_ni) !(job_ready_o && busy_o);
+  // Abort only during a job
+  property p_abort_in_job;
+    @(posedge clk_i) disable iff (!rst_ni) abort_i |-> (state_q != StIdle);
   endproperty
-  assert property (p_one_job);
+  assert property (p_abort_in_job);
 `endif
 
 endmodule

@@ -69,9 +69,6 @@ module ksv_ntt_top
   ksv_ntt_job_t                         job;
   ksv_ntt_plan_t                        plan;
   logic                                 job_start;
-  /* verilator lint_off UNUSEDSIGNAL */  // STATUS.BUSY comes from the hand-off state
-  logic                                 seq_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
   buf_phase_e          [NumBuffers-1:0] buf_phase;
   shape_t              [NumBuffers-1:0] buf_log_cols;
   logic                                 abandon;
@@ -109,7 +106,7 @@ module ksv_ntt_top
   logic                                 tw_st_cmd_ready;
   logic                                 tw_table_ready;
   logic                                 tw_idle;
-  logic                                 sc_idle;
+  logic                                 scale_idle;
   logic                                 tile_wait;
 
   ksv_ntt_seq #(
@@ -123,7 +120,6 @@ module ksv_ntt_top
       .abort_i              (abort),
       .record_o             (record),
       .record_valid_o       (record_valid),
-      .busy_o               (seq_busy),
       .job_o                (job),
       .plan_o               (plan),
       .job_start_o          (job_start),
@@ -159,7 +155,7 @@ module ksv_ntt_top
       .tw_st_cmd_ready_i    (tw_st_cmd_ready),
       .tw_table_ready_i     (tw_table_ready),
       .tw_idle_i            (tw_idle),
-      .sc_idle_i            (sc_idle),
+      .scale_idle_i         (scale_idle),
       .abandon_o            (abandon),
       .perf_tile_wait_o     (tile_wait)
   );
@@ -180,14 +176,14 @@ module ksv_ntt_top
   logic     [         1:0]        st_rd_en;
   logic     [         1:0][T-1:0] st_rd_addr;
   logic     [         1:0][W-1:0] st_rd_data;
-  buf_idx_t                       ln_rd_buffer;
-  logic     [NumPorts-1:0]        ln_rd_en;
-  logic     [NumPorts-1:0][T-1:0] ln_rd_addr;
-  logic     [NumPorts-1:0][W-1:0] ln_rd_data;
-  buf_idx_t                       ln_wr_buffer;
-  logic     [NumPorts-1:0]        ln_wr_en;
-  logic     [NumPorts-1:0][T-1:0] ln_wr_addr;
-  logic     [NumPorts-1:0][W-1:0] ln_wr_data;
+  buf_idx_t                       lane_rd_buffer;
+  logic     [NumPorts-1:0]        lane_rd_en;
+  logic     [NumPorts-1:0][T-1:0] lane_rd_addr;
+  logic     [NumPorts-1:0][W-1:0] lane_rd_data;
+  buf_idx_t                       lane_wr_buffer;
+  logic     [NumPorts-1:0]        lane_wr_en;
+  logic     [NumPorts-1:0][T-1:0] lane_wr_addr;
+  logic     [NumPorts-1:0][W-1:0] lane_wr_data;
 
   ksv_ntt_tile #(
       .Cfg(Cfg)
@@ -204,14 +200,14 @@ module ksv_ntt_top
       .st_rd_en_i    (st_rd_en),
       .st_rd_addr_i  (st_rd_addr),
       .st_rd_data_o  (st_rd_data),
-      .ln_rd_buffer_i(ln_rd_buffer),
-      .ln_rd_en_i    (ln_rd_en),
-      .ln_rd_addr_i  (ln_rd_addr),
-      .ln_rd_data_o  (ln_rd_data),
-      .ln_wr_buffer_i(ln_wr_buffer),
-      .ln_wr_en_i    (ln_wr_en),
-      .ln_wr_addr_i  (ln_wr_addr),
-      .ln_wr_data_i  (ln_wr_data)
+      .ln_rd_buffer_i(lane_rd_buffer),
+      .ln_rd_en_i    (lane_rd_en),
+      .ln_rd_addr_i  (lane_rd_addr),
+      .ln_rd_data_o  (lane_rd_data),
+      .ln_wr_buffer_i(lane_wr_buffer),
+      .ln_wr_en_i    (lane_wr_en),
+      .ln_wr_addr_i  (lane_wr_addr),
+      .ln_wr_data_i  (lane_wr_data)
   );
 
   // LANES
@@ -234,14 +230,14 @@ module ksv_ntt_top
       .done_buffer_o     (bf_done_buffer),
       .abandon_i         (abandon),
       .idle_o            (bf_idle),
-      .ln_rd_buffer_o    (ln_rd_buffer),
-      .ln_rd_en_o        (ln_rd_en),
-      .ln_rd_addr_o      (ln_rd_addr),
-      .ln_rd_data_i      (ln_rd_data),
-      .ln_wr_buffer_o    (ln_wr_buffer),
-      .ln_wr_en_o        (ln_wr_en),
-      .ln_wr_addr_o      (ln_wr_addr),
-      .ln_wr_data_o      (ln_wr_data),
+      .ln_rd_buffer_o    (lane_rd_buffer),
+      .ln_rd_en_o        (lane_rd_en),
+      .ln_rd_addr_o      (lane_rd_addr),
+      .ln_rd_data_i      (lane_rd_data),
+      .ln_wr_buffer_o    (lane_wr_buffer),
+      .ln_wr_en_o        (lane_wr_en),
+      .ln_wr_addr_o      (lane_wr_addr),
+      .ln_wr_data_o      (lane_wr_data),
       .tw_rd_en_o        (tw_rd_en),
       .tw_rd_addr_o      (tw_rd_addr),
       .tw_rd_data_i      (tw_rd_data),
@@ -284,22 +280,22 @@ module ksv_ntt_top
       .idle_o           (tw_idle)
   );
 
-  logic             [W-1:0] ld_sc_elem;
-  ksv_ntt_ld_meta_t         ld_sc_meta;
-  logic                     ld_sc_valid;
-  logic                     ld_sc_ready;
-  logic             [W-1:0] ld_sc_result;
-  ksv_ntt_ld_meta_t         ld_sc_result_meta;
-  logic                     ld_sc_result_valid;
-  logic                     ld_sc_result_ready;
-  logic             [W-1:0] st_sc_elem;
-  ksv_ntt_st_meta_t         st_sc_meta;
-  logic                     st_sc_valid;
-  logic                     st_sc_ready;
-  logic             [W-1:0] st_sc_result;
-  ksv_ntt_st_meta_t         st_sc_result_meta;
-  logic                     st_sc_result_valid;
-  logic                     st_sc_result_ready;
+  logic             [W-1:0] ld_scale_elem;
+  ksv_ntt_ld_meta_t         ld_scale_meta;
+  logic                     ld_scale_valid;
+  logic                     ld_scale_ready;
+  logic             [W-1:0] ld_scale_result;
+  ksv_ntt_ld_meta_t         ld_scale_result_meta;
+  logic                     ld_scale_result_valid;
+  logic                     ld_scale_result_ready;
+  logic             [W-1:0] st_scale_elem;
+  ksv_ntt_st_meta_t         st_scale_meta;
+  logic                     st_scale_valid;
+  logic                     st_scale_ready;
+  logic             [W-1:0] st_scale_result;
+  ksv_ntt_st_meta_t         st_scale_result_meta;
+  logic                     st_scale_result_valid;
+  logic                     st_scale_result_ready;
 
   ksv_ntt_scale #(
       .Cfg      (Cfg),
@@ -310,30 +306,30 @@ module ksv_ntt_top
       .rst_ni           (rst_n),
       .modulus_i        (modulus),
       .ninv_i           (ninv),
-      .ld_elem_i        (ld_sc_elem),
-      .ld_meta_i        (ld_sc_meta),
-      .ld_elem_valid_i  (ld_sc_valid),
-      .ld_elem_ready_o  (ld_sc_ready),
+      .ld_elem_i        (ld_scale_elem),
+      .ld_meta_i        (ld_scale_meta),
+      .ld_elem_valid_i  (ld_scale_valid),
+      .ld_elem_ready_o  (ld_scale_ready),
       .ld_factor_i      (ld_factor),
       .ld_factor_valid_i(ld_factor_valid),
       .ld_factor_ready_o(ld_factor_ready),
-      .ld_result_o      (ld_sc_result),
-      .ld_result_meta_o (ld_sc_result_meta),
-      .ld_result_valid_o(ld_sc_result_valid),
-      .ld_result_ready_i(ld_sc_result_ready),
-      .st_elem_i        (st_sc_elem),
-      .st_meta_i        (st_sc_meta),
-      .st_elem_valid_i  (st_sc_valid),
-      .st_elem_ready_o  (st_sc_ready),
+      .ld_result_o      (ld_scale_result),
+      .ld_result_meta_o (ld_scale_result_meta),
+      .ld_result_valid_o(ld_scale_result_valid),
+      .ld_result_ready_i(ld_scale_result_ready),
+      .st_elem_i        (st_scale_elem),
+      .st_meta_i        (st_scale_meta),
+      .st_elem_valid_i  (st_scale_valid),
+      .st_elem_ready_o  (st_scale_ready),
       .st_factor_i      (st_factor),
       .st_factor_valid_i(st_factor_valid),
       .st_factor_ready_o(st_factor_ready),
-      .st_result_o      (st_sc_result),
-      .st_result_meta_o (st_sc_result_meta),
-      .st_result_valid_o(st_sc_result_valid),
-      .st_result_ready_i(st_sc_result_ready),
+      .st_result_o      (st_scale_result),
+      .st_result_meta_o (st_scale_result_meta),
+      .st_result_valid_o(st_scale_result_valid),
+      .st_result_ready_i(st_scale_result_ready),
       .abandon_i        (abandon),
-      .idle_o           (sc_idle)
+      .idle_o           (scale_idle)
   );
 
   // MEMORY SIDES
@@ -353,14 +349,14 @@ module ksv_ntt_top
       .wr_en_o          (ld_wr_en),
       .wr_addr_o        (ld_wr_addr),
       .wr_data_o        (ld_wr_data),
-      .sc_elem_o        (ld_sc_elem),
-      .sc_meta_o        (ld_sc_meta),
-      .sc_valid_o       (ld_sc_valid),
-      .sc_ready_i       (ld_sc_ready),
-      .sc_result_i      (ld_sc_result),
-      .sc_result_meta_i (ld_sc_result_meta),
-      .sc_result_valid_i(ld_sc_result_valid),
-      .sc_result_ready_o(ld_sc_result_ready),
+      .sc_elem_o        (ld_scale_elem),
+      .sc_meta_o        (ld_scale_meta),
+      .sc_valid_o       (ld_scale_valid),
+      .sc_ready_i       (ld_scale_ready),
+      .sc_result_i      (ld_scale_result),
+      .sc_result_meta_i (ld_scale_result_meta),
+      .sc_result_valid_i(ld_scale_result_valid),
+      .sc_result_ready_o(ld_scale_result_ready),
       .done_o           (ld_done),
       .done_buffer_o    (ld_done_buffer),
       .event_o          (ld_event),
@@ -382,14 +378,14 @@ module ksv_ntt_top
       .rd_en_o           (st_rd_en),
       .rd_addr_o         (st_rd_addr),
       .rd_data_i         (st_rd_data),
-      .sc_elem_o         (st_sc_elem),
-      .sc_meta_o         (st_sc_meta),
-      .sc_valid_o        (st_sc_valid),
-      .sc_ready_i        (st_sc_ready),
-      .sc_result_i       (st_sc_result),
-      .sc_result_meta_i  (st_sc_result_meta),
-      .sc_result_valid_i (st_sc_result_valid),
-      .sc_result_ready_o (st_sc_result_ready),
+      .sc_elem_o         (st_scale_elem),
+      .sc_meta_o         (st_scale_meta),
+      .sc_valid_o        (st_scale_valid),
+      .sc_ready_i        (st_scale_ready),
+      .sc_result_i       (st_scale_result),
+      .sc_result_meta_i  (st_scale_result_meta),
+      .sc_result_valid_i (st_scale_result_valid),
+      .sc_result_ready_o (st_scale_result_ready),
       .axi_req_o         (axi_wr_req_o),
       .axi_rsp_i         (axi_wr_rsp_i),
       .read_done_o       (st_read_done),

@@ -12,7 +12,6 @@ module ksv_ntt_seq_syn
     input logic abort_i,
     output ksv_ntt_record_t record_o,
     output logic record_valid_o,
-    output logic busy_o,
     output ksv_ntt_job_t job_o,
     output ksv_ntt_plan_t plan_o,
     output logic job_start_o,
@@ -48,7 +47,7 @@ module ksv_ntt_seq_syn
     input logic tw_st_cmd_ready_i,
     input logic tw_table_ready_i,
     input logic tw_idle_i,
-    input logic sc_idle_i,
+    input logic scale_idle_i,
     output logic abandon_o,
     output logic perf_tile_wait_o
 );
@@ -66,7 +65,6 @@ module ksv_ntt_seq_syn
       .abort_i              (abort_i),
       .record_o             (record_o),
       .record_valid_o       (record_valid_o),
-      .busy_o               (busy_o),
       .job_o                (job_o),
       .plan_o               (plan_o),
       .job_start_o          (job_start_o),
@@ -102,7 +100,7 @@ module ksv_ntt_seq_syn
       .tw_st_cmd_ready_i    (tw_st_cmd_ready_i),
       .tw_table_ready_i     (tw_table_ready_i),
       .tw_idle_i            (tw_idle_i),
-      .sc_idle_i            (sc_idle_i),
+      .scale_idle_i         (scale_idle_i),
       .abandon_o            (abandon_o),
       .perf_tile_wait_o     (perf_tile_wait_o)
   );

@@ -32,7 +32,6 @@ module tb_ksv_ntt_seq;
   logic                                 abort;
   ksv_ntt_record_t                      record;
   logic                                 record_valid;
-  logic                                 busy;
   ksv_ntt_job_t                         job_out;
   ksv_ntt_plan_t                        plan;
   logic                                 job_start;
@@ -83,7 +82,6 @@ module tb_ksv_ntt_seq;
       .abort_i              (abort),
       .record_o             (record),
       .record_valid_o       (record_valid),
-      .busy_o               (busy),
       .job_o                (job_out),
       .plan_o               (plan),
       .job_start_o          (job_start),
@@ -119,7 +117,7 @@ module tb_ksv_ntt_seq;
       .tw_st_cmd_ready_i    (tw_st_cmd_ready),
       .tw_table_ready_i     (tw_table_ready),
       .tw_idle_i            (tw_idle),
-      .sc_idle_i            (sc_idle),
+      .scale_idle_i         (sc_idle),
       .abandon_o            (abandon),
       .perf_tile_wait_o     (tile_wait)
   );
@@ -797,15 +795,14 @@ module tb_ksv_ntt_seq;
 
       // Job handshake
       expect_true(!(job_ready && record_valid), "job_ready_o in the record cycle");
-      expect_true(!(job_ready && busy), "job_ready_o while busy");
       if (job_valid && job_ready) begin
         expect_true(!active, "job taken while one runs");
         expect_true(c > record_cycle, "job taken in its predecessor's record cycle");
         activate(c);
       end else if (active && c > start_cycle) begin
-        expect_true(busy, "busy_o low during a job");
+        expect_true(!job_ready, "job_ready_o high during a job");
       end else if (!active) begin
-        expect_true(!busy, "busy_o high without a job");
+        expect_true(job_ready, "job_ready_o low without a job");
       end
 
       // Job start and job registers
@@ -1054,7 +1051,7 @@ module tb_ksv_ntt_seq;
       end else begin
         expect_true(!abandon, "abandon_o without an event");
       end
-      if (active && !abandon && c > start_cycle) begin
+      if (active && !abandon && c >= start_cycle) begin
         expect_true(tile_wait == (lanes_before == 0), $sformatf(
                     "perf_tile_wait_o %0d with %0d tiles in the lanes", tile_wait, lanes_before));
       end else if (!active) begin
@@ -1574,7 +1571,7 @@ module tb_ksv_ntt_seq;
       jobs_done = records;
       repeat (3) @(posedge clk);
       expect_true(
-          job_ready && !busy && !record_valid && !abandon && !job_start
+          job_ready && !record_valid && !abandon && !job_start
                   && !ld_cmd_valid && !bf_cmd_valid && !st_cmd_valid && !tw_ld_cmd_valid
                   && !tw_st_cmd_valid && (buf_phase == '0),
           "outputs in reset");
