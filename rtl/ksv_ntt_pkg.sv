@@ -182,7 +182,7 @@ package ksv_ntt_pkg;
   } buf_phase_e;
 
   // A tile is 2^log_rows rows by 2^log_cols columns, element (row, col) at logical address
-  // row * 2^log_cols + col. Bank and bank address follow, for TileLog >= 2 and
+  // row * 2^log_cols + col. Bank and bank address follow, for TileLog >= 3 and
   // log_cols <= TileLog - 1. Bank bit 0 is the parity of the row, bank bit 1 is col[0] ^ row[0]
   // (row[0] alone for one column), and the bank address drops address bits 0 and log_cols
   // (bits 0 and 1 for one column).
