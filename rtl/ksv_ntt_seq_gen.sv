@@ -8,7 +8,7 @@ module ksv_ntt_seq_gen
     input logic clk_i,
     input logic rst_ni,
 
-    /* verilator lint_off UNUSEDSIGNAL */  // addresses, flags and k only
+    /* verilator lint_off UNUSEDSIGNAL */
     input ksv_ntt_job_t                 job_i,
     input ksv_ntt_plan_t                plan_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -87,8 +87,8 @@ module ksv_ntt_seq_gen
   logic                  single;
   span_t                 pack_log;
   logic  [ShiftBits-1:0] pack_step;
-  addr_t                 vec_step_q;
-  logic                  vec_step_ovf_q;
+  addr_t                 vector_stride_q;
+  logic                  vector_stride_overflow_q;
 
   assign single    = (plan_i.split.num_passes == 3'd1);
   assign pack_log  = span_t'(TileLog) - plan_i.log_n;
@@ -96,11 +96,11 @@ module ksv_ntt_seq_gen
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vec_step_q     <= '0;
-      vec_step_ovf_q <= 1'b0;
+      vector_stride_q          <= '0;
+      vector_stride_overflow_q <= 1'b0;
     end else if (start_i) begin
-      vec_step_q     <= single ? pack_step[AddrBits-1:0] : job_i.desc.stride;
-      vec_step_ovf_q <= single && (pack_step[ShiftBits-1:AddrBits] != '0);
+      vector_stride_q          <= single ? pack_step[AddrBits-1:0] : job_i.desc.stride;
+      vector_stride_overflow_q <= single && (pack_step[ShiftBits-1:AddrBits] != '0);
     end
   end
 
@@ -126,113 +126,113 @@ module ksv_ntt_seq_gen
 
   logic         setup_q;
   logic         pos_valid_q;
-  logic         pc_single_q;
-  logic         pc_last_q;
-  shape_t       pc_rows_q;
-  shape_t       pc_cols_q;
-  shape_t       pc_tw_shift_q;
-  offset_t      pc_step0_q;
-  offset_t      pc_wrap0_q;
-  offset_t      pc_step1_q;
-  offset_t      pc_wrap1_q;
-  offset_t      pc_step2_q;
-  offset_t      pc_lin_step_q;
-  addr_t        pc_ld_stride_q;
-  addr_t        pc_st_stride_q;
-  count_t       pc_ld_segs_q;
-  count_t       pc_st_segs_q;
-  shape_t       pc_ld_seg_log_q;
-  shape_t       pc_st_seg_log_q;
-  logic         pc_ld_column_q;
-  logic         pc_ld_factor_q;
-  logic         pc_st_factor_q;
-  factor_kind_e pc_st_kind_q;
+  logic         single_pass_q;
+  logic         last_pass_q;
+  shape_t       pass_rows_q;
+  shape_t       pass_cols_q;
+  shape_t       pass_tw_shift_q;
+  offset_t      pass_step0_q;
+  offset_t      pass_wrap0_q;
+  offset_t      pass_step1_q;
+  offset_t      pass_wrap1_q;
+  offset_t      pass_step2_q;
+  offset_t      pass_linear_step_q;
+  addr_t        pass_ld_stride_q;
+  addr_t        pass_st_stride_q;
+  count_t       pass_ld_segs_q;
+  count_t       pass_st_segs_q;
+  shape_t       pass_ld_seg_log_q;
+  shape_t       pass_st_seg_log_q;
+  logic         pass_ld_column_q;
+  logic         pass_ld_factor_q;
+  logic         pass_st_factor_q;
+  factor_kind_e pass_st_kind_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pc_single_q     <= 1'b0;
-      pc_last_q       <= 1'b0;
-      pc_rows_q       <= '0;
-      pc_cols_q       <= '0;
-      pc_tw_shift_q   <= '0;
-      pc_step0_q      <= '0;
-      pc_wrap0_q      <= '0;
-      pc_step1_q      <= '0;
-      pc_wrap1_q      <= '0;
-      pc_step2_q      <= '0;
-      pc_lin_step_q   <= '0;
-      pc_ld_stride_q  <= '0;
-      pc_st_stride_q  <= '0;
-      pc_ld_segs_q    <= '0;
-      pc_st_segs_q    <= '0;
-      pc_ld_seg_log_q <= '0;
-      pc_st_seg_log_q <= '0;
-      pc_ld_column_q  <= 1'b0;
-      pc_ld_factor_q  <= 1'b0;
-      pc_st_factor_q  <= 1'b0;
-      pc_st_kind_q    <= FactorPost;
+      single_pass_q      <= 1'b0;
+      last_pass_q        <= 1'b0;
+      pass_rows_q        <= '0;
+      pass_cols_q        <= '0;
+      pass_tw_shift_q    <= '0;
+      pass_step0_q       <= '0;
+      pass_wrap0_q       <= '0;
+      pass_step1_q       <= '0;
+      pass_wrap1_q       <= '0;
+      pass_step2_q       <= '0;
+      pass_linear_step_q <= '0;
+      pass_ld_stride_q   <= '0;
+      pass_st_stride_q   <= '0;
+      pass_ld_segs_q     <= '0;
+      pass_st_segs_q     <= '0;
+      pass_ld_seg_log_q  <= '0;
+      pass_st_seg_log_q  <= '0;
+      pass_ld_column_q   <= 1'b0;
+      pass_ld_factor_q   <= 1'b0;
+      pass_st_factor_q   <= 1'b0;
+      pass_st_kind_q     <= FactorPost;
     end else if (setup_q) begin
-      pc_single_q    <= single;
-      pc_last_q      <= last_pass;
-      pc_ld_factor_q <= first_pass && plan_i.prescale_en;
-      pc_step2_q     <= '0;
-      pc_lin_step_q  <= '0;
+      single_pass_q      <= single;
+      last_pass_q        <= last_pass;
+      pass_ld_factor_q   <= first_pass && plan_i.prescale_en;
+      pass_step2_q       <= '0;
+      pass_linear_step_q <= '0;
       if (single) begin
-        // Shapes that depend on the group come from the order counter per tile
-        pc_rows_q       <= shape_t'(plan_i.log_n);
-        pc_cols_q       <= '0;
-        pc_tw_shift_q   <= '0;
-        pc_step0_q      <= '0;
-        pc_wrap0_q      <= '0;
-        pc_step1_q      <= '0;
-        pc_wrap1_q      <= '0;
-        pc_ld_stride_q  <= job_i.desc.stride;
-        pc_st_stride_q  <= job_i.desc.stride;
-        pc_ld_segs_q    <= '0;
-        pc_st_segs_q    <= '0;
-        pc_ld_seg_log_q <= shape_t'(plan_i.log_n);
-        pc_st_seg_log_q <= shape_t'(plan_i.log_n);
-        pc_ld_column_q  <= 1'b1;
-        pc_st_factor_q  <= plan_i.postscale_en;
-        pc_st_kind_q    <= FactorPost;
+        // Single pass, group shapes per tile
+        pass_rows_q       <= shape_t'(plan_i.log_n);
+        pass_cols_q       <= '0;
+        pass_tw_shift_q   <= '0;
+        pass_step0_q      <= '0;
+        pass_wrap0_q      <= '0;
+        pass_step1_q      <= '0;
+        pass_wrap1_q      <= '0;
+        pass_ld_stride_q  <= job_i.desc.stride;
+        pass_st_stride_q  <= job_i.desc.stride;
+        pass_ld_segs_q    <= '0;
+        pass_st_segs_q    <= '0;
+        pass_ld_seg_log_q <= shape_t'(plan_i.log_n);
+        pass_st_seg_log_q <= shape_t'(plan_i.log_n);
+        pass_ld_column_q  <= 1'b1;
+        pass_st_factor_q  <= plan_i.postscale_en;
+        pass_st_kind_q    <= FactorPost;
       end else if (!last_pass) begin
-        // Column pass: tile t is column block t mod C of sub-problem t / C
-        pc_rows_q       <= shape_t'(log_m);
-        pc_cols_q       <= shape_t'(log_cols);
-        pc_tw_shift_q   <= shape_t'(span_t'(plan_i.split.pass_log[0]) - log_m);
-        pc_step0_q      <= offset_t'(1) << log_cols;
-        pc_wrap0_q      <= offset_t'(1) << log_r[pass+1];
-        pc_step1_q      <= offset_t'(1) << log_r[pass];
-        pc_wrap1_q      <= offset_t'(1) << plan_i.log_n;
-        pc_ld_stride_q  <= addr_t'(ElemBytes) << log_r[pass+1];
-        pc_st_stride_q  <= addr_t'(ElemBytes) << log_r[pass+1];
-        pc_ld_segs_q    <= count_t'(1) << log_m;
-        pc_st_segs_q    <= count_t'(1) << log_m;
-        pc_ld_seg_log_q <= shape_t'(log_cols);
-        pc_st_seg_log_q <= shape_t'(log_cols);
-        pc_ld_column_q  <= 1'b0;
-        pc_st_factor_q  <= 1'b1;
-        pc_st_kind_q    <= FactorInter;
+        // Column pass, block t mod C of sub-problem t / C
+        pass_rows_q       <= shape_t'(log_m);
+        pass_cols_q       <= shape_t'(log_cols);
+        pass_tw_shift_q   <= shape_t'(span_t'(plan_i.split.pass_log[0]) - log_m);
+        pass_step0_q      <= offset_t'(1) << log_cols;
+        pass_wrap0_q      <= offset_t'(1) << log_r[pass+1];
+        pass_step1_q      <= offset_t'(1) << log_r[pass];
+        pass_wrap1_q      <= offset_t'(1) << plan_i.log_n;
+        pass_ld_stride_q  <= addr_t'(ElemBytes) << log_r[pass+1];
+        pass_st_stride_q  <= addr_t'(ElemBytes) << log_r[pass+1];
+        pass_ld_segs_q    <= count_t'(1) << log_m;
+        pass_st_segs_q    <= count_t'(1) << log_m;
+        pass_ld_seg_log_q <= shape_t'(log_cols);
+        pass_st_seg_log_q <= shape_t'(log_cols);
+        pass_ld_column_q  <= 1'b0;
+        pass_st_factor_q  <= 1'b1;
+        pass_st_kind_q    <= FactorInter;
       end else begin
-        // Last pass: tile t = q + (N_0 / B) * (k_1 + N_1 * k_2), one offset field per digit
-        pc_rows_q       <= shape_t'(log_m);
-        pc_cols_q       <= shape_t'(log_cols);
-        pc_tw_shift_q   <= shape_t'(span_t'(plan_i.split.pass_log[0]) - log_m);
-        pc_step0_q      <= offset_t'(1) << (log_r[1] + log_cols);
-        pc_wrap0_q      <= offset_t'(1) << plan_i.log_n;
-        pc_step1_q      <= offset_t'(1) << log_r[2];
-        pc_wrap1_q      <= offset_t'(1) << log_r[1];
-        pc_step2_q      <= offset_t'(1) << log_r[3];
-        pc_lin_step_q   <= offset_t'(1) << log_cols;
-        pc_ld_stride_q  <= addr_t'(ElemBytes) << log_r[1];
-        pc_st_stride_q  <= addr_t'(ElemBytes) << (plan_i.log_n - log_m);
-        pc_ld_segs_q    <= count_t'(1) << log_cols;
-        pc_st_segs_q    <= count_t'(1) << log_m;
-        pc_ld_seg_log_q <= shape_t'(log_m);
-        pc_st_seg_log_q <= shape_t'(log_cols);
-        pc_ld_column_q  <= 1'b1;
-        pc_st_factor_q  <= plan_i.postscale_en;
-        pc_st_kind_q    <= FactorPost;
+        // Last pass, t = q + (N_0 / B) * (k_1 + N_1 * k_2), a field per digit
+        pass_rows_q        <= shape_t'(log_m);
+        pass_cols_q        <= shape_t'(log_cols);
+        pass_tw_shift_q    <= shape_t'(span_t'(plan_i.split.pass_log[0]) - log_m);
+        pass_step0_q       <= offset_t'(1) << (log_r[1] + log_cols);
+        pass_wrap0_q       <= offset_t'(1) << plan_i.log_n;
+        pass_step1_q       <= offset_t'(1) << log_r[2];
+        pass_wrap1_q       <= offset_t'(1) << log_r[1];
+        pass_step2_q       <= offset_t'(1) << log_r[3];
+        pass_linear_step_q <= offset_t'(1) << log_cols;
+        pass_ld_stride_q   <= addr_t'(ElemBytes) << log_r[1];
+        pass_st_stride_q   <= addr_t'(ElemBytes) << (plan_i.log_n - log_m);
+        pass_ld_segs_q     <= count_t'(1) << log_cols;
+        pass_st_segs_q     <= count_t'(1) << log_m;
+        pass_ld_seg_log_q  <= shape_t'(log_m);
+        pass_st_seg_log_q  <= shape_t'(log_cols);
+        pass_ld_column_q   <= 1'b1;
+        pass_st_factor_q   <= plan_i.postscale_en;
+        pass_st_kind_q     <= FactorPost;
       end
     end
   end
@@ -244,45 +244,45 @@ module ksv_ntt_seq_gen
   offset_t field1_q;
   offset_t field2_q;
   offset_t linear_q;
-  addr_t   ld_vec_q;
-  addr_t   st_vec_q;
-  logic    ld_vec_carry_q;
-  logic    st_vec_carry_q;
+  addr_t   ld_vector_q;
+  addr_t   st_vector_q;
+  logic    ld_vector_carry_q;
+  logic    st_vector_carry_q;
   offset_t field0_next;
   offset_t field1_next;
   logic    wrap0;
   logic    wrap1;
-  logic    ld_vec_cout;
-  logic    st_vec_cout;
-  addr_t   ld_vec_next;
-  addr_t   st_vec_next;
+  logic    ld_vector_cout;
+  logic    st_vector_cout;
+  addr_t   ld_vector_next;
+  addr_t   st_vector_next;
   addr_t   ld_region;
   addr_t   st_region;
 
-  assign field0_next                = field0_q + pc_step0_q;
-  assign field1_next                = field1_q + pc_step1_q;
-  assign wrap0                      = (field0_next & pc_wrap0_q) != '0;
-  assign wrap1                      = (field1_next & pc_wrap1_q) != '0;
-  assign {ld_vec_cout, ld_vec_next} = {1'b0, ld_vec_q} + {1'b0, vec_step_q};
-  assign {st_vec_cout, st_vec_next} = {1'b0, st_vec_q} + {1'b0, vec_step_q};
+  assign field0_next = field0_q + pass_step0_q;
+  assign field1_next = field1_q + pass_step1_q;
+  assign wrap0 = (field0_next & pass_wrap0_q) != '0;
+  assign wrap1 = (field1_next & pass_wrap1_q) != '0;
+  assign {ld_vector_cout, ld_vector_next} = {1'b0, ld_vector_q} + {1'b0, vector_stride_q};
+  assign {st_vector_cout, st_vector_next} = {1'b0, st_vector_q} + {1'b0, vector_stride_q};
 
-  assign ld_region                  = first_pass ? job_i.desc.src_base : job_i.desc.scratch_base;
-  assign st_region                  = last_pass ? job_i.desc.dst_base : job_i.desc.scratch_base;
+  assign ld_region = first_pass ? job_i.desc.src_base : job_i.desc.scratch_base;
+  assign st_region = last_pass ? job_i.desc.dst_base : job_i.desc.scratch_base;
 
-  assign fill                       = pos_valid_q && (!tile_valid_o || tile_take_i);
+  assign fill = pos_valid_q && (!tile_valid_o || tile_take_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      setup_q        <= 1'b0;
-      pos_valid_q    <= 1'b0;
-      field0_q       <= '0;
-      field1_q       <= '0;
-      field2_q       <= '0;
-      linear_q       <= '0;
-      ld_vec_q       <= '0;
-      st_vec_q       <= '0;
-      ld_vec_carry_q <= 1'b0;
-      st_vec_carry_q <= 1'b0;
+      setup_q           <= 1'b0;
+      pos_valid_q       <= 1'b0;
+      field0_q          <= '0;
+      field1_q          <= '0;
+      field2_q          <= '0;
+      linear_q          <= '0;
+      ld_vector_q       <= '0;
+      st_vector_q       <= '0;
+      ld_vector_carry_q <= 1'b0;
+      st_vector_carry_q <= 1'b0;
     end else if (start_i) begin
       setup_q     <= 1'b1;
       pos_valid_q <= 1'b0;
@@ -290,16 +290,16 @@ module ksv_ntt_seq_gen
       setup_q     <= 1'b0;
       pos_valid_q <= 1'b0;
     end else if (setup_q) begin
-      setup_q        <= 1'b0;
-      pos_valid_q    <= 1'b1;
-      field0_q       <= '0;
-      field1_q       <= '0;
-      field2_q       <= '0;
-      linear_q       <= '0;
-      ld_vec_q       <= ld_region;
-      st_vec_q       <= st_region;
-      ld_vec_carry_q <= 1'b0;
-      st_vec_carry_q <= 1'b0;
+      setup_q           <= 1'b0;
+      pos_valid_q       <= 1'b1;
+      field0_q          <= '0;
+      field1_q          <= '0;
+      field2_q          <= '0;
+      linear_q          <= '0;
+      ld_vector_q       <= ld_region;
+      st_vector_q       <= st_region;
+      ld_vector_carry_q <= 1'b0;
+      st_vector_carry_q <= 1'b0;
     end else if (fill) begin
       if (job_last) begin
         pos_valid_q <= 1'b0;
@@ -307,16 +307,16 @@ module ksv_ntt_seq_gen
         pos_valid_q <= 1'b0;
         setup_q     <= 1'b1;
       end else if (vector_last) begin
-        field0_q       <= '0;
-        field1_q       <= '0;
-        field2_q       <= '0;
-        linear_q       <= '0;
-        ld_vec_q       <= ld_vec_next;
-        st_vec_q       <= st_vec_next;
-        ld_vec_carry_q <= ld_vec_carry_q || ld_vec_cout || vec_step_ovf_q;
-        st_vec_carry_q <= st_vec_carry_q || st_vec_cout || vec_step_ovf_q;
+        field0_q          <= '0;
+        field1_q          <= '0;
+        field2_q          <= '0;
+        linear_q          <= '0;
+        ld_vector_q       <= ld_vector_next;
+        st_vector_q       <= st_vector_next;
+        ld_vector_carry_q <= ld_vector_carry_q || ld_vector_cout || vector_stride_overflow_q;
+        st_vector_carry_q <= st_vector_carry_q || st_vector_cout || vector_stride_overflow_q;
       end else begin
-        linear_q <= linear_q + pc_lin_step_q;
+        linear_q <= linear_q + pass_linear_step_q;
         if (!wrap0) begin
           field0_q <= field0_next;
         end else begin
@@ -325,7 +325,7 @@ module ksv_ntt_seq_gen
             field1_q <= field1_next;
           end else begin
             field1_q <= '0;
-            field2_q <= field2_q + pc_step2_q;
+            field2_q <= field2_q + pass_step2_q;
           end
         end
       end
@@ -349,9 +349,9 @@ module ksv_ntt_seq_gen
   ksv_ntt_factor_cmd_t st_factor_next;
 
   assign ld_offset = field0_q | field1_q | field2_q;
-  assign st_offset = pc_last_q ? linear_q : ld_offset;
-  assign {ld_cout, ld_addr} = {1'b0, ld_vec_q} + (65'(ld_offset) << $clog2(ElemBytes));
-  assign {st_cout, st_addr} = {1'b0, st_vec_q} + (65'(st_offset) << $clog2(ElemBytes));
+  assign st_offset = last_pass_q ? linear_q : ld_offset;
+  assign {ld_cout, ld_addr} = {1'b0, ld_vector_q} + (65'(ld_offset) << $clog2(ElemBytes));
+  assign {st_cout, st_addr} = {1'b0, st_vector_q} + (65'(st_offset) << $clog2(ElemBytes));
   assign group_segs = count_t'(group);
   assign group_cols = ceil_log2(group);
   assign vector_first = (tile == '0);
@@ -360,31 +360,31 @@ module ksv_ntt_seq_gen
     ld_next                 = '0;
     ld_next.pass            = pass;
     ld_next.vector          = vector;
-    ld_next.per_vector      = pc_single_q;
+    ld_next.per_vector      = single_pass_q;
     ld_next.seg_addr        = ld_addr;
-    ld_next.addr_carry      = ld_vec_carry_q || ld_cout;
-    ld_next.seg_stride      = pc_ld_stride_q;
-    ld_next.num_segs        = pc_single_q ? group_segs : pc_ld_segs_q;
-    ld_next.seg_log         = pc_ld_seg_log_q;
-    ld_next.column_layout   = pc_ld_column_q;
-    ld_next.log_rows        = pc_rows_q;
-    ld_next.log_cols        = pc_single_q ? group_cols : pc_cols_q;
-    ld_next.factor          = pc_ld_factor_q;
+    ld_next.addr_carry      = ld_vector_carry_q || ld_cout;
+    ld_next.seg_stride      = pass_ld_stride_q;
+    ld_next.num_segs        = single_pass_q ? group_segs : pass_ld_segs_q;
+    ld_next.seg_log         = pass_ld_seg_log_q;
+    ld_next.column_layout   = pass_ld_column_q;
+    ld_next.log_rows        = pass_rows_q;
+    ld_next.log_cols        = single_pass_q ? group_cols : pass_cols_q;
+    ld_next.factor          = pass_ld_factor_q;
     ld_next.last_tile       = job_last;
 
     st_next                 = ld_next;
     st_next.seg_addr        = st_addr;
-    st_next.addr_carry      = st_vec_carry_q || st_cout;
-    st_next.seg_stride      = pc_st_stride_q;
-    st_next.num_segs        = pc_single_q ? group_segs : pc_st_segs_q;
-    st_next.seg_log         = pc_st_seg_log_q;
-    st_next.column_layout   = pc_single_q;
-    st_next.factor          = pc_st_factor_q;
+    st_next.addr_carry      = st_vector_carry_q || st_cout;
+    st_next.seg_stride      = pass_st_stride_q;
+    st_next.num_segs        = single_pass_q ? group_segs : pass_st_segs_q;
+    st_next.seg_log         = pass_st_seg_log_q;
+    st_next.column_layout   = single_pass_q;
+    st_next.factor          = pass_st_factor_q;
 
     bf_next                 = '0;
-    bf_next.log_rows        = pc_rows_q;
+    bf_next.log_rows        = pass_rows_q;
     bf_next.log_cols        = ld_next.log_cols;
-    bf_next.tw_shift        = pc_tw_shift_q;
+    bf_next.tw_shift        = pass_tw_shift_q;
 
     ld_factor_next          = '0;
     ld_factor_next.kind     = FactorPre;
@@ -394,11 +394,11 @@ module ksv_ntt_seq_gen
     ld_factor_next.restart  = vector_first;
 
     st_factor_next          = '0;
-    st_factor_next.kind     = pc_st_kind_q;
+    st_factor_next.kind     = pass_st_kind_q;
     st_factor_next.pass     = pass;
     st_factor_next.num_rows = st_next.num_segs;
     st_factor_next.col_log  = st_next.seg_log;
-    st_factor_next.restart  = (pc_st_kind_q == FactorInter) ? (field0_q == '0) : vector_first;
+    st_factor_next.restart  = (pass_st_kind_q == FactorInter) ? (field0_q == '0) : vector_first;
   end
 
   // SLOT
@@ -422,11 +422,11 @@ module ksv_ntt_seq_gen
       ld_cmd_o        <= ld_next;
       st_cmd_o        <= st_next;
       bf_cmd_o        <= bf_next;
-      ld_factor_o     <= pc_ld_factor_q;
+      ld_factor_o     <= pass_ld_factor_q;
       ld_factor_cmd_o <= ld_factor_next;
-      st_factor_o     <= pc_st_factor_q;
+      st_factor_o     <= pass_st_factor_q;
       st_factor_cmd_o <= st_factor_next;
-      barrier_o       <= !pc_single_q && !first_pass && vector_first;
+      barrier_o       <= !single_pass_q && !first_pass && vector_first;
     end else if (tile_take_i) begin
       tile_valid_q <= 1'b0;
     end
@@ -442,14 +442,14 @@ module ksv_ntt_seq_gen
   endproperty
   assert property (p_take_valid);
 
-  // The digit fields never share a bit
+  // Disjoint digit fields
   property p_fields_disjoint;
     @(posedge clk_i) disable iff (!rst_ni) pos_valid_q |->
         ((field0_q & field1_q) == '0) && ((field0_q & field2_q) == '0) && ((field1_q & field2_q) == '0);
   endproperty
   assert property (p_fields_disjoint);
 
-  // Every offset stays inside the vector's N elements
+  // Offsets inside the vector
   property p_offset_in_vector;
     @(posedge clk_i) disable iff (!rst_ni) pos_valid_q |->
         ((ld_offset >> plan_i.log_n) == '0) && ((st_offset >> plan_i.log_n) == '0);
