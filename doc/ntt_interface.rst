@@ -198,17 +198,18 @@ Job sequencing
 1. Software writes the staging registers and then ``JOB_PUSH``. The
    descriptor is copied into the job queue and the staging registers keep
    their values.
-2. A job starts when no job is running, ``CTRL.ENABLE`` is set, the job
-   queue is not empty and the completion queue has room. The descriptor
-   and its context are copied into job registers that hold for the whole
-   job.
+2. A job leaves the job queue in a cycle in which ``CTRL.ENABLE`` is set,
+   the job queue is not empty, the completion queue has room and no job
+   that left the queue before it is still without its record. The job
+   starts two cycles later. Its descriptor and context are copied into job
+   registers that hold for the whole job.
 3. The descriptor is checked (Errors below). A job that fails the check
    makes no memory access and writes its record within a few cycles.
 4. The engine transforms the vectors as the pass split below gives.
 5. The job ends when every read has returned, every write has its response
    and the engine is empty. The completion record is then written and
    ``IRQ_STATUS.DONE`` is set.
-6. The next job starts no earlier than the cycle after the record.
+6. The next job can leave the queue from the cycle after the record.
 
 Completion record
 ~~~~~~~~~~~~~~~~~
@@ -597,13 +598,16 @@ The following writes return PSLVERR and change nothing:
 - ``CMP_POP`` while the completion queue is empty;
 - any register of context n while a queued or running job names context n.
 
-Refusals and ``FLUSH`` act on the state of the setup cycle, before a job
-leaves the queue or a record enters the completion queue in that cycle. A
-push to a full queue is refused even when a job leaves it in the same
-cycle, a pop of an empty completion queue is refused even when a record
-arrives in the same cycle, and a context stays named through the record
-cycle of its last job. A job that leaves the queue in the cycle of a flush
-is not flushed and runs.
+Refusals act on the state of the setup cycle, before a job leaves the queue
+or a record enters the completion queue in that cycle. A push to a full
+queue is refused even when a job leaves it in the same cycle, a pop of an
+empty completion queue is refused even when a record arrives in the same
+cycle, and a context stays named through the record cycle of its last job.
+
+``CTRL.ENABLE`` and ``FLUSH`` act only on jobs that are still in the queue.
+A job that leaves the queue in the setup cycle of a write that clears
+``ENABLE`` or sets ``FLUSH``, or in an earlier cycle, is not affected. It
+starts and runs to its record.
 
 Where requests meet
 -------------------
@@ -647,10 +651,11 @@ Where requests meet
    * - an error after the first event of the job
      - not recorded
    * - ``CTRL.FLUSH``
-     - every queued job is removed without a record. The running job is
-       not affected.
-   * - ``CTRL.ENABLE`` cleared while a job runs
-     - the job finishes, and no further job starts until it is set again
+     - every job still in the queue is removed without a record. A job
+       that has left the queue is not affected.
+   * - ``CTRL.ENABLE`` cleared
+     - no further job leaves the queue until it is set again. A job that
+       has left the queue runs to its record.
    * - reset in mid-job
      - every queue, register and counter returns to its reset value. Bursts
        in flight are abandoned, so the memory system must be reset together

@@ -44,21 +44,25 @@ We use these names throughout.
 Job control
 -----------
 
-``ksv_ntt_regs`` hands a job to ``ksv_ntt_seq`` with ``job_valid`` and
-``job``. The sequencer takes it (``job_ready``) only when the previous job's
-record has been written. It copies the job into its job registers, which
+``ksv_ntt_regs`` pops a job from its queue in the cycle in which the
+specification lets it leave the queue, reads the descriptor RAM and the
+job's context in the next cycle and hands the job to ``ksv_ntt_seq`` with
+``job_valid`` and ``job`` in the cycle after. The sequencer takes it
+(``job_ready``) only when the previous job's record has been written, which
+is always the case by then. It copies the job into its job registers, which
 every other unit reads as ``job`` (descriptor and context) and ``plan``
 (``ksv_ntt_plan_t``). Both hold from ``job_start`` to the next
 ``job_start``. Every unit is idle at ``job_start`` and clears its per-job
 state there.
 
-If the hand-off is in cycle S, the sequencer checks the descriptor in
-S + 1 and pulses ``job_start`` in S + 2 with ``job`` and ``plan`` valid, and
-the job runs from S + 3. ``busy`` is high from S + 1 to the record cycle.
-A descriptor that fails the checks of the specification ends at once with
-``NttStatusBadDescriptor``: the sequencer writes the record in S + 2 without
-a ``job_start`` pulse to the other units and issues no command.
-``job_ready`` rises again in the cycle after a record.
+The hand-off cycle S is the job's start, two cycles after the pop, and the
+counters are cleared in it. The sequencer checks the descriptor in S + 1
+and pulses ``job_start`` in S + 2 with ``job`` and ``plan`` valid, and the
+job runs from S + 3. A descriptor that fails the checks of the
+specification ends at once with ``NttStatusBadDescriptor``: the sequencer
+writes the record in S + 2 without a ``job_start`` pulse to the other units
+and issues no command. ``job_ready`` rises again in the cycle after a
+record.
 
 The sequencer's record (``ksv_ntt_record_t``, one-cycle ``record_valid``)
 goes to the completion queue in ``ksv_ntt_regs``.
@@ -147,8 +151,8 @@ withdrawn in the cycle ``abandon`` rises, without a handshake, so no unit
 may rely on its command input staying valid across the rise of ``abandon``.
 A unit that reports an event halts at once (no new burst, read data
 dropped) and reports nothing more until ``abandon`` has risen and fallen.
-An abort that arrives before the job runs (cycles S to S + 2) is held and
-ranked in S + 3, and one that arrives in the record cycle or later does
+An abort that arrives before the job runs (cycles S + 1 and S + 2) is held
+and ranked in S + 3, and one that arrives in the record cycle or later does
 nothing.
 
 Each of these units drops ``idle`` in the cycle after it accepts a command
@@ -362,8 +366,9 @@ At the shipped configuration the RAM wrappers place the arrays as follows.
 Each bank of a tile buffer (1,024 x 256) takes 32 ``fakeregfile_128x64``
 macros, so the three buffers take 384. The twiddle table has one copy per
 lane, each 2,048 x 256 on eight ``fakeram7_256x256``, so the table holds
-1 Mbit rather than the plan's 512 kbit. A second copy is needed only for
-one-column tiles, where the two lanes read different twiddles in one cycle.
+1 Mbit, twice the 512 kbit of a single copy. The second copy is needed only
+for one-column tiles, where the two lanes read different twiddles in one
+cycle.
 The factor and scale queues, the job queue and the store's beat FIFO take
 the rest of the fakeregfile macros. The eight ``ksv_mont`` (two per lane,
 two in the twiddle unit and two in the scale unit) are most of the
