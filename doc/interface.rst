@@ -10,7 +10,9 @@ output element is reduced modulo the job's modulus p. When the job is done
 the engine writes a completion record that software pops.
 
 The block has one clock and one reset. All arithmetic is modulo an odd p of
-64 to 255 bits chosen per job, with R = 2^256 for every modulus.
+64 to 255 bits chosen per job, with R = 2^256 for every modulus. The NTT
+engine, a separate block in the same repository, has its own specification
+in ``doc/ntt_interface.rst``.
 
 Ports
 -----

@@ -58,7 +58,12 @@ Configuration
 -------------
 
 One configuration struct (``ksv_ntt_cfg_t``) sets the engine. ``CAPS``
-reports it.
+reports ``NumLanes``, ``TileLog``, ``MaxLog``, ``NumContexts`` and the two
+queue depths. ``ElemWidth``, which sets R and so every Montgomery form that
+software computes, is not in ``CAPS`` and must be known from the build
+(256 in the shipped configuration). ``TileLog`` lies from 3 to 15, and
+``MaxLog`` at most 4 (``TileLog`` - 1), because a split has at most four
+passes.
 
 .. list-table::
    :header-rows: 1
@@ -139,7 +144,13 @@ Preconditions, which the engine does not check:
 - No region of one vector overlaps a region of another vector, in any
   pass. With more than one pass, the scratch region of a vector also
   overlaps no destination region. The source may be the destination or the
-  scratch of the same vector.
+  scratch of the same vector, but a source that only partly overlaps
+  either gives no defined result.
+
+After a job of more than one pass the scratch holds intermediate values,
+so a source equal to the scratch is overwritten. A job sees every write of
+the jobs before it, because the next job leaves the queue only after the
+record.
 
 Memory format
 -------------
@@ -204,7 +215,8 @@ Job sequencing
    starts two cycles later. Its descriptor and context are copied into job
    registers that hold for the whole job.
 3. The descriptor is checked (Errors below). A job that fails the check
-   makes no memory access and writes its record within a few cycles.
+   makes no memory access and writes its record two cycles after its
+   start, so its ``CYCLES`` is 3.
 4. The engine transforms the vectors as the pass split below gives.
 5. The job ends when every read has returned, every write has its response
    and the engine is empty. The completion record is then written and
@@ -282,149 +294,187 @@ The split at the shipped configuration (T = 12):
 
 .. list-table::
    :header-rows: 1
+   :widths: 8 6 14 14 58
 
    * - k
      - P
      - m_0, m_1, ...
      - B of each pass
+     - segments of a tile in each pass, count x elements at a stride of
+       elements (the load and the store of a column pass are alike)
    * - 1 to 12
      - 1
      - k
      - a tile holds up to 2^(12 - k) vectors
+     - one segment of N elements per vector
    * - 13
      - 2
      - 7, 6
      - 32, 64
+     - 128 x 32 at 64; load 64 x 64 at 64, store 64 x 64 at 128
    * - 14
      - 2
      - 7, 7
      - 32, 32
+     - 128 x 32 at 128; load 32 x 128 at 128, store 128 x 32 at 128
    * - 15
      - 2
      - 8, 7
      - 16, 32
+     - 256 x 16 at 128; load 32 x 128 at 128, store 128 x 32 at 256
    * - 16
      - 2
      - 8, 8
      - 16, 16
+     - 256 x 16 at 256; load 16 x 256 at 256, store 256 x 16 at 256
    * - 17
      - 2
      - 9, 8
      - 8, 16
+     - 512 x 8 at 256; load 16 x 256 at 256, store 256 x 16 at 512
    * - 18
      - 2
      - 9, 9
      - 8, 8
+     - 512 x 8 at 512; load 8 x 512 at 512, store 512 x 8 at 512
    * - 19
      - 2
      - 10, 9
      - 4, 8
+     - 1,024 x 4 at 512; load 8 x 512 at 512, store 512 x 8 at 1,024
    * - 20
      - 2
      - 10, 10
      - 4, 4
+     - 1,024 x 4 at 1,024; load 4 x 1,024 at 1,024, store 1,024 x 4 at 1,024
    * - 21
      - 2
      - 11, 10
      - 2, 4
+     - 2,048 x 2 at 1,024; load 4 x 1,024 at 1,024, store 1,024 x 4 at 2,048
    * - 22
      - 2
      - 11, 11
      - 2, 2
+     - 2,048 x 2 at 2,048; load 2 x 2,048 at 2,048, store 2,048 x 2 at 2,048
    * - 23
      - 3
      - 8, 8, 7
      - 16, 16, 32
+     - 256 x 16 at 32,768; 256 x 16 at 128; load 32 x 128 at 32,768, store 128 x 32 at 65,536
    * - 24
      - 3
      - 8, 8, 8
      - 16, 16, 16
+     - 256 x 16 at 65,536; 256 x 16 at 256; load 16 x 256 at 65,536, store 256 x 16 at 65,536
    * - 25
      - 3
      - 9, 8, 8
      - 8, 16, 16
+     - 512 x 8 at 65,536; 256 x 16 at 256; load 16 x 256 at 65,536, store 256 x 16 at 131,072
    * - 26
      - 3
      - 9, 9, 8
      - 8, 8, 16
+     - 512 x 8 at 131,072; 512 x 8 at 256; load 16 x 256 at 131,072, store 256 x 16 at 262,144
    * - 27
      - 3
      - 9, 9, 9
      - 8, 8, 8
+     - 512 x 8 at 262,144; 512 x 8 at 512; load 8 x 512 at 262,144, store 512 x 8 at 262,144
    * - 28
      - 3
      - 10, 9, 9
      - 4, 8, 8
+     - 1,024 x 4 at 262,144; 512 x 8 at 512; load 8 x 512 at 262,144, store 512 x 8 at 524,288
    * - 29
      - 3
      - 10, 10, 9
      - 4, 4, 8
+     - 1,024 x 4 at 524,288; 1,024 x 4 at 512; load 8 x 512 at 524,288, store 512 x 8 at 1,048,576
    * - 30
      - 3
      - 10, 10, 10
      - 4, 4, 4
+     - 1,024 x 4 at 1,048,576; 1,024 x 4 at 1,024; load 4 x 1,024 at 1,048,576, store 1,024 x 4 at 1,048,576
    * - 31
      - 3
      - 11, 10, 10
      - 2, 4, 4
+     - 2,048 x 2 at 1,048,576; 1,024 x 4 at 1,024; load 4 x 1,024 at 1,048,576, store 1,024 x 4 at 2,097,152
    * - 32
      - 3
      - 11, 11, 10
      - 2, 2, 4
+     - 2,048 x 2 at 2,097,152; 2,048 x 2 at 1,024; load 4 x 1,024 at 2,097,152, store 1,024 x 4 at 4,194,304
 
 The split at the test configuration (T = 6):
 
 .. list-table::
    :header-rows: 1
+   :widths: 8 6 14 14 58
 
    * - k
      - P
      - m_0, m_1, ...
      - B of each pass
+     - segments of a tile in each pass, count x elements at a stride of
+       elements (the load and the store of a column pass are alike)
    * - 1 to 6
      - 1
      - k
      - a tile holds up to 2^(6 - k) vectors
+     - one segment of N elements per vector
    * - 7
      - 2
      - 4, 3
      - 4, 8
+     - 16 x 4 at 8; load 8 x 8 at 8, store 8 x 8 at 16
    * - 8
      - 2
      - 4, 4
      - 4, 4
+     - 16 x 4 at 16; load 4 x 16 at 16, store 16 x 4 at 16
    * - 9
      - 2
      - 5, 4
      - 2, 4
+     - 32 x 2 at 16; load 4 x 16 at 16, store 16 x 4 at 32
    * - 10
      - 2
      - 5, 5
      - 2, 2
+     - 32 x 2 at 32; load 2 x 32 at 32, store 32 x 2 at 32
    * - 11
      - 3
      - 4, 4, 3
      - 4, 4, 8
+     - 16 x 4 at 128; 16 x 4 at 8; load 8 x 8 at 128, store 8 x 8 at 256
    * - 12
      - 3
      - 4, 4, 4
      - 4, 4, 4
+     - 16 x 4 at 256; 16 x 4 at 16; load 4 x 16 at 256, store 16 x 4 at 256
    * - 13
      - 3
      - 5, 4, 4
      - 2, 4, 4
+     - 32 x 2 at 256; 16 x 4 at 16; load 4 x 16 at 256, store 16 x 4 at 512
    * - 14
      - 3
      - 5, 5, 4
      - 2, 2, 4
+     - 32 x 2 at 512; 32 x 2 at 16; load 4 x 16 at 512, store 16 x 4 at 1,024
    * - 15
      - 3
      - 5, 5, 5
      - 2, 2, 2
+     - 32 x 2 at 1,024; 32 x 2 at 32; load 2 x 32 at 1,024, store 32 x 2 at 1,024
    * - 16
      - 4
      - 4, 4, 4, 4
      - 4, 4, 4, 4
+     - 16 x 4 at 4,096; 16 x 4 at 256; 16 x 4 at 16; load 4 x 16 at 4,096, store 16 x 4 at 4,096
 
 Pass 0 of a multi-pass job reads the source and writes the scratch, the
 passes between work in place in the scratch, and the last pass reads the
@@ -450,10 +500,12 @@ Bursts
   for one ID, and so do write responses.
 - ARs are raised in the order above, tile after tile, and so are AWs. The
   reads of one tile never interleave with those of the next, nor the writes.
-- An AW is raised only when every beat of its burst is ready. Its first W
-  beat comes in the cycle of the AW or later, and the beats of one burst
-  follow each other without a gap caused by the engine. W beats never lead
-  their AW.
+- An AW is raised only when every beat of its burst is ready. Its W beats
+  are offered from the cycle in which the AW is raised and may complete
+  before the AW handshake, so a subordinate may wait for write data before
+  it accepts the AW. The beats of one burst follow each other without a gap
+  caused by the engine, and W beats are never offered before their AW is
+  raised.
 - ``rready`` is low only while the engine cannot take a beat. ``bready`` is
   high whenever the engine is out of reset.
 - The engine accepts OKAY and EXOKAY as success and SLVERR and DECERR as
@@ -581,16 +633,27 @@ pass reads and writes every element once.
 Registers
 ---------
 
-The register map is generated from the register table
-``regs/ksv_ntt_regs.csv``, which also gives the testbench register package,
-the reset-value and hole sweep and the C header ``sw/ksv_ntt_regs.h``.
+The register map (``doc/ntt_registers.rst``) is generated from the register
+table ``regs/ksv_ntt_regs.csv``, which also gives the testbench register
+package, the reset-value and hole sweep and the C header
+``sw/ksv_ntt_regs.h``.
 ``CAPS`` and every other register are 32 bits at 4-byte aligned offsets.
 Element registers hold 256 bits in eight words, word 0 lowest, whatever the
 configuration. The access rules of the SpMV engine's registers apply
 unchanged: PSLVERR on an unmapped address or a write to an RO register,
 byte strobes on RW registers, no wait states, the write taking effect at the
 end of the setup phase, ``ABORT`` and ``FLUSH`` acting on a write of 1, and
-``ABORT_JOB`` taken from the write that sets ``ABORT``.
+``ABORT_JOB`` taken from the write that sets ``ABORT``. The bits of one
+``CTRL`` write each act by their own rule. The SpMV engine's refusal of a
+push that names an absent context does not apply here, because such a job
+ends with ``BAD_DESCRIPTOR``. The registers of a context at or above
+``NumContexts`` are unmapped, so a read or a write returns PSLVERR and
+changes nothing.
+
+``STATUS.BUSY`` is set while a job that has left the queue has not yet
+written its record. ``JOBQ_COUNT``, ``JOBQ_FULL`` and ``JOBQ_EMPTY`` count
+the jobs still in the job queue, and ``CMPQ_COUNT``, ``CMPQ_FULL`` and
+``CMPQ_EMPTY`` the records in the completion queue.
 
 The following writes return PSLVERR and change nothing:
 
@@ -630,8 +693,9 @@ Where requests meet
    * - source equal to the scratch
      - legal. Pass 0 writes each element back to the offset it was read
        from, after reading it.
-   * - scratch overlapping the destination, or regions of different
-       vectors overlapping
+   * - scratch overlapping the destination, a source partly overlapping
+       the destination or the scratch, or regions of different vectors
+       overlapping
      - undefined results (precondition)
    * - abort in the load phase, the compute phase, the pass barrier or
        the store of a job
