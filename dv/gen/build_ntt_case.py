@@ -84,6 +84,7 @@ class Case:
         self.ids = set()
         self.galois_fields = {}
         self.perf = None
+        self.num_contexts = args.contexts
         gaps = args.gaps
         if gaps is None:
             gaps = self.rng.choice([70, 80, 90])
@@ -189,6 +190,8 @@ class Case:
 
     def write(self, out_dir):
         lines = [f"cfg {self.cfg_name}", f"seed {self.seed}", f"flow {self.flow}"]
+        if self.num_contexts is not None:
+            lines.append(f"contexts {self.num_contexts}")
         for name, value in sorted(self.knobs.items()):
             lines.append(f"knob {name} {value}")
         if self.perf:
@@ -196,7 +199,7 @@ class Case:
         for idx, (p, ninv, one) in sorted(self.contexts.items()):
             lines.append(f"ctx {idx} {p:x} {ninv:x} {one:x}")
         for k, job in enumerate(self.jobs):
-            p = self.contexts[job["ctx"]][0]
+            p = self.contexts[job.get("values_ctx", job["ctx"])][0]
             a, g = job["pre"] or (1, 1)
             c, h = job["post"] or (1, 1)
             scale = [self.mont(p, v) for v in (job["w"], a, g, c, h)]
@@ -383,6 +386,45 @@ def bad_desc(case, args):
     case.add_job(2, k, 2)
 
 
+def absent_job(case, ctx, log_n, vectors):
+    """A job naming a context the build does not have, with its values taken from context 0.
+    Its source is never written, because the job must not read it."""
+    j = case.add_job(0, log_n, vectors, data=None)
+    case.jobs[j]["ctx"] = ctx
+    case.jobs[j]["values_ctx"] = 0
+    return j
+
+
+def contexts(case, args):
+    """Jobs on contexts 2 and 3 of a two-context build between jobs on contexts 0 and 1."""
+    if case.width != 64 or args.contexts != 2:
+        sys.exit("contexts runs on the test configuration at two contexts")
+    case.context(0, test_prime(case))
+    case.context(1, test_prime(case, 40, 16))
+    t = case.tile_log
+    case.add_job(0, 5, 2)
+    absent_job(case, 2, 5, 1)
+    case.add_job(1, t + 2, 1)
+    absent_job(case, 3, t + 2, 1)
+    case.add_job(0, 3, 3)
+    absent_job(case, 2, t + 1, 2)
+    absent_job(case, 3, 1, 1)
+    case.add_job(1, t, 2)
+    case.flow = "contexts"
+
+
+def context_regs(case, args):
+    if case.width != 64 or args.contexts != 2:
+        sys.exit("context_regs runs on the test configuration at two contexts")
+    case.context(0, test_prime(case))
+    case.context(1, test_prime(case, 40, 16))
+    absent_job(case, 2, 5, 1)
+    absent_job(case, 3, 4, 2)
+    case.add_job(1, 5, 2)
+    case.add_job(0, case.tile_log + 1, 1)
+    case.flow = "context_regs"
+
+
 def abort(case, args):
     p = test_prime(case) if case.width == 64 else ntt_prime(255, 32, case.rng)
     case.context(0, p)
@@ -554,6 +596,7 @@ def main():
     parser.add_argument("--part", default="values")
     parser.add_argument("--workload", default="one")
     parser.add_argument("--file")
+    parser.add_argument("--contexts", type=int, help="NumContexts of the build the case is for")
     args = parser.parse_args()
 
     case = Case(args)
@@ -562,6 +605,7 @@ def main():
         "overlap": overlap, "errors": errors, "bad_desc": bad_desc, "abort": abort,
         "same_cycle": same_cycle, "barrier": barrier, "reset_traffic": reset_traffic,
         "regs": regs, "enable_flush": enable_flush, "abort_random": abort_random, "perf": perf, "file": from_file, "model": model,
+        "contexts": contexts, "context_regs": context_regs,
     }
     if args.scenario not in scenarios:
         sys.exit(f"unknown scenario {args.scenario}")

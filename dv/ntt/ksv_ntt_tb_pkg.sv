@@ -2,12 +2,26 @@ package ksv_ntt_tb_pkg;
   import ksv_ntt_pkg::*;
   import ksv_ntt_ref_pkg::*;
 
+  function automatic ksv_ntt_cfg_t with_contexts(ksv_ntt_cfg_t base, int unsigned count);
+    ksv_ntt_cfg_t cfg = base;
+    cfg.NumContexts = count;
+    return cfg;
+  endfunction
+
 `ifdef KSV_NTT_SHIP
-  localparam ksv_ntt_cfg_t Cfg = KsvNttCfg;
+  localparam ksv_ntt_cfg_t BaseCfg = KsvNttCfg;
   localparam string BuildName = "ship";
 `else
-  localparam ksv_ntt_cfg_t Cfg = KsvNttTestCfg;
+  localparam ksv_ntt_cfg_t BaseCfg = KsvNttTestCfg;
   localparam string BuildName = "test";
+`endif
+
+  // KSV_NTT_CONTEXTS builds the engine with fewer contexts than the two-bit context field can
+  // name, which is the only way to reach a descriptor whose context is out of range
+`ifdef KSV_NTT_CONTEXTS
+  localparam ksv_ntt_cfg_t Cfg = with_contexts(BaseCfg, `KSV_NTT_CONTEXTS);
+`else
+  localparam ksv_ntt_cfg_t Cfg = BaseCfg;
 `endif
   localparam int unsigned TileLog = Cfg.TileLog;
   localparam int unsigned Width = Cfg.ElemWidth;
@@ -325,6 +339,14 @@ package ksv_ntt_tb_pkg;
           if (name != BuildName) ksv_tb_pkg::tb_error({"case.txt is for the ", name, " build, this is the ", BuildName, " build"});
         end
         "seed": code = $fscanf(fd, "%d", case_seed);
+        "contexts": begin
+          int count;
+          code = $fscanf(fd, "%d", count);
+          if (count != Cfg.NumContexts) begin
+            ksv_tb_pkg::tb_error($sformatf("case.txt is for a build of %0d contexts, this build has %0d", count,
+                                           Cfg.NumContexts));
+          end
+        end
         "flow": code = $fscanf(fd, "%s", flow);
         "knob": begin
           int value;

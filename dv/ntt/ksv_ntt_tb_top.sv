@@ -106,6 +106,18 @@ module ksv_ntt_tb_top;
     end
   end
 
+  // AXI HANDSHAKES
+  // Counted at the ports, apart from the memory model's attribution to planned bursts
+  longint unsigned ar_handshakes;
+  longint unsigned aw_handshakes;
+  longint unsigned w_handshakes;
+
+  always @(posedge clk) begin
+    if (rd_req.ar_valid && rd_rsp.ar_ready) ar_handshakes++;
+    if (wr_req.aw_valid && wr_rsp.aw_ready) aw_handshakes++;
+    if (wr_req.w_valid && wr_rsp.w_ready) w_handshakes++;
+  end
+
   // REGISTER ACCESS
   ksv_tb_apb_pkg::ksv_tb_apb_host host;
 
@@ -812,6 +824,356 @@ module ksv_ntt_tb_top;
     for (int k = 0; k < jobs.size(); k++) run_one(k);
   endtask
 
+  // CONTEXT RANGE
+  // A job naming a context at or above NumContexts must end BAD_DESCRIPTOR without a memory
+  // access. Its destination and scratch hold a marker that has to survive every run.
+  localparam value_t Marker = {8{32'hDEAD_C0DE}};
+
+  typedef logic [11:0] offsets_t[$];
+
+  typedef struct {
+    longint unsigned ar;
+    longint unsigned aw;
+    longint unsigned w;
+  } handshakes_t;
+
+  function automatic bit context_absent(int k);
+    return jobs[k].context_idx >= Cfg.NumContexts;
+  endfunction
+
+  function automatic void mark_regions(int k, bit check);
+    job_t            d = jobs[k];
+    longint unsigned n = 64'd1 << d.log_n;
+    int unsigned     changed = 0;
+    for (int unsigned v = 0; v < d.num_vectors; v++) begin
+      for (longint unsigned j = 0; j < n; j++) begin
+        logic [63:0] dst = 64'(region(d.dst, d, v, j));
+        logic [63:0] scratch = 64'(region(d.scratch, d, v, j));
+        if (!check) begin
+          write_elem(dst, Marker);
+          write_elem(scratch, Marker);
+        end else begin
+          changed += int'(read_elem(dst) != Marker) + int'(read_elem(scratch) != Marker);
+        end
+      end
+    end
+    if (changed != 0) begin
+      tb_error($sformatf("job %0d on context %0d: %0d elements of its destination and scratch were written",
+                         d.job_id, d.context_idx, changed));
+    end else if (check) begin
+      $display("job %0d on context %0d: destination and scratch still hold the marker", d.job_id, d.context_idx);
+    end
+  endfunction
+
+  function automatic handshakes_t handshakes();
+    return '{ar: ar_handshakes, aw: aw_handshakes, w: w_handshakes};
+  endfunction
+
+  function automatic void expect_handshakes(string what, handshakes_t start, longint unsigned ar,
+                                            longint unsigned aw, longint unsigned w);
+    handshakes_t now = handshakes();
+    if (now.ar - start.ar != ar || now.aw - start.aw != aw || now.w - start.w != w) begin
+      tb_error($sformatf("%s: %0d AR, %0d AW and %0d W handshakes, expected %0d, %0d and %0d", what,
+                         now.ar - start.ar, now.aw - start.aw, now.w - start.w, ar, aw, w));
+    end else begin
+      $display("%s: %0d AR, %0d AW and %0d W handshakes as planned", what, ar, aw, w);
+    end
+  endfunction
+
+  // Counters of a job that failed its check at the start, read by check_next
+  function automatic void check_bad_counters(string what);
+    counters_t c = last_counters;
+    expect_count(what, "READ_BEATS", c.read_beats, 0);
+    expect_count(what, "WRITE_BEATS", c.write_beats, 0);
+    expect_count(what, "BUTTERFLIES", c.butterflies, 0);
+    expect_count(what, "PORT_STALLS", c.port_stalls, 0);
+    if (c.cycles == 0) tb_error({what, ": PERF_CYCLES 0, but the start cycle counts"});
+    // the lanes hold no tile in any cycle of such a job
+    expect_count(what, "TILE_WAITS", c.tile_waits, c.cycles);
+  endfunction
+
+  task automatic flow_contexts();
+    /*verilator no_inline_task*/
+    int              absent = 0;
+    handshakes_t     start;
+    longint unsigned ar_want = 0;
+    longint unsigned aw_want = 0;
+    longint unsigned w_want = 0;
+    foreach (jobs[k]) absent += int'(context_absent(k));
+    if (absent == 0 || absent == jobs.size() || jobs.size() > JobDepth) begin
+      tb_error($sformatf("the case needs jobs on contexts below and at or above %0d, at most %0d in all",
+                         Cfg.NumContexts, JobDepth));
+      return;
+    end
+    foreach (jobs[k]) if (context_absent(k)) mark_regions(k, 1'b0);
+    start_engine();
+
+    // One job at a time with only ERROR enabled, so irq_o rises for the bad records only
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_ERROR_MASK);
+    for (int k = 0; k < jobs.size(); k++) begin
+      string       what = $sformatf("job %0d on context %0d", jobs[k].job_id, jobs[k].context_idx);
+      logic [31:0] irq_status;
+      start = handshakes();
+      push_job(k);
+      wait_records(1, what);
+      reg_read(IRQ_STATUS_OFFSET, irq_status);
+      if (irq !== context_absent(k)) begin
+        tb_error($sformatf("%s: irq_o %0b with IRQ_STATUS %0h and only ERROR enabled", what, irq, irq_status));
+      end
+      if (context_absent(k) && runs[$].irq_seen) begin
+        $display("%s: irq_o rose %0d cycles after the push", what, runs[$].irq_cycle - runs[$].push_cycle);
+      end
+      check_next(1'b1);
+      if (context_absent(k)) begin
+        expect_handshakes(what, start, 0, 0, 0);
+        check_bad_counters(what);
+      end else begin
+        expect_handshakes(what, start, plans[k].rd.size(), plans[k].wr.size(), plans[k].wr_beats);
+      end
+      repeat (2) @(posedge clk);
+      if (irq !== 1'b0) tb_error({what, ": irq_o high after IRQ_STATUS was cleared"});
+    end
+
+    // Every job queued at once, then started together
+    reg_write(CTRL_OFFSET, 32'h0);
+    foreach (jobs[k]) push_job(k);
+    reg_expect(STATUS_OFFSET, (jobs.size() << STATUS_JOBQ_COUNT_LSB) | STATUS_CMPQ_EMPTY_MASK |
+               (jobs.size() == JobDepth ? STATUS_JOBQ_FULL_MASK : 32'h0), '1, "STATUS with every job queued");
+    foreach (jobs[k]) begin
+      if (!context_absent(k)) begin
+        ar_want += plans[k].rd.size();
+        aw_want += plans[k].wr.size();
+        w_want += plans[k].wr_beats;
+      end
+    end
+    start = handshakes();
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK | IRQ_ENABLE_ERROR_MASK);
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    wait_records(jobs.size(), "every job queued");
+    expect_handshakes("every job queued", start, ar_want, aw_want, w_want);
+    for (int k = 0; k < jobs.size(); k++) check_next(k == jobs.size() - 1);
+    if (context_absent(jobs.size() - 1)) check_bad_counters("the last job queued");
+
+    foreach (jobs[k]) if (context_absent(k)) mark_regions(k, 1'b1);
+  endtask
+
+  // CAPS of this build, from its configuration
+  function automatic logic [31:0] caps_value();
+    logic [31:0] value = '0;
+    value[CAPS_NUM_LANES_LSB+:CAPS_NUM_LANES_WIDTH] = CAPS_NUM_LANES_WIDTH'(Cfg.NumLanes);
+    value[CAPS_TILE_LOG_LSB+:CAPS_TILE_LOG_WIDTH] = CAPS_TILE_LOG_WIDTH'(Cfg.TileLog);
+    value[CAPS_MAX_LOG_LSB+:CAPS_MAX_LOG_WIDTH] = CAPS_MAX_LOG_WIDTH'(Cfg.MaxLog);
+    value[CAPS_NUM_CONTEXTS_LSB+:CAPS_NUM_CONTEXTS_WIDTH] = CAPS_NUM_CONTEXTS_WIDTH'(Cfg.NumContexts);
+    value[CAPS_JOB_DEPTH_LSB+:CAPS_JOB_DEPTH_WIDTH] = CAPS_JOB_DEPTH_WIDTH'(Cfg.JobDepth);
+    value[CAPS_CMP_DEPTH_LSB+:CAPS_CMP_DEPTH_WIDTH] = CAPS_CMP_DEPTH_WIDTH'(Cfg.JobDepth);
+    return value;
+  endfunction
+
+  // Every register at its reset value. The registers that are off count as one error per pass,
+  // so that the test runs on to the later steps.
+  task automatic check_reset_values(string what);
+    /*verilator no_inline_task*/
+    string       names = "";
+    int unsigned wrong = 0;
+    for (int i = 0; i < NUM_REGS; i++) begin
+      logic [31:0] want = TestBuild ? REGS[i].reset_test : REGS[i].reset_shipped;
+      logic [31:0] data;
+      logic        err;
+      if (REGS[i].offset == CAPS_OFFSET) want = caps_value();
+      host.read(REGS[i].offset, data, err);
+      if (err !== 1'b0 || data !== want) begin
+        if (wrong < 3) begin
+          $display("%s: %s at %03h reads %08h with PSLVERR %0b, expected %08h without", what, reg_name(i),
+                   REGS[i].offset, data, err, want);
+        end
+        names = {names, " ", reg_name(i)};
+        wrong++;
+      end
+    end
+    if (wrong != 0) tb_error($sformatf("%s: %0d registers off their reset value or with PSLVERR:%s", what, wrong, names));
+  endtask
+
+  task automatic write_context_words(int k, offsets_t words);
+    /*verilator no_inline_task*/
+    int unsigned refused = 0;
+    logic        err;
+    foreach (words[i]) begin
+      host.write(words[i], pattern(k, words[i]), 4'hF, err);
+      refused += int'(err !== 1'b0);
+    end
+    if (refused != 0) tb_error($sformatf("%0d of the %0d registers of context %0d refused a write", refused, words.size(), k));
+  endtask
+
+  task automatic expect_context_words(int k, offsets_t words, string what);
+    /*verilator no_inline_task*/
+    int unsigned wrong = 0;
+    logic [31:0] data;
+    logic        err;
+    foreach (words[i]) begin
+      host.read(words[i], data, err);
+      if (err !== 1'b0 || data !== pattern(k, words[i])) begin
+        if (wrong == 0) begin
+          $display("%s: register %03h reads %08h with PSLVERR %0b, expected %08h without", what, words[i], data, err,
+                   pattern(k, words[i]));
+        end
+        wrong++;
+      end
+    end
+    if (wrong != 0) tb_error($sformatf("%s: %0d of %0d registers do not read back their write", what, wrong, words.size()));
+  endtask
+
+  function automatic offsets_t context_registers(int k);
+    offsets_t offsets;
+    string    prefix = $sformatf("CTX%0d_", k);
+    for (int i = 0; i < NUM_REGS; i++) begin
+      string name = reg_name(i);
+      if (name.substr(0, prefix.len() - 1) == prefix) offsets.push_back(REGS[i].offset);
+    end
+    return offsets;
+  endfunction
+
+  function automatic logic [31:0] pattern(int k, logic [11:0] offset);
+    return 32'hC0DE_0000 | (32'(k) << 12) | 32'(offset);
+  endfunction
+
+  // A present context that no job names takes a write of its own value
+  task automatic open_write(int k, string what);
+    /*verilator no_inline_task*/
+    logic err;
+    host.write(ctx_offset(k) + 12'h20, contexts[k].ninv[31:0], 4'hF, err);
+    if (err !== 1'b0) tb_error($sformatf("context %0d, which no job names, refused a write %s", k, what));
+  endtask
+
+  task automatic wait_started(run_t r, int k);
+    /*verilator no_inline_task*/
+    int unsigned waited = 0;
+    while (!r.started && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!r.started) tb_error($sformatf("job %0d made no read in %0d cycles", jobs[k].job_id, waited));
+  endtask
+
+  task automatic flow_context_regs();
+    /*verilator no_inline_task*/
+    ntt_access                           access = new(host);
+    ksv_ntt_reg_sweep_pkg::ksv_reg_sweep sweep = new(access, TestBuild);
+    offsets_t                            words[4];
+    logic [31:0]                         data;
+    logic                                err;
+    logic [11:0]                         mod2 = ctx_offset(2);
+    logic [11:0]                         mod3 = ctx_offset(3);
+    int                                  absent = 0;
+    int unsigned                         errors_at;
+    bit                                  registers;  // contexts 2 and 3 hold writes
+
+    foreach (jobs[k]) absent += int'(context_absent(k));
+    if (jobs.size() < 4 || !context_absent(0) || !context_absent(1) || jobs[0].context_idx != 2 ||
+        jobs[1].context_idx != 3 || absent != 2) begin
+      tb_error("the case needs jobs on contexts 2 and 3 first, then jobs on present contexts");
+      return;
+    end
+    if ((caps_value() & ~CAPS_NUM_CONTEXTS_MASK) !=
+        ((TestBuild ? CAPS_RESET_TEST : CAPS_RESET_SHIPPED) & ~CAPS_NUM_CONTEXTS_MASK)) begin
+      tb_error($sformatf("CAPS of the configuration %08h differs from the register table beyond NUM_CONTEXTS",
+                         caps_value()));
+    end
+
+    // reset values, holes, reset values again
+    check_reset_values("after reset");
+    sweep.probe_holes(1'b1);
+    if (sweep.checks == 0) tb_error("the hole probe made no check");
+    if (sweep.errors != 0) tb_error($sformatf("hole probe: %0d errors", sweep.errors));
+    check_reset_values("after the hole probe");
+    reg_read(CAPS_OFFSET, data);
+    $display("CAPS %08h, NUM_CONTEXTS %0d", data, field(data, CAPS_NUM_CONTEXTS_LSB, CAPS_NUM_CONTEXTS_WIDTH));
+    if (field(data, CAPS_NUM_CONTEXTS_LSB, CAPS_NUM_CONTEXTS_WIDTH) != Cfg.NumContexts) begin
+      tb_error($sformatf("CAPS.NUM_CONTEXTS %0d in a build of %0d", field(data, CAPS_NUM_CONTEXTS_LSB,
+                         CAPS_NUM_CONTEXTS_WIDTH), Cfg.NumContexts));
+    end
+
+    // Every word of the four contexts takes its own value, so an alias shows
+    for (int k = 0; k < 4; k++) begin
+      words[k] = context_registers(k);
+      if (words[k].size() != 18) tb_error($sformatf("the table has %0d registers of context %0d", words[k].size(), k));
+    end
+    errors_at = ksv_tb_pkg::errors;
+    for (int k = 0; k < 4; k++) write_context_words(k, words[k]);
+    for (int k = 2; k < 4; k++) expect_context_words(k, words[k], $sformatf("context %0d", k));
+    host.write(mod3 + 12'h4, 32'hFFFF_FFFF, 4'b0100, err);
+    if (err !== 1'b0) tb_error("a write of byte 2 to context 3 gave PSLVERR");
+    else reg_expect(mod3 + 12'h4, pattern(3, mod3 + 12'h4) | 32'h00FF_0000, '1, "context 3 after a write of byte 2");
+    registers = ksv_tb_pkg::errors == errors_at;
+    if (!registers) begin
+      $display("contexts 2 and 3 do not hold writes, so their later write and read checks are skipped");
+    end
+    for (int k = 0; k < 2; k++) expect_context_words(k, words[k], $sformatf("context %0d after writes to contexts 2 and 3", k));
+
+    // A queued job names its context even when the context is out of range, and no other
+    write_contexts();
+    push_job(0);
+    reg_expect(STATUS_OFFSET, (1 << STATUS_JOBQ_COUNT_LSB) | STATUS_CMPQ_EMPTY_MASK, '1,
+               "STATUS with a job on context 2 queued");
+    reg_expect(JOB_CFG_OFFSET, job_cfg(jobs[0]), '1, "JOB_CFG after pushing a job on context 2");
+    reg_write(mod2, 32'h1, 1'b1);
+    reg_write(mod2 + 12'h44, 32'h1, 1'b1);
+    if (registers) begin
+      reg_expect(mod2, pattern(2, mod2), '1, "named context 2 after a refused write");
+      reg_write(mod3, pattern(3, mod3));
+    end
+    open_write(0, "with a job on context 2 queued");
+    open_write(1, "with a job on context 2 queued");
+    push_job(1);
+    reg_expect(JOB_CFG_OFFSET, job_cfg(jobs[1]), '1, "JOB_CFG after pushing a job on context 3");
+    reg_write(mod3, 32'h1, 1'b1);
+    if (registers) reg_expect(mod3, pattern(3, mod3), '1, "named context 3 after a refused write");
+    open_write(0, "with jobs on contexts 2 and 3 queued");
+    open_write(1, "with jobs on contexts 2 and 3 queued");
+    reg_expect(STATUS_OFFSET, (2 << STATUS_JOBQ_COUNT_LSB) | STATUS_CMPQ_EMPTY_MASK, '1,
+               "STATUS with jobs on contexts 2 and 3 queued");
+
+    // both end BAD_DESCRIPTOR, and the contexts open after their records
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK | IRQ_ENABLE_ERROR_MASK);
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    wait_records(2, "the jobs on contexts 2 and 3");
+    check_next(1'b0);
+    check_next(1'b1);
+    check_bad_counters("the job on context 3");
+    if (registers) begin
+      reg_write(mod2, 32'h2222_2222);
+      reg_write(mod3, 32'h3333_3333);
+      reg_expect(mod2, 32'h2222_2222, '1, "context 2 after its job's record");
+      reg_expect(mod3, 32'h3333_3333, '1, "context 3 after its job's record");
+    end
+
+    // FLUSH releases an out-of-range context
+    reg_write(CTRL_OFFSET, 32'h0);
+    push_job(0);
+    reg_write(mod2, 32'h1, 1'b1);
+    reg_write(CTRL_OFFSET, CTRL_FLUSH_MASK);
+    flush_queued(-1);
+    cur_run = runs.size();
+    reg_expect(STATUS_OFFSET, STATUS_RESET_SHIPPED, '1, "STATUS after FLUSH");
+    if (registers) begin
+      reg_write(mod2, pattern(2, mod2));
+      reg_expect(mod2, pattern(2, mod2), '1, "context 2 after FLUSH");
+    end
+
+    // While a job runs on context c, c + 2 stays open
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    for (int k = 2; k < jobs.size(); k++) begin
+      int unsigned c = jobs[k].context_idx;
+      push_job(k);
+      wait_started(runs[$], k);
+      reg_write(ctx_offset(c) + 12'h20, 32'h0, 1'b1);
+      if (registers) reg_write(ctx_offset(c + 2) + 12'h20, 32'h5A5A_0000 | 32'(k));
+      wait_records(1, $sformatf("job %0d on context %0d", jobs[k].job_id, c));
+      check_next(1'b1);
+    end
+    reg_read(CMP_INFO_OFFSET, data);
+    if (data[CMP_INFO_VALID_LSB]) tb_error("CMP_INFO.VALID high with an empty completion queue");
+  endtask
+
   // MAIN
   bit loaded;
 
@@ -829,8 +1191,8 @@ module ksv_ntt_tb_top;
     cross_check_model();
     repeat (5) @(posedge clk);
     reset_dut(4);
-    $display("test %s: %s build (TileLog %0d, ElemWidth %0d), flow %s, %0d jobs", name, BuildName, Cfg.TileLog,
-             Cfg.ElemWidth, flow, jobs.size());
+    $display("test %s: %s build (TileLog %0d, ElemWidth %0d, NumContexts %0d), flow %s, %0d jobs", name, BuildName,
+             Cfg.TileLog, Cfg.ElemWidth, Cfg.NumContexts, flow, jobs.size());
 `ifdef KSV_NTT_SELFTEST
     if (flow != "model") tb_error({"the self-test build runs only the model flow, not ", flow});
 `else
@@ -846,6 +1208,8 @@ module ksv_ntt_tb_top;
       "reset_traffic": flow_reset_traffic();
       "enable_flush": flow_enable_flush();
       "abort_random": flow_abort_random();
+      "contexts": flow_contexts();
+      "context_regs": flow_context_regs();
       default: tb_error({"unknown flow ", flow});
     endcase
 `endif
