@@ -969,18 +969,32 @@ module ksv_ntt_tb_top;
     return value;
   endfunction
 
-  // Every register at its reset value. The registers that are off count as one error per pass,
-  // so that the test runs on to the later steps.
+  function automatic int context_of(int i);
+    string name = reg_name(i);
+    if (name.len() < 5 || name.substr(0, 2) != "CTX" || name[4] != "_") return -1;
+    return name[3] - "0";
+  endfunction
+
+  // Every mapped register at its reset value. The registers of contexts at or above
+  // NumContexts are unmapped and left to probe_absent. The registers that are off count as
+  // one error per pass, so that the test runs on to the later steps.
   task automatic check_reset_values(string what);
     /*verilator no_inline_task*/
     string       names = "";
     int unsigned wrong = 0;
+    int unsigned checked = 0;
+    int unsigned unmapped = 0;
     for (int i = 0; i < NUM_REGS; i++) begin
       logic [31:0] want = TestBuild ? REGS[i].reset_test : REGS[i].reset_shipped;
       logic [31:0] data;
       logic        err;
+      if (context_of(i) >= int'(Cfg.NumContexts)) begin
+        unmapped++;
+        continue;
+      end
       if (REGS[i].offset == CAPS_OFFSET) want = caps_value();
       host.read(REGS[i].offset, data, err);
+      checked++;
       if (err !== 1'b0 || data !== want) begin
         if (wrong < 3) begin
           $display("%s: %s at %03h reads %08h with PSLVERR %0b, expected %08h without", what, reg_name(i),
@@ -990,7 +1004,43 @@ module ksv_ntt_tb_top;
         wrong++;
       end
     end
+    if (unmapped != 18 * (4 - Cfg.NumContexts) || checked + unmapped != NUM_REGS) begin
+      tb_error($sformatf("%s: %0d registers of absent contexts in the table, expected %0d", what, unmapped,
+                         18 * (4 - Cfg.NumContexts)));
+    end
     if (wrong != 0) tb_error($sformatf("%s: %0d registers off their reset value or with PSLVERR:%s", what, wrong, names));
+    else $display("%s: %0d mapped registers at their reset value", what, checked);
+  endtask
+
+  // Every word of an absent context answers like a hole: PSLVERR with data 0 on a read, and
+  // PSLVERR on a write of all bytes and on a write of one byte
+  task automatic probe_absent(offsets_t words[4], string what);
+    /*verilator no_inline_task*/
+    int unsigned checks = 0;
+    int unsigned wrong = 0;
+    for (int k = Cfg.NumContexts; k < 4; k++) begin
+      foreach (words[k][i]) begin
+        logic [11:0] addr = words[k][i];
+        logic [31:0] data;
+        logic        read_err;
+        logic        write_err;
+        logic        byte_err;
+        host.read(addr, data, read_err);
+        host.write(addr, pattern(k, addr), 4'hF, write_err);
+        host.write(addr, 32'hFFFF_FFFF, 4'(1 << (i % 4)), byte_err);
+        checks += 4;
+        if (read_err !== 1'b1 || data !== 32'h0 || write_err !== 1'b1 || byte_err !== 1'b1) begin
+          if (wrong == 0) begin
+            $display("%s: context %0d word %03h reads %08h with PSLVERR %0b, writes with PSLVERR %0b and %0b", what, k,
+                     addr, data, read_err, write_err, byte_err);
+          end
+          wrong++;
+        end
+      end
+    end
+    if (checks == 0) tb_error({what, ": no word of an absent context was probed"});
+    else if (wrong != 0) tb_error($sformatf("%s: %0d words of absent contexts do not answer as holes", what, wrong));
+    else $display("%s: %0d checks on the words of absent contexts, every one a hole", what, checks);
   endtask
 
   task automatic write_context_words(int k, offsets_t words);
@@ -1024,11 +1074,7 @@ module ksv_ntt_tb_top;
 
   function automatic offsets_t context_registers(int k);
     offsets_t offsets;
-    string    prefix = $sformatf("CTX%0d_", k);
-    for (int i = 0; i < NUM_REGS; i++) begin
-      string name = reg_name(i);
-      if (name.substr(0, prefix.len() - 1) == prefix) offsets.push_back(REGS[i].offset);
-    end
+    for (int i = 0; i < NUM_REGS; i++) if (context_of(i) == k) offsets.push_back(REGS[i].offset);
     return offsets;
   endfunction
 
@@ -1064,13 +1110,11 @@ module ksv_ntt_tb_top;
     logic [11:0]                         mod2 = ctx_offset(2);
     logic [11:0]                         mod3 = ctx_offset(3);
     int                                  absent = 0;
-    int unsigned                         errors_at;
-    bit                                  registers;  // contexts 2 and 3 hold writes
 
     foreach (jobs[k]) absent += int'(context_absent(k));
-    if (jobs.size() < 4 || !context_absent(0) || !context_absent(1) || jobs[0].context_idx != 2 ||
-        jobs[1].context_idx != 3 || absent != 2) begin
-      tb_error("the case needs jobs on contexts 2 and 3 first, then jobs on present contexts");
+    if (Cfg.NumContexts != 2 || jobs.size() < 4 || !context_absent(0) || !context_absent(1) ||
+        jobs[0].context_idx != 2 || jobs[1].context_idx != 3 || absent != 2) begin
+      tb_error("the case needs a build of two contexts, and jobs on contexts 2 and 3 first, then jobs on present contexts");
       return;
     end
     if ((caps_value() & ~CAPS_NUM_CONTEXTS_MASK) !=
@@ -1078,12 +1122,17 @@ module ksv_ntt_tb_top;
       tb_error($sformatf("CAPS of the configuration %08h differs from the register table beyond NUM_CONTEXTS",
                          caps_value()));
     end
+    for (int k = 0; k < 4; k++) begin
+      words[k] = context_registers(k);
+      if (words[k].size() != 18) tb_error($sformatf("the table has %0d registers of context %0d", words[k].size(), k));
+    end
 
-    // reset values, holes, reset values again
+    // reset values, holes of the table and of the absent contexts, reset values again
     check_reset_values("after reset");
     sweep.probe_holes(1'b1);
     if (sweep.checks == 0) tb_error("the hole probe made no check");
     if (sweep.errors != 0) tb_error($sformatf("hole probe: %0d errors", sweep.errors));
+    probe_absent(words, "after reset");
     check_reset_values("after the hole probe");
     reg_read(CAPS_OFFSET, data);
     $display("CAPS %08h, NUM_CONTEXTS %0d", data, field(data, CAPS_NUM_CONTEXTS_LSB, CAPS_NUM_CONTEXTS_WIDTH));
@@ -1092,22 +1141,22 @@ module ksv_ntt_tb_top;
                          CAPS_NUM_CONTEXTS_WIDTH), Cfg.NumContexts));
     end
 
-    // Every word of the four contexts takes its own value, so an alias shows
-    for (int k = 0; k < 4; k++) begin
-      words[k] = context_registers(k);
-      if (words[k].size() != 18) tb_error($sformatf("the table has %0d registers of context %0d", words[k].size(), k));
+    // Every word of the four contexts gets a value of its own, so a write to an absent context
+    // that lands on a present one shows
+    for (int k = 0; k < 2; k++) write_context_words(k, words[k]);
+    for (int k = 2; k < 4; k++) begin
+      int unsigned taken = 0;
+      foreach (words[k][i]) begin
+        host.write(words[k][i], pattern(k, words[k][i]), 4'hF, err);
+        taken += int'(err !== 1'b1);
+      end
+      if (taken != 0) tb_error($sformatf("%0d of the %0d words of absent context %0d took a write without PSLVERR", taken,
+                                         words[k].size(), k));
     end
-    errors_at = ksv_tb_pkg::errors;
-    for (int k = 0; k < 4; k++) write_context_words(k, words[k]);
-    for (int k = 2; k < 4; k++) expect_context_words(k, words[k], $sformatf("context %0d", k));
     host.write(mod3 + 12'h4, 32'hFFFF_FFFF, 4'b0100, err);
-    if (err !== 1'b0) tb_error("a write of byte 2 to context 3 gave PSLVERR");
-    else reg_expect(mod3 + 12'h4, pattern(3, mod3 + 12'h4) | 32'h00FF_0000, '1, "context 3 after a write of byte 2");
-    registers = ksv_tb_pkg::errors == errors_at;
-    if (!registers) begin
-      $display("contexts 2 and 3 do not hold writes, so their later write and read checks are skipped");
-    end
+    if (err !== 1'b1) tb_error("a write of byte 2 to absent context 3 gave no PSLVERR");
     for (int k = 0; k < 2; k++) expect_context_words(k, words[k], $sformatf("context %0d after writes to contexts 2 and 3", k));
+    probe_absent(words, "after writes to every context");
 
     // A queued job names its context even when the context is out of range, and no other
     write_contexts();
@@ -1117,57 +1166,56 @@ module ksv_ntt_tb_top;
     reg_expect(JOB_CFG_OFFSET, job_cfg(jobs[0]), '1, "JOB_CFG after pushing a job on context 2");
     reg_write(mod2, 32'h1, 1'b1);
     reg_write(mod2 + 12'h44, 32'h1, 1'b1);
-    if (registers) begin
-      reg_expect(mod2, pattern(2, mod2), '1, "named context 2 after a refused write");
-      reg_write(mod3, pattern(3, mod3));
-    end
+    reg_read(mod2, data, 1'b1);
+    if (data !== 32'h0) tb_error($sformatf("absent context 2 reads %08h with its job queued", data));
     open_write(0, "with a job on context 2 queued");
     open_write(1, "with a job on context 2 queued");
     push_job(1);
     reg_expect(JOB_CFG_OFFSET, job_cfg(jobs[1]), '1, "JOB_CFG after pushing a job on context 3");
     reg_write(mod3, 32'h1, 1'b1);
-    if (registers) reg_expect(mod3, pattern(3, mod3), '1, "named context 3 after a refused write");
     open_write(0, "with jobs on contexts 2 and 3 queued");
     open_write(1, "with jobs on contexts 2 and 3 queued");
+    probe_absent(words, "with jobs on contexts 2 and 3 queued");
     reg_expect(STATUS_OFFSET, (2 << STATUS_JOBQ_COUNT_LSB) | STATUS_CMPQ_EMPTY_MASK, '1,
                "STATUS with jobs on contexts 2 and 3 queued");
 
-    // both end BAD_DESCRIPTOR, and the contexts open after their records
+    // both end BAD_DESCRIPTOR, and contexts 2 and 3 stay unmapped
     reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK | IRQ_ENABLE_ERROR_MASK);
     reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
     wait_records(2, "the jobs on contexts 2 and 3");
     check_next(1'b0);
     check_next(1'b1);
     check_bad_counters("the job on context 3");
-    if (registers) begin
-      reg_write(mod2, 32'h2222_2222);
-      reg_write(mod3, 32'h3333_3333);
-      reg_expect(mod2, 32'h2222_2222, '1, "context 2 after its job's record");
-      reg_expect(mod3, 32'h3333_3333, '1, "context 3 after its job's record");
+    probe_absent(words, "after the records of the jobs on contexts 2 and 3");
+    for (int k = 0; k < 2; k++) begin
+      reg_expect(ctx_offset(k) + 12'h20, contexts[k].ninv[31:0], '1,
+                 $sformatf("context %0d after the records of the jobs on contexts 2 and 3", k));
     end
 
-    // FLUSH releases an out-of-range context
+    // FLUSH of a queued job on context 2
     reg_write(CTRL_OFFSET, 32'h0);
     push_job(0);
-    reg_write(mod2, 32'h1, 1'b1);
+    open_write(0, "with a job on context 2 held by ENABLE");
     reg_write(CTRL_OFFSET, CTRL_FLUSH_MASK);
     flush_queued(-1);
     cur_run = runs.size();
     reg_expect(STATUS_OFFSET, STATUS_RESET_SHIPPED, '1, "STATUS after FLUSH");
-    if (registers) begin
-      reg_write(mod2, pattern(2, mod2));
-      reg_expect(mod2, pattern(2, mod2), '1, "context 2 after FLUSH");
-    end
+    open_write(0, "after FLUSH");
+    open_write(1, "after FLUSH");
 
-    // While a job runs on context c, c + 2 stays open
+    // While a job runs on context c, c + 2 stays unmapped and c keeps its value
     reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
     for (int k = 2; k < jobs.size(); k++) begin
       int unsigned c = jobs[k].context_idx;
+      string       what = $sformatf("job %0d on context %0d", jobs[k].job_id, c);
       push_job(k);
       wait_started(runs[$], k);
       reg_write(ctx_offset(c) + 12'h20, 32'h0, 1'b1);
-      if (registers) reg_write(ctx_offset(c + 2) + 12'h20, 32'h5A5A_0000 | 32'(k));
-      wait_records(1, $sformatf("job %0d on context %0d", jobs[k].job_id, c));
+      host.write(ctx_offset(c + 2) + 12'h20, 32'h5A5A_0000 | 32'(k), 4'hF, err);
+      if (err !== 1'b1) tb_error({what, ": a write to absent context ", $sformatf("%0d", c + 2), " gave no PSLVERR"});
+      reg_expect(ctx_offset(c) + 12'h20, contexts[c].ninv[31:0], '1, {what, ": its context after the refused writes"});
+      open_write(1 - c, {"beside ", what});
+      wait_records(1, what);
       check_next(1'b1);
     end
     reg_read(CMP_INFO_OFFSET, data);
