@@ -448,11 +448,28 @@ def same_cycle(case, args):
         per_tile = max(1, (1 << t) * ELEM_BYTES // 1024)
         case.lines.append(f"werr 0 burst {2 * per_tile - 1} 3")
         case.lines.append(f"rerr 0 burst {4 * per_tile - 1} 2")
-    else:
+    elif args.order == "read":
         # two passes of one vector: pass 0 reads tile 2 while it writes tile 0, the read ranks first
         case.add_job(0, t + 2, 1)
         case.lines.append("werr 0 burst 0 3")
         case.lines.append("rerr 0 permille 200 2")
+    else:
+        # G = 2^(T - 3) vectors of k = 3 share a tile, and with a stride of one vector each vector
+        # is one burst. Tile 1 holds vectors G to 2G - 1 and is the first tile not stored at the
+        # abort, so the abort ranks as vector G, ahead of an error on a later vector of the tile.
+        k = 3
+        group = 1 << (t - k)
+        case.add_job(0, k, 3 * group, stride=(1 << k) * ELEM_BYTES)
+        if args.order == "packed_read":
+            case.lines.append(f"rerr 0 burst {group + 5} 2")
+        elif args.order == "packed_write":
+            # AWREADY stays low from the AW of vector G + 3 to the abort, so tile 1 is not stored
+            case.lines.append(f"werr 0 burst {group + 3} 3")
+            case.lines.append(f"rerr 0 burst {2 * group + 1} 2")
+            case.knobs["sync_aw_hold"] = 1
+        else:
+            sys.exit(f"unknown order {args.order}")
+        case.knobs["sync_tile"] = 1
     case.add_job(1, 4, 2)
     case.flow = "same_cycle"
     case.knobs["sync_errors"] = 1

@@ -744,19 +744,34 @@ module ksv_ntt_tb_top;
     for (int offset = from; offset <= to; offset++) rerun_with_abort(0, delta, offset, on_b);
   endtask
 
-  // An R error, a B error and an abort in one cycle. The memory model holds the error beat and
-  // the error response until the abort's cycle.
+  // Port errors and an abort in one cycle. The memory model holds the error beat and the error
+  // response until the abort's cycle. With sync_tile set, every tile before that one is stored
+  // first, and the case must be one where the abort names that tile and outranks errors on later
+  // vectors of it.
   task automatic flow_same_cycle();
     /*verilator no_inline_task*/
     run_t            r;
     longint unsigned release_at;
+    int              tile = knob("sync_tile", -1);
+    bit              want_r = 1'b0;
+    bit              want_b = 1'b0;
+    int unsigned     waited = 0;
     start_engine();
     push_job(0);
     r = runs[$];
-    while (!(u_mem.sync_r_held && u_mem.sync_b_held)) begin
+    foreach (r.plan.rd[i]) want_r |= r.plan.rd[i].resp[1];
+    foreach (r.plan.wr[i]) want_b |= r.plan.wr[i].resp[1];
+    if (!want_r && !want_b || tile >= int'(r.plan.tiles.size()) - 1) begin
+      tb_error("the case needs an injected error, and a tile after sync_tile");
+      return;
+    end
+    while (!((u_mem.sync_r_held || !want_r) && (u_mem.sync_b_held || !want_b) && (tile <= 0 || r.aw_done.exists(tile - 1)))) begin
       @(posedge clk);
-      if (r.ended || u_mem.reads.size() == 0 && u_mem.writes.size() == 0 && r.rd_next == r.plan.rd.size()) begin
-        tb_error("the error beat and the error response were never both held");
+      waited++;
+      if (r.ended || waited > 50000 ||
+          u_mem.reads.size() == 0 && u_mem.writes.size() == 0 && r.rd_next == r.plan.rd.size()) begin
+        tb_error($sformatf("the errors were never held together (R %0b of %0b, B %0b of %0b) with the tiles before %0d stored",
+                           u_mem.sync_r_held, want_r, u_mem.sync_b_held, want_b, tile));
         return;
       end
     end
@@ -764,13 +779,25 @@ module ksv_ntt_tb_top;
     release_at = ksv_tb_pkg::cycle + 3;
     u_mem.sync_release = release_at;
     reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK | (jobs[0].job_id << CTRL_ABORT_JOB_LSB));
-    wait_records(1, "three events in one cycle");
+    wait_records(1, "events in one cycle");
     begin
       int same = 0;
       foreach (r.events[i]) if (r.events[i].cycle == release_at) same++;
-      if (same != 2 || r.abort_cycle != release_at) begin
+      if (same != int'(want_r) + int'(want_b) || r.abort_cycle != release_at) begin
         tb_error($sformatf("events did not meet: %0d port errors and abort cycle %0d at cycle %0d", same, r.abort_cycle,
                            release_at));
+      end
+    end
+    if (tile >= 0) begin
+      expect_t     e = expect_record(r);
+      tile_t       named = r.plan.tiles[tile];
+      int unsigned lowest = '1;
+      foreach (r.events[i]) if (r.events[i].vector < lowest) lowest = r.events[i].vector;
+      $display("abort names tile %0d (pass %0d vector %0d), lowest error vector %0d", tile, named.pass, named.vector, lowest);
+      if (e.status != NttStatusAborted || e.pass != named.pass || e.vector != named.vector || lowest <= named.vector ||
+          lowest >= r.plan.tiles[tile+1].vector) begin
+        tb_error($sformatf("the case did not meet its aim: %s pass %0d vector %0d expected, lowest error vector %0d",
+                           status_name(e.status), e.pass, e.vector, lowest));
       end
     end
     check_next(1'b1);

@@ -63,6 +63,7 @@ module ksv_tb_ntt_mem
   int unsigned     w_pct;
   int unsigned     b_pct;
   bit              sync_errors;
+  bit              sync_aw_hold;   // AWREADY low from the error burst's AW to the release
 
   // figures the flows read
   int unsigned     max_reads;
@@ -72,6 +73,7 @@ module ksv_tb_ntt_mem
   // Held error beat and response, released together at sync_release
   bit              sync_r_held;
   bit              sync_b_held;
+  bit              sync_aw_stopped;
   longint unsigned sync_release;
 
   function automatic longint unsigned latency();
@@ -365,6 +367,7 @@ module ksv_tb_ntt_mem
         if (!wr_lines.exists(line)) wr_lines[line] = 0;
         wr_lines[line]++;
       end
+      if (sync_aw_hold && writes[at].resp[1]) sync_aw_stopped = 1'b1;
       if (writes[at].run >= 0) begin
         run_t   r = runs[writes[at].run];
         burst_t b = r.plan.wr[writes[at].index];
@@ -473,7 +476,8 @@ module ksv_tb_ntt_mem
         if (writes[0].resp[1]) sync_b_held = 1'b0;
       end
     end
-    next.aw_ready = chance(aw_pct);
+    next.aw_ready = chance(aw_pct) &&
+        !(sync_aw_stopped && !(sync_release != 0 && ksv_tb_pkg::cycle + 1 > sync_release));
     next.w_ready = chance(w_pct);
   endtask
 
@@ -491,6 +495,7 @@ module ksv_tb_ntt_mem
       irq_prev = 1'b0;
       sync_r_held = 1'b0;
       sync_b_held = 1'b0;
+      sync_aw_stopped = 1'b0;
       sync_release = 0;
       lat_min = knob("lat_min", 50);
       lat_max = knob("lat_max", 300);
@@ -500,6 +505,7 @@ module ksv_tb_ntt_mem
       w_pct = knob("w_pct", 100);
       b_pct = knob("b_pct", 100);
       sync_errors = knob("sync_errors", 0) != 0;
+      sync_aw_hold = sync_errors && knob("sync_aw_hold", 0) != 0;
       rd_rsp_o <= '0;
       wr_rsp_o <= '0;
     end else begin
