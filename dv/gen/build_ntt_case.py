@@ -437,6 +437,26 @@ def abort(case, args):
         case.knobs[f"{channel}_pct"] = 100
 
 
+def abort_start(case, args):
+    """A job, a bad descriptor, and a job with the bad descriptor's id, each pushed to an idle
+    engine with an abort near the push."""
+    p = test_prime(case) if case.width == 64 else ntt_prime(255, 32, case.rng)
+    case.context(0, p)
+    case.add_job(0, args.k, args.vectors or 1)
+    bad = case.add_job(0, 5, 0, data=None)
+    case.add_job(0, 4, 2, ident=case.jobs[bad]["id"])
+    case.flow = "abort_start"
+    case.knobs.update({"abort_from": args.from_, "abort_past": args.to})
+    for channel in ("ar", "r", "aw", "w", "b"):
+        case.knobs[f"{channel}_pct"] = 100
+
+
+def irq_timing(case, args):
+    case.context(0, test_prime(case) if case.width == 64 else ntt_prime(255, 32, case.rng))
+    case.add_job(0, 5, 0, data=None)
+    case.flow = "irq_timing"
+
+
 def same_cycle(case, args):
     p = test_prime(case) if case.width == 64 else ntt_prime(255, 32, case.rng)
     case.context(0, p)
@@ -620,6 +640,7 @@ def main():
     scenarios = {
         "sizes": sizes, "scales": scales, "batch": batch, "edges": edges, "moduli": moduli,
         "overlap": overlap, "errors": errors, "bad_desc": bad_desc, "abort": abort,
+        "abort_start": abort_start, "irq_timing": irq_timing,
         "same_cycle": same_cycle, "barrier": barrier, "reset_traffic": reset_traffic,
         "regs": regs, "enable_flush": enable_flush, "abort_random": abort_random, "perf": perf, "file": from_file, "model": model,
         "contexts": contexts, "context_regs": context_regs,

@@ -510,6 +510,8 @@ package ksv_ntt_tb_pkg;
     bit              started;
     bit              ended;
     longint unsigned push_cycle;
+    bit              idle_push;     // pushed to an idle enabled engine with an empty queue
+    longint unsigned start_cycle;   // start of an idle push, start_delay cycles after its setup
     longint unsigned first_ar_cycle;
     longint unsigned last_b_cycle;
     bit              irq_seen;

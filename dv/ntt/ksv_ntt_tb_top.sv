@@ -80,14 +80,21 @@ module ksv_ntt_tb_top;
     else tb_error("PREADY low in an access phase");
 
   // APB MONITOR
-  // A write takes effect at the end of its setup phase, and the next cycle is the abort cycle
+  // A write takes effect at the end of its setup phase, and the next cycle is the abort cycle.
+  // A job pushed to an idle engine starts start_delay cycles after the push's setup, and an
+  // abort acts on it from the cycle after its start, before its first read. The delay has no
+  // fixed figure, so flow_abort_start takes it from the PERF_CYCLES of a reference run.
   longint unsigned push_setup;
+  int unsigned     start_delay = 1;
   longint unsigned abort_seen;
   logic [15:0]     abort_id;
 
   always @(posedge clk) begin
     if (rst_n && apb_if.req.psel && !apb_if.req.penable && apb_if.req.pwrite) begin
-      if (apb_if.req.paddr[11:2] == JOB_PUSH_OFFSET[11:2]) push_setup = ksv_tb_pkg::cycle;
+      if (apb_if.req.paddr[11:2] == JOB_PUSH_OFFSET[11:2]) begin
+        push_setup = ksv_tb_pkg::cycle;
+        if (runs.size() != 0 && runs[$].idle_push && runs[$].start_cycle == 0) runs[$].start_cycle = push_setup + start_delay;
+      end
       if (apb_if.req.paddr[11:2] == CTRL_OFFSET[11:2] && apb_if.req.pwdata[CTRL_ABORT_LSB] &&
           apb_if.req.pstrb[0]) begin
         abort_seen = ksv_tb_pkg::cycle + 1;
@@ -95,7 +102,8 @@ module ksv_ntt_tb_top;
         if (cur_run < runs.size()) begin
           run_t r;
           r = runs[cur_run];
-          if (r.started && !r.ended && jobs[r.job].job_id == abort_id && !r.abort_set) begin
+          if ((r.started || r.start_cycle != 0 && abort_seen > r.start_cycle) && !r.ended &&
+              jobs[r.job].job_id == abort_id && !r.abort_set) begin
             r.abort_set = 1'b1;
             r.abort_cycle = abort_seen;
             note_end(r, abort_seen);
@@ -744,6 +752,197 @@ module ksv_ntt_tb_top;
     for (int offset = from; offset <= to; offset++) rerun_with_abort(0, delta, offset, on_b);
   endtask
 
+  // ABORT AT THE START
+  // The abort cycle is placed at an offset from the setup cycle P of the JOB_PUSH. One APB
+  // manager reaches P - 1 with the abort and the push back to back, P + 3 with the push and the
+  // abort back to back, and no offset from 0 to 2.
+  function automatic string offset_text(int offset);
+    return $sformatf("P%s%0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+  endfunction
+
+  task automatic push_with_abort(int k, int offset, logic [15:0] id);
+    /*verilator no_inline_task*/
+    logic [31:0]              abort = CTRL_ENABLE_MASK | CTRL_ABORT_MASK | (32'(id) << CTRL_ABORT_JOB_LSB);
+    ksv_tb_apb_pkg::apb_op_t  abort_op = '{addr: CTRL_OFFSET, write: 1'b1, wdata: abort, strb: 4'hF, rdata: '0, err: 1'b0};
+    ksv_tb_apb_pkg::apb_op_t  push_op = '{addr: JOB_PUSH_OFFSET, write: 1'b1, wdata: 32'h1, strb: 4'hF, rdata: '0, err: 1'b0};
+    run_t                     r = new(k);
+    write_desc(jobs[k]);
+    r.idle_push = 1'b1;
+    runs.push_back(r);
+    if (offset == -1 || offset == 3) begin
+      host.batch.delete();
+      host.batch.push_back(offset < 0 ? abort_op : push_op);
+      host.batch.push_back(offset < 0 ? push_op : abort_op);
+      host.run_batch();
+      foreach (host.batch[i]) if (host.batch[i].err !== 1'b0) tb_error($sformatf("PSLVERR on write %03h", host.batch[i].addr));
+    end else if (offset < 0) begin
+      reg_write(CTRL_OFFSET, abort);
+      repeat (-offset - 2) @(posedge clk);
+      reg_write(JOB_PUSH_OFFSET, 32'h1);
+    end else begin
+      reg_write(JOB_PUSH_OFFSET, 32'h1);
+      while (ksv_tb_pkg::cycle + 3 < push_setup + longint'(offset)) @(posedge clk);
+      reg_write(CTRL_OFFSET, abort);
+    end
+    r.push_cycle = push_setup;
+    if (longint'(abort_seen) - longint'(push_setup) != offset) begin
+      tb_error($sformatf("abort meant for %s landed at %s", offset_text(offset),
+                         offset_text(int'(longint'(abort_seen) - longint'(push_setup)))));
+    end
+  endtask
+
+  // Start of the last run popped, from its PERF_CYCLES and the rise of irq_o, which follows
+  // IRQ_STATUS from the cycle after the record by irq_lag cycles
+  int irq_lag = 0;
+
+  function automatic int start_offset(run_t r);
+    return int'(longint'(r.irq_cycle) - longint'(irq_lag) - longint'(last_counters.cycles) - longint'(r.push_cycle));
+  endfunction
+
+  // A write of IRQ_ENABLE with a cause pending, which irq_o must follow from the cycle after the
+  // write's setup
+  task automatic measure_irq_lag(int k, bit check);
+    /*verilator no_inline_task*/
+    run_t            r;
+    longint unsigned setup;
+    reg_write(IRQ_ENABLE_OFFSET, 32'h0);
+    push_job(k);
+    r = runs[$];
+    repeat (200) @(posedge clk);
+    if (r.irq_seen) begin
+      tb_error("irq_o rose with IRQ_ENABLE clear");
+      return;
+    end
+    @(posedge clk);
+    setup = ksv_tb_pkg::cycle + 2;
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK | IRQ_ENABLE_ERROR_MASK);
+    repeat (4) @(posedge clk);
+    if (!r.irq_seen) begin
+      tb_error("irq_o did not rise after IRQ_ENABLE was set with a cause pending");
+      return;
+    end
+    irq_lag = int'(r.irq_cycle - setup - 1);
+    $display("irq_o rose %0d cycles after the setup of the IRQ_ENABLE write", r.irq_cycle - setup);
+    if (irq_lag != 0 && check) begin
+      tb_error($sformatf("irq_o rose %0d cycles after the setup of the IRQ_ENABLE write, expected 1", irq_lag + 1));
+    end
+    check_next(1'b0);
+    clear_irq(IRQ_STATUS_DONE_MASK | IRQ_STATUS_ERROR_MASK);
+  endtask
+
+  // irq_o against IRQ_ENABLE and IRQ_STATUS writes, each taking effect at the end of its setup
+  longint unsigned irq_low_from;
+  bit              irq_watch;
+
+  always @(posedge clk) if (irq_watch && !irq && irq_low_from == 0) irq_low_from = ksv_tb_pkg::cycle;
+
+  task automatic flow_irq_timing();
+    /*verilator no_inline_task*/
+    longint unsigned setup;
+    start_engine();
+    measure_irq_lag(0, 1'b1);
+
+    // a record with only DONE enabled, then DONE cleared and ERROR left pending but disabled
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK);
+    push_job(0);
+    wait_records(1, "the bad descriptor");
+    if (irq !== 1'b1) tb_error("irq_o low with DONE pending and enabled");
+    irq_low_from = 0;
+    irq_watch = 1'b1;
+    @(posedge clk);
+    setup = ksv_tb_pkg::cycle + 2;
+    reg_write(IRQ_STATUS_OFFSET, IRQ_STATUS_DONE_MASK);
+    repeat (4) @(posedge clk);
+    irq_watch = 1'b0;
+    if (irq_low_from == 0) tb_error("irq_o stayed high after DONE was cleared");
+    else if (irq_low_from != setup + 1) begin
+      tb_error($sformatf("irq_o fell %0d cycles after the setup of the IRQ_STATUS write, expected 1", irq_low_from - setup));
+    end else $display("irq_o fell in the cycle after the setup of the IRQ_STATUS write");
+    reg_expect(IRQ_STATUS_OFFSET, IRQ_STATUS_ERROR_MASK, '1, "IRQ_STATUS with ERROR left");
+    irq_pending = IRQ_STATUS_ERROR_MASK;
+    check_next(1'b0);
+    clear_irq(IRQ_STATUS_ERROR_MASK);
+  endtask
+
+  task automatic abort_at_start(int k, int offset, bit named, int start);
+    /*verilator no_inline_task*/
+    logic [15:0] id = named ? 16'(jobs[k].job_id) : 16'(jobs[k].job_id + 1);
+    string       what = $sformatf("abort of %s at %s", named ? string'("the job") : string'("another id"), offset_text(offset));
+    run_t        r;
+    reset_dut();
+    start_engine();
+    start_delay = start;
+    push_with_abort(k, offset, id);
+    r = runs[$];
+    wait_records(1, what);
+    $display("%s: job %0d, abort %s, first AR %s", what, jobs[k].job_id, r.abort_set ? string'("counted") : string'("not counted"),
+             r.started ? $sformatf("at P+%0d", r.first_ar_cycle - r.push_cycle) : string'("never raised"));
+    check_next(1'b1);
+    if (!r.irq_seen) tb_error({what, ": irq_o did not rise"});
+    else if (start_offset(r) != start) begin
+      tb_error($sformatf("%s: PERF_CYCLES %0d and irq_o at %s give the start at %s, the reference run at %s", what,
+                         last_counters.cycles, offset_text(int'(r.irq_cycle - r.push_cycle)), offset_text(start_offset(r)),
+                         offset_text(start)));
+    end
+
+    // the next job with the same id is pushed after the abort cycle, so the abort is not its own
+    if (k + 1 < jobs.size() && jobs[k+1].job_id == jobs[k].job_id) begin
+      push_job(k + 1);
+      wait_records(1, {what, ", the next job of that id"});
+      check_next(1'b1);
+    end
+  endtask
+
+  task automatic flow_abort_start();
+    /*verilator no_inline_task*/
+    int   from = knob("abort_from", -2);
+    int   past = knob("abort_past", 4);
+    int   first_ar;
+    int   record_at;
+    int   start[2];
+    run_t r;
+    if (jobs.size() != 3 || plans[0].bad_desc || !plans[1].bad_desc || plans[2].bad_desc ||
+        jobs[2].job_id != jobs[1].job_id) begin
+      tb_error("the case needs a job, a bad descriptor and a job of the bad descriptor's id");
+      return;
+    end
+
+    // reference runs of the job and of the bad descriptor
+    start_engine();
+    measure_irq_lag(1, 1'b0);
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK | IRQ_ENABLE_ERROR_MASK);
+    push_job(0);
+    r = runs[$];
+    wait_records(1, "reference run");
+    check_next(1'b1);
+    first_ar = int'(r.first_ar_cycle - r.push_cycle);
+    start[0] = start_offset(r);
+    $display("reference run: first AR at P+%0d, irq_o at P+%0d, CYCLES %0d, so the start at %s", first_ar,
+             r.irq_cycle - r.push_cycle, last_counters.cycles, offset_text(start[0]));
+    push_job(1);
+    r = runs[$];
+    wait_records(1, "reference run of the bad descriptor");
+    check_next(1'b1);
+    record_at = int'(r.irq_cycle - r.push_cycle);
+    start[1] = start_offset(r);
+    $display("reference run of the bad descriptor: irq_o at P+%0d, CYCLES %0d, so the start at %s", record_at,
+             last_counters.cycles, offset_text(start[1]));
+    if (start[0] < 1 || start[0] > first_ar || start[1] < 1 || start[1] >= record_at) begin
+      tb_error("a reference run starts before its push takes effect, after its first AR or after its record");
+      return;
+    end
+
+    for (int offset = from; offset <= first_ar + past; offset++) begin
+      if (offset >= 0 && offset < 3) continue;
+      abort_at_start(0, offset, 1'b1, start[0]);
+      abort_at_start(0, offset, 1'b0, start[0]);
+    end
+    for (int offset = from; offset <= record_at + past; offset++) begin
+      if (offset >= 0 && offset < 3) continue;
+      abort_at_start(1, offset, 1'b1, start[1]);
+    end
+  endtask
+
   // Port errors and an abort in one cycle. The memory model holds the error beat and the error
   // response until the abort's cycle. With sync_tile set, every tile before that one is stored
   // first, and the case must be one where the abort names that tile and outranks errors on later
@@ -1278,6 +1477,8 @@ module ksv_ntt_tb_top;
       "regs": flow_regs();
       "abort_aw": flow_abort_sweep(1'b0);
       "abort_b": flow_abort_sweep(1'b1);
+      "abort_start": flow_abort_start();
+      "irq_timing": flow_irq_timing();
       "same_cycle": flow_same_cycle();
       "abort_barrier": flow_abort_barrier();
       "reset_traffic": flow_reset_traffic();
