@@ -762,8 +762,8 @@ module ksv_ntt_tb_top;
 
   task automatic push_with_abort(int k, int offset, logic [15:0] id);
     /*verilator no_inline_task*/
-    logic [31:0]              abort = CTRL_ENABLE_MASK | CTRL_ABORT_MASK | (32'(id) << CTRL_ABORT_JOB_LSB);
-    ksv_tb_apb_pkg::apb_op_t  abort_op = '{addr: CTRL_OFFSET, write: 1'b1, wdata: abort, strb: 4'hF, rdata: '0, err: 1'b0};
+    logic [31:0]              abort_word = CTRL_ENABLE_MASK | CTRL_ABORT_MASK | (32'(id) << CTRL_ABORT_JOB_LSB);
+    ksv_tb_apb_pkg::apb_op_t  abort_op = '{addr: CTRL_OFFSET, write: 1'b1, wdata: abort_word, strb: 4'hF, rdata: '0, err: 1'b0};
     ksv_tb_apb_pkg::apb_op_t  push_op = '{addr: JOB_PUSH_OFFSET, write: 1'b1, wdata: 32'h1, strb: 4'hF, rdata: '0, err: 1'b0};
     run_t                     r = new(k);
     write_desc(jobs[k]);
@@ -776,13 +776,13 @@ module ksv_ntt_tb_top;
       host.run_batch();
       foreach (host.batch[i]) if (host.batch[i].err !== 1'b0) tb_error($sformatf("PSLVERR on write %03h", host.batch[i].addr));
     end else if (offset < 0) begin
-      reg_write(CTRL_OFFSET, abort);
+      reg_write(CTRL_OFFSET, abort_word);
       repeat (-offset - 2) @(posedge clk);
       reg_write(JOB_PUSH_OFFSET, 32'h1);
     end else begin
       reg_write(JOB_PUSH_OFFSET, 32'h1);
       while (ksv_tb_pkg::cycle + 3 < push_setup + longint'(offset)) @(posedge clk);
-      reg_write(CTRL_OFFSET, abort);
+      reg_write(CTRL_OFFSET, abort_word);
     end
     r.push_cycle = push_setup;
     if (longint'(abort_seen) - longint'(push_setup) != offset) begin
