@@ -361,7 +361,8 @@ Interrupts
 
 ``IRQ_STATUS`` holds three sticky causes, set when a completion record is
 written and cleared by writing 1. ``irq_o`` is high while any cause is set
-whose bit in ``IRQ_ENABLE`` is set.
+whose bit in ``IRQ_ENABLE`` is set. It is driven by a flop, so it follows
+``IRQ_STATUS`` and ``IRQ_ENABLE`` one cycle later.
 
 .. list-table::
    :header-rows: 1

@@ -212,11 +212,14 @@ Job sequencing
 2. A job leaves the job queue in a cycle in which ``CTRL.ENABLE`` is set,
    the job queue is not empty, the completion queue has room and no job
    that left the queue before it is still without its record. The job
-   starts two cycles later. Its descriptor and context are copied into job
-   registers that hold for the whole job.
+   starts two cycles later. A job pushed to an idle engine with an empty
+   queue leaves it in the cycle after the setup phase of its ``JOB_PUSH``.
+   Its descriptor and context are copied into job registers that hold for
+   the whole job.
 3. The descriptor is checked (Errors below). A job that fails the check
    makes no memory access and writes its record two cycles after its
-   start, so its ``CYCLES`` is 3.
+   start, so its ``CYCLES`` is 3. Its event is at the start, so an abort
+   never acts on it.
 4. The engine transforms the vectors as the pass split below gives.
 5. The job ends when every read has returned, every write has its response
    and the engine is empty. The completion record is then written and
@@ -593,7 +596,10 @@ Interrupts
 cleared by writing 1. ``irq_o`` is high while a cause is set whose bit in
 ``IRQ_ENABLE`` is set. ``DONE`` is set by every record and ``ERROR`` by a
 record with a status other than OK. A cause raised in the cycle of a write
-that clears it stays set.
+that clears it stays set. ``irq_o`` is driven by a flop, so it follows
+``IRQ_STATUS`` and ``IRQ_ENABLE`` one cycle later: after a write that
+enables a pending cause or clears the last enabled one, ``irq_o`` changes
+in the second cycle after the write's setup phase.
 
 Performance counters
 --------------------

@@ -84,6 +84,7 @@ class Case:
         self.ids = set()
         self.galois_fields = {}
         self.perf = None
+        self.num_contexts = args.contexts
         gaps = args.gaps
         if gaps is None:
             gaps = self.rng.choice([70, 80, 90])
@@ -189,6 +190,8 @@ class Case:
 
     def write(self, out_dir):
         lines = [f"cfg {self.cfg_name}", f"seed {self.seed}", f"flow {self.flow}"]
+        if self.num_contexts is not None:
+            lines.append(f"contexts {self.num_contexts}")
         for name, value in sorted(self.knobs.items()):
             lines.append(f"knob {name} {value}")
         if self.perf:
@@ -196,7 +199,7 @@ class Case:
         for idx, (p, ninv, one) in sorted(self.contexts.items()):
             lines.append(f"ctx {idx} {p:x} {ninv:x} {one:x}")
         for k, job in enumerate(self.jobs):
-            p = self.contexts[job["ctx"]][0]
+            p = self.contexts[job.get("values_ctx", job["ctx"])][0]
             a, g = job["pre"] or (1, 1)
             c, h = job["post"] or (1, 1)
             scale = [self.mont(p, v) for v in (job["w"], a, g, c, h)]
@@ -383,6 +386,45 @@ def bad_desc(case, args):
     case.add_job(2, k, 2)
 
 
+def absent_job(case, ctx, log_n, vectors):
+    """A job naming a context the build does not have, with its values taken from context 0.
+    Its source is never written, because the job must not read it."""
+    j = case.add_job(0, log_n, vectors, data=None)
+    case.jobs[j]["ctx"] = ctx
+    case.jobs[j]["values_ctx"] = 0
+    return j
+
+
+def contexts(case, args):
+    """Jobs on contexts 2 and 3 of a two-context build between jobs on contexts 0 and 1."""
+    if case.width != 64 or args.contexts != 2:
+        sys.exit("contexts runs on the test configuration at two contexts")
+    case.context(0, test_prime(case))
+    case.context(1, test_prime(case, 40, 16))
+    t = case.tile_log
+    case.add_job(0, 5, 2)
+    absent_job(case, 2, 5, 1)
+    case.add_job(1, t + 2, 1)
+    absent_job(case, 3, t + 2, 1)
+    case.add_job(0, 3, 3)
+    absent_job(case, 2, t + 1, 2)
+    absent_job(case, 3, 1, 1)
+    case.add_job(1, t, 2)
+    case.flow = "contexts"
+
+
+def context_regs(case, args):
+    if case.width != 64 or args.contexts != 2:
+        sys.exit("context_regs runs on the test configuration at two contexts")
+    case.context(0, test_prime(case))
+    case.context(1, test_prime(case, 40, 16))
+    absent_job(case, 2, 5, 1)
+    absent_job(case, 3, 4, 2)
+    case.add_job(1, 5, 2)
+    case.add_job(0, case.tile_log + 1, 1)
+    case.flow = "context_regs"
+
+
 def abort(case, args):
     p = test_prime(case) if case.width == 64 else ntt_prime(255, 32, case.rng)
     case.context(0, p)
@@ -393,6 +435,26 @@ def abort(case, args):
     case.knobs.update({"abort_from": args.from_, "abort_to": args.to})
     for channel in ("ar", "r", "aw", "w", "b"):
         case.knobs[f"{channel}_pct"] = 100
+
+
+def abort_start(case, args):
+    """A job, a bad descriptor, and a job with the bad descriptor's id, each pushed to an idle
+    engine with an abort near the push."""
+    p = test_prime(case) if case.width == 64 else ntt_prime(255, 32, case.rng)
+    case.context(0, p)
+    case.add_job(0, args.k, args.vectors or 1)
+    bad = case.add_job(0, 5, 0, data=None)
+    case.add_job(0, 4, 2, ident=case.jobs[bad]["id"])
+    case.flow = "abort_start"
+    case.knobs.update({"abort_from": args.from_, "abort_past": args.to})
+    for channel in ("ar", "r", "aw", "w", "b"):
+        case.knobs[f"{channel}_pct"] = 100
+
+
+def irq_timing(case, args):
+    case.context(0, test_prime(case) if case.width == 64 else ntt_prime(255, 32, case.rng))
+    case.add_job(0, 5, 0, data=None)
+    case.flow = "irq_timing"
 
 
 def same_cycle(case, args):
@@ -406,11 +468,28 @@ def same_cycle(case, args):
         per_tile = max(1, (1 << t) * ELEM_BYTES // 1024)
         case.lines.append(f"werr 0 burst {2 * per_tile - 1} 3")
         case.lines.append(f"rerr 0 burst {4 * per_tile - 1} 2")
-    else:
+    elif args.order == "read":
         # two passes of one vector: pass 0 reads tile 2 while it writes tile 0, the read ranks first
         case.add_job(0, t + 2, 1)
         case.lines.append("werr 0 burst 0 3")
         case.lines.append("rerr 0 permille 200 2")
+    else:
+        # G = 2^(T - 3) vectors of k = 3 share a tile, and with a stride of one vector each vector
+        # is one burst. Tile 1 holds vectors G to 2G - 1 and is the first tile not stored at the
+        # abort, so the abort ranks as vector G, ahead of an error on a later vector of the tile.
+        k = 3
+        group = 1 << (t - k)
+        case.add_job(0, k, 3 * group, stride=(1 << k) * ELEM_BYTES)
+        if args.order == "packed_read":
+            case.lines.append(f"rerr 0 burst {group + 5} 2")
+        elif args.order == "packed_write":
+            # AWREADY stays low from the AW of vector G + 3 to the abort, so tile 1 is not stored
+            case.lines.append(f"werr 0 burst {group + 3} 3")
+            case.lines.append(f"rerr 0 burst {2 * group + 1} 2")
+            case.knobs["sync_aw_hold"] = 1
+        else:
+            sys.exit(f"unknown order {args.order}")
+        case.knobs["sync_tile"] = 1
     case.add_job(1, 4, 2)
     case.flow = "same_cycle"
     case.knobs["sync_errors"] = 1
@@ -554,14 +633,17 @@ def main():
     parser.add_argument("--part", default="values")
     parser.add_argument("--workload", default="one")
     parser.add_argument("--file")
+    parser.add_argument("--contexts", type=int, help="NumContexts of the build the case is for")
     args = parser.parse_args()
 
     case = Case(args)
     scenarios = {
         "sizes": sizes, "scales": scales, "batch": batch, "edges": edges, "moduli": moduli,
         "overlap": overlap, "errors": errors, "bad_desc": bad_desc, "abort": abort,
+        "abort_start": abort_start, "irq_timing": irq_timing,
         "same_cycle": same_cycle, "barrier": barrier, "reset_traffic": reset_traffic,
         "regs": regs, "enable_flush": enable_flush, "abort_random": abort_random, "perf": perf, "file": from_file, "model": model,
+        "contexts": contexts, "context_regs": context_regs,
     }
     if args.scenario not in scenarios:
         sys.exit(f"unknown scenario {args.scenario}")

@@ -80,14 +80,21 @@ module ksv_ntt_tb_top;
     else tb_error("PREADY low in an access phase");
 
   // APB MONITOR
-  // A write takes effect at the end of its setup phase, and the next cycle is the abort cycle
+  // A write takes effect at the end of its setup phase, and the next cycle is the abort cycle.
+  // A job pushed to an idle engine starts start_delay cycles after the push's setup, and an
+  // abort acts on it from the cycle after its start, before its first read. The delay has no
+  // fixed figure, so flow_abort_start takes it from the PERF_CYCLES of a reference run.
   longint unsigned push_setup;
+  int unsigned     start_delay = 1;
   longint unsigned abort_seen;
   logic [15:0]     abort_id;
 
   always @(posedge clk) begin
     if (rst_n && apb_if.req.psel && !apb_if.req.penable && apb_if.req.pwrite) begin
-      if (apb_if.req.paddr[11:2] == JOB_PUSH_OFFSET[11:2]) push_setup = ksv_tb_pkg::cycle;
+      if (apb_if.req.paddr[11:2] == JOB_PUSH_OFFSET[11:2]) begin
+        push_setup = ksv_tb_pkg::cycle;
+        if (runs.size() != 0 && runs[$].idle_push && runs[$].start_cycle == 0) runs[$].start_cycle = push_setup + start_delay;
+      end
       if (apb_if.req.paddr[11:2] == CTRL_OFFSET[11:2] && apb_if.req.pwdata[CTRL_ABORT_LSB] &&
           apb_if.req.pstrb[0]) begin
         abort_seen = ksv_tb_pkg::cycle + 1;
@@ -95,7 +102,8 @@ module ksv_ntt_tb_top;
         if (cur_run < runs.size()) begin
           run_t r;
           r = runs[cur_run];
-          if (r.started && !r.ended && jobs[r.job].job_id == abort_id && !r.abort_set) begin
+          if ((r.started || r.start_cycle != 0 && abort_seen > r.start_cycle) && !r.ended &&
+              jobs[r.job].job_id == abort_id && !r.abort_set) begin
             r.abort_set = 1'b1;
             r.abort_cycle = abort_seen;
             note_end(r, abort_seen);
@@ -104,6 +112,18 @@ module ksv_ntt_tb_top;
         end
       end
     end
+  end
+
+  // AXI HANDSHAKES
+  // Counted at the ports, apart from the memory model's attribution to planned bursts
+  longint unsigned ar_handshakes;
+  longint unsigned aw_handshakes;
+  longint unsigned w_handshakes;
+
+  always @(posedge clk) begin
+    if (rd_req.ar_valid && rd_rsp.ar_ready) ar_handshakes++;
+    if (wr_req.aw_valid && wr_rsp.aw_ready) aw_handshakes++;
+    if (wr_req.w_valid && wr_rsp.w_ready) w_handshakes++;
   end
 
   // REGISTER ACCESS
@@ -735,19 +755,225 @@ module ksv_ntt_tb_top;
     for (int offset = from; offset <= to; offset++) rerun_with_abort(0, delta, offset, on_b);
   endtask
 
-  // An R error, a B error and an abort in one cycle. The memory model holds the error beat and
-  // the error response until the abort's cycle.
+  // ABORT AT THE START
+  // The abort cycle is placed at an offset from the setup cycle P of the JOB_PUSH. One APB
+  // manager reaches P - 1 with the abort and the push back to back, P + 3 with the push and the
+  // abort back to back, and no offset from 0 to 2.
+  function automatic string offset_text(int offset);
+    return $sformatf("P%s%0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+  endfunction
+
+  task automatic push_with_abort(int k, int offset, logic [15:0] id);
+    /*verilator no_inline_task*/
+    logic [31:0]              abort_word = CTRL_ENABLE_MASK | CTRL_ABORT_MASK | (32'(id) << CTRL_ABORT_JOB_LSB);
+    ksv_tb_apb_pkg::apb_op_t  abort_op = '{addr: CTRL_OFFSET, write: 1'b1, wdata: abort_word, strb: 4'hF, rdata: '0, err: 1'b0};
+    ksv_tb_apb_pkg::apb_op_t  push_op = '{addr: JOB_PUSH_OFFSET, write: 1'b1, wdata: 32'h1, strb: 4'hF, rdata: '0, err: 1'b0};
+    run_t                     r = new(k);
+    write_desc(jobs[k]);
+    r.idle_push = 1'b1;
+    runs.push_back(r);
+    if (offset == -1 || offset == 3) begin
+      host.batch.delete();
+      host.batch.push_back(offset < 0 ? abort_op : push_op);
+      host.batch.push_back(offset < 0 ? push_op : abort_op);
+      host.run_batch();
+      foreach (host.batch[i]) if (host.batch[i].err !== 1'b0) tb_error($sformatf("PSLVERR on write %03h", host.batch[i].addr));
+    end else if (offset < 0) begin
+      reg_write(CTRL_OFFSET, abort_word);
+      repeat (-offset - 2) @(posedge clk);
+      reg_write(JOB_PUSH_OFFSET, 32'h1);
+    end else begin
+      reg_write(JOB_PUSH_OFFSET, 32'h1);
+      while (ksv_tb_pkg::cycle + 3 < push_setup + longint'(offset)) @(posedge clk);
+      reg_write(CTRL_OFFSET, abort_word);
+    end
+    r.push_cycle = push_setup;
+    if (longint'(abort_seen) - longint'(push_setup) != offset) begin
+      tb_error($sformatf("abort meant for %s landed at %s", offset_text(offset),
+                         offset_text(int'(longint'(abort_seen) - longint'(push_setup)))));
+    end
+  endtask
+
+  // Start of the last run popped, from its PERF_CYCLES and the rise of irq_o, which follows
+  // IRQ_STATUS from the cycle after the record by irq_lag cycles
+  int irq_lag = 0;
+
+  function automatic int start_offset(run_t r);
+    return int'(longint'(r.irq_cycle) - longint'(irq_lag) - longint'(last_counters.cycles) - longint'(r.push_cycle));
+  endfunction
+
+  // A write of IRQ_ENABLE with a cause pending, which irq_o must follow from the cycle after the
+  // write's setup
+  task automatic measure_irq_lag(int k, bit check);
+    /*verilator no_inline_task*/
+    run_t            r;
+    longint unsigned setup;
+    reg_write(IRQ_ENABLE_OFFSET, 32'h0);
+    push_job(k);
+    r = runs[$];
+    repeat (200) @(posedge clk);
+    if (r.irq_seen) begin
+      tb_error("irq_o rose with IRQ_ENABLE clear");
+      return;
+    end
+    @(posedge clk);
+    setup = ksv_tb_pkg::cycle + 2;
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK | IRQ_ENABLE_ERROR_MASK);
+    repeat (4) @(posedge clk);
+    if (!r.irq_seen) begin
+      tb_error("irq_o did not rise after IRQ_ENABLE was set with a cause pending");
+      return;
+    end
+    irq_lag = int'(r.irq_cycle - setup - 1);
+    $display("irq_o rose %0d cycles after the setup of the IRQ_ENABLE write", r.irq_cycle - setup);
+    if (irq_lag != 1 && check) begin
+      tb_error($sformatf("irq_o rose %0d cycles after the setup of the IRQ_ENABLE write, expected 2", irq_lag + 1));
+    end
+    check_next(1'b0);
+    clear_irq(IRQ_STATUS_DONE_MASK | IRQ_STATUS_ERROR_MASK);
+  endtask
+
+  // irq_o against IRQ_ENABLE and IRQ_STATUS writes, each taking effect at the end of its setup
+  longint unsigned irq_low_from;
+  bit              irq_watch;
+
+  always @(posedge clk) if (irq_watch && !irq && irq_low_from == 0) irq_low_from = ksv_tb_pkg::cycle;
+
+  task automatic flow_irq_timing();
+    /*verilator no_inline_task*/
+    longint unsigned setup;
+    start_engine();
+    measure_irq_lag(0, 1'b1);
+
+    // a record with only DONE enabled, then DONE cleared and ERROR left pending but disabled
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK);
+    push_job(0);
+    wait_records(1, "the bad descriptor");
+    if (irq !== 1'b1) tb_error("irq_o low with DONE pending and enabled");
+    irq_low_from = 0;
+    irq_watch = 1'b1;
+    @(posedge clk);
+    setup = ksv_tb_pkg::cycle + 2;
+    reg_write(IRQ_STATUS_OFFSET, IRQ_STATUS_DONE_MASK);
+    repeat (4) @(posedge clk);
+    irq_watch = 1'b0;
+    if (irq_low_from == 0) tb_error("irq_o stayed high after DONE was cleared");
+    else if (irq_low_from != setup + 2) begin
+      tb_error($sformatf("irq_o fell %0d cycles after the setup of the IRQ_STATUS write, expected 2", irq_low_from - setup));
+    end else $display("irq_o fell in the second cycle after the setup of the IRQ_STATUS write");
+    reg_expect(IRQ_STATUS_OFFSET, IRQ_STATUS_ERROR_MASK, '1, "IRQ_STATUS with ERROR left");
+    irq_pending = IRQ_STATUS_ERROR_MASK;
+    check_next(1'b0);
+    clear_irq(IRQ_STATUS_ERROR_MASK);
+  endtask
+
+  task automatic abort_at_start(int k, int offset, bit named, int start);
+    /*verilator no_inline_task*/
+    logic [15:0] id = named ? 16'(jobs[k].job_id) : 16'(jobs[k].job_id + 1);
+    string       what = $sformatf("abort of %s at %s", named ? string'("the job") : string'("another id"), offset_text(offset));
+    run_t        r;
+    reset_dut();
+    start_engine();
+    start_delay = start;
+    push_with_abort(k, offset, id);
+    r = runs[$];
+    wait_records(1, what);
+    $display("%s: job %0d, abort %s, first AR %s", what, jobs[k].job_id, r.abort_set ? string'("counted") : string'("not counted"),
+             r.started ? $sformatf("at P+%0d", r.first_ar_cycle - r.push_cycle) : string'("never raised"));
+    check_next(1'b1);
+    if (!r.irq_seen) tb_error({what, ": irq_o did not rise"});
+    else if (start_offset(r) != start) begin
+      tb_error($sformatf("%s: PERF_CYCLES %0d and irq_o at %s give the start at %s, the reference run at %s", what,
+                         last_counters.cycles, offset_text(int'(r.irq_cycle - r.push_cycle)), offset_text(start_offset(r)),
+                         offset_text(start)));
+    end
+
+    // the next job with the same id is pushed after the abort cycle, so the abort is not its own
+    if (k + 1 < jobs.size() && jobs[k+1].job_id == jobs[k].job_id) begin
+      push_job(k + 1);
+      wait_records(1, {what, ", the next job of that id"});
+      check_next(1'b1);
+    end
+  endtask
+
+  task automatic flow_abort_start();
+    /*verilator no_inline_task*/
+    int   from = knob("abort_from", -2);
+    int   past = knob("abort_past", 4);
+    int   first_ar;
+    int   record_at;
+    int   start[2];
+    run_t r;
+    if (jobs.size() != 3 || plans[0].bad_desc || !plans[1].bad_desc || plans[2].bad_desc ||
+        jobs[2].job_id != jobs[1].job_id) begin
+      tb_error("the case needs a job, a bad descriptor and a job of the bad descriptor's id");
+      return;
+    end
+
+    // reference runs of the job and of the bad descriptor
+    start_engine();
+    measure_irq_lag(1, 1'b0);
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK | IRQ_ENABLE_ERROR_MASK);
+    push_job(0);
+    r = runs[$];
+    wait_records(1, "reference run");
+    check_next(1'b1);
+    first_ar = int'(r.first_ar_cycle - r.push_cycle);
+    start[0] = start_offset(r);
+    $display("reference run: first AR at P+%0d, irq_o at P+%0d, CYCLES %0d, so the start at %s", first_ar,
+             r.irq_cycle - r.push_cycle, last_counters.cycles, offset_text(start[0]));
+    push_job(1);
+    r = runs[$];
+    wait_records(1, "reference run of the bad descriptor");
+    check_next(1'b1);
+    record_at = int'(r.irq_cycle - r.push_cycle);
+    start[1] = start_offset(r);
+    $display("reference run of the bad descriptor: irq_o at P+%0d, CYCLES %0d, so the start at %s", record_at,
+             last_counters.cycles, offset_text(start[1]));
+    if (start[0] < 1 || start[0] > first_ar || start[1] < 1 || start[1] >= record_at) begin
+      tb_error("a reference run starts before its push takes effect, after its first AR or after its record");
+      return;
+    end
+
+    for (int offset = from; offset <= first_ar + past; offset++) begin
+      if (offset >= 0 && offset < 3) continue;
+      abort_at_start(0, offset, 1'b1, start[0]);
+      abort_at_start(0, offset, 1'b0, start[0]);
+    end
+    for (int offset = from; offset <= record_at + past; offset++) begin
+      if (offset >= 0 && offset < 3) continue;
+      abort_at_start(1, offset, 1'b1, start[1]);
+    end
+  endtask
+
+  // Port errors and an abort in one cycle. The memory model holds the error beat and the error
+  // response until the abort's cycle. With sync_tile set, every tile before that one is stored
+  // first, and the case must be one where the abort names that tile and outranks errors on later
+  // vectors of it.
   task automatic flow_same_cycle();
     /*verilator no_inline_task*/
     run_t            r;
     longint unsigned release_at;
+    int              tile = knob("sync_tile", -1);
+    bit              want_r = 1'b0;
+    bit              want_b = 1'b0;
+    int unsigned     waited = 0;
     start_engine();
     push_job(0);
     r = runs[$];
-    while (!(u_mem.sync_r_held && u_mem.sync_b_held)) begin
+    foreach (r.plan.rd[i]) want_r |= r.plan.rd[i].resp[1];
+    foreach (r.plan.wr[i]) want_b |= r.plan.wr[i].resp[1];
+    if (!want_r && !want_b || tile >= int'(r.plan.tiles.size()) - 1) begin
+      tb_error("the case needs an injected error, and a tile after sync_tile");
+      return;
+    end
+    while (!((u_mem.sync_r_held || !want_r) && (u_mem.sync_b_held || !want_b) && (tile <= 0 || r.aw_done.exists(tile - 1)))) begin
       @(posedge clk);
-      if (r.ended || u_mem.reads.size() == 0 && u_mem.writes.size() == 0 && r.rd_next == r.plan.rd.size()) begin
-        tb_error("the error beat and the error response were never both held");
+      waited++;
+      if (r.ended || waited > 50000 ||
+          u_mem.reads.size() == 0 && u_mem.writes.size() == 0 && r.rd_next == r.plan.rd.size()) begin
+        tb_error($sformatf("the errors were never held together (R %0b of %0b, B %0b of %0b) with the tiles before %0d stored",
+                           u_mem.sync_r_held, want_r, u_mem.sync_b_held, want_b, tile));
         return;
       end
     end
@@ -755,13 +981,25 @@ module ksv_ntt_tb_top;
     release_at = ksv_tb_pkg::cycle + 3;
     u_mem.sync_release = release_at;
     reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK | (jobs[0].job_id << CTRL_ABORT_JOB_LSB));
-    wait_records(1, "three events in one cycle");
+    wait_records(1, "events in one cycle");
     begin
       int same = 0;
       foreach (r.events[i]) if (r.events[i].cycle == release_at) same++;
-      if (same != 2 || r.abort_cycle != release_at) begin
+      if (same != int'(want_r) + int'(want_b) || r.abort_cycle != release_at) begin
         tb_error($sformatf("events did not meet: %0d port errors and abort cycle %0d at cycle %0d", same, r.abort_cycle,
                            release_at));
+      end
+    end
+    if (tile >= 0) begin
+      expect_t     e = expect_record(r);
+      tile_t       named = r.plan.tiles[tile];
+      int unsigned lowest = '1;
+      foreach (r.events[i]) if (r.events[i].vector < lowest) lowest = r.events[i].vector;
+      $display("abort names tile %0d (pass %0d vector %0d), lowest error vector %0d", tile, named.pass, named.vector, lowest);
+      if (e.status != NttStatusAborted || e.pass != named.pass || e.vector != named.vector || lowest <= named.vector ||
+          lowest >= r.plan.tiles[tile+1].vector) begin
+        tb_error($sformatf("the case did not meet its aim: %s pass %0d vector %0d expected, lowest error vector %0d",
+                           status_name(e.status), e.pass, e.vector, lowest));
       end
     end
     check_next(1'b1);
@@ -815,6 +1053,404 @@ module ksv_ntt_tb_top;
     for (int k = 0; k < jobs.size(); k++) run_one(k);
   endtask
 
+  // CONTEXT RANGE
+  // A job naming a context at or above NumContexts must end BAD_DESCRIPTOR without a memory
+  // access. Its destination and scratch hold a marker that has to survive every run.
+  localparam value_t Marker = {8{32'hDEAD_C0DE}};
+
+  typedef logic [11:0] offsets_t[$];
+
+  typedef struct {
+    longint unsigned ar;
+    longint unsigned aw;
+    longint unsigned w;
+  } handshakes_t;
+
+  function automatic bit context_absent(int k);
+    return jobs[k].context_idx >= Cfg.NumContexts;
+  endfunction
+
+  function automatic void mark_regions(int k, bit check);
+    job_t            d = jobs[k];
+    longint unsigned n = 64'd1 << d.log_n;
+    int unsigned     changed = 0;
+    for (int unsigned v = 0; v < d.num_vectors; v++) begin
+      for (longint unsigned j = 0; j < n; j++) begin
+        logic [63:0] dst = 64'(region(d.dst, d, v, j));
+        logic [63:0] scratch = 64'(region(d.scratch, d, v, j));
+        if (!check) begin
+          write_elem(dst, Marker);
+          write_elem(scratch, Marker);
+        end else begin
+          changed += int'(read_elem(dst) != Marker) + int'(read_elem(scratch) != Marker);
+        end
+      end
+    end
+    if (changed != 0) begin
+      tb_error($sformatf("job %0d on context %0d: %0d elements of its destination and scratch were written",
+                         d.job_id, d.context_idx, changed));
+    end else if (check) begin
+      $display("job %0d on context %0d: destination and scratch still hold the marker", d.job_id, d.context_idx);
+    end
+  endfunction
+
+  function automatic handshakes_t handshakes();
+    return '{ar: ar_handshakes, aw: aw_handshakes, w: w_handshakes};
+  endfunction
+
+  function automatic void expect_handshakes(string what, handshakes_t start, longint unsigned ar,
+                                            longint unsigned aw, longint unsigned w);
+    handshakes_t now = handshakes();
+    if (now.ar - start.ar != ar || now.aw - start.aw != aw || now.w - start.w != w) begin
+      tb_error($sformatf("%s: %0d AR, %0d AW and %0d W handshakes, expected %0d, %0d and %0d", what,
+                         now.ar - start.ar, now.aw - start.aw, now.w - start.w, ar, aw, w));
+    end else begin
+      $display("%s: %0d AR, %0d AW and %0d W handshakes as planned", what, ar, aw, w);
+    end
+  endfunction
+
+  // Counters of a job that failed its check at the start, read by check_next
+  function automatic void check_bad_counters(string what);
+    counters_t c = last_counters;
+    expect_count(what, "READ_BEATS", c.read_beats, 0);
+    expect_count(what, "WRITE_BEATS", c.write_beats, 0);
+    expect_count(what, "BUTTERFLIES", c.butterflies, 0);
+    expect_count(what, "PORT_STALLS", c.port_stalls, 0);
+    if (c.cycles == 0) tb_error({what, ": PERF_CYCLES 0, but the start cycle counts"});
+    // the lanes hold no tile in any cycle of such a job
+    expect_count(what, "TILE_WAITS", c.tile_waits, c.cycles);
+  endfunction
+
+  task automatic flow_contexts();
+    /*verilator no_inline_task*/
+    int              absent = 0;
+    handshakes_t     start;
+    longint unsigned ar_want = 0;
+    longint unsigned aw_want = 0;
+    longint unsigned w_want = 0;
+    foreach (jobs[k]) absent += int'(context_absent(k));
+    if (absent == 0 || absent == jobs.size() || jobs.size() > JobDepth) begin
+      tb_error($sformatf("the case needs jobs on contexts below and at or above %0d, at most %0d in all",
+                         Cfg.NumContexts, JobDepth));
+      return;
+    end
+    foreach (jobs[k]) if (context_absent(k)) mark_regions(k, 1'b0);
+    start_engine();
+
+    // One job at a time with only ERROR enabled, so irq_o rises for the bad records only
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_ERROR_MASK);
+    for (int k = 0; k < jobs.size(); k++) begin
+      string       what = $sformatf("job %0d on context %0d", jobs[k].job_id, jobs[k].context_idx);
+      logic [31:0] irq_status;
+      start = handshakes();
+      push_job(k);
+      wait_records(1, what);
+      reg_read(IRQ_STATUS_OFFSET, irq_status);
+      if (irq !== context_absent(k)) begin
+        tb_error($sformatf("%s: irq_o %0b with IRQ_STATUS %0h and only ERROR enabled", what, irq, irq_status));
+      end
+      if (context_absent(k) && runs[$].irq_seen) begin
+        $display("%s: irq_o rose %0d cycles after the push", what, runs[$].irq_cycle - runs[$].push_cycle);
+      end
+      check_next(1'b1);
+      if (context_absent(k)) begin
+        expect_handshakes(what, start, 0, 0, 0);
+        check_bad_counters(what);
+      end else begin
+        expect_handshakes(what, start, plans[k].rd.size(), plans[k].wr.size(), plans[k].wr_beats);
+      end
+      repeat (2) @(posedge clk);
+      if (irq !== 1'b0) tb_error({what, ": irq_o high after IRQ_STATUS was cleared"});
+    end
+
+    // Every job queued at once, then started together
+    reg_write(CTRL_OFFSET, 32'h0);
+    foreach (jobs[k]) push_job(k);
+    reg_expect(STATUS_OFFSET, (jobs.size() << STATUS_JOBQ_COUNT_LSB) | STATUS_CMPQ_EMPTY_MASK |
+               (jobs.size() == JobDepth ? STATUS_JOBQ_FULL_MASK : 32'h0), '1, "STATUS with every job queued");
+    foreach (jobs[k]) begin
+      if (!context_absent(k)) begin
+        ar_want += plans[k].rd.size();
+        aw_want += plans[k].wr.size();
+        w_want += plans[k].wr_beats;
+      end
+    end
+    start = handshakes();
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK | IRQ_ENABLE_ERROR_MASK);
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    wait_records(jobs.size(), "every job queued");
+    expect_handshakes("every job queued", start, ar_want, aw_want, w_want);
+    for (int k = 0; k < jobs.size(); k++) check_next(k == jobs.size() - 1);
+    if (context_absent(jobs.size() - 1)) check_bad_counters("the last job queued");
+
+    foreach (jobs[k]) if (context_absent(k)) mark_regions(k, 1'b1);
+  endtask
+
+  // CAPS of this build, from its configuration
+  function automatic logic [31:0] caps_value();
+    logic [31:0] value = '0;
+    value[CAPS_NUM_LANES_LSB+:CAPS_NUM_LANES_WIDTH] = CAPS_NUM_LANES_WIDTH'(Cfg.NumLanes);
+    value[CAPS_TILE_LOG_LSB+:CAPS_TILE_LOG_WIDTH] = CAPS_TILE_LOG_WIDTH'(Cfg.TileLog);
+    value[CAPS_MAX_LOG_LSB+:CAPS_MAX_LOG_WIDTH] = CAPS_MAX_LOG_WIDTH'(Cfg.MaxLog);
+    value[CAPS_NUM_CONTEXTS_LSB+:CAPS_NUM_CONTEXTS_WIDTH] = CAPS_NUM_CONTEXTS_WIDTH'(Cfg.NumContexts);
+    value[CAPS_JOB_DEPTH_LSB+:CAPS_JOB_DEPTH_WIDTH] = CAPS_JOB_DEPTH_WIDTH'(Cfg.JobDepth);
+    value[CAPS_CMP_DEPTH_LSB+:CAPS_CMP_DEPTH_WIDTH] = CAPS_CMP_DEPTH_WIDTH'(Cfg.JobDepth);
+    return value;
+  endfunction
+
+  function automatic int context_of(int i);
+    string name = reg_name(i);
+    if (name.len() < 5 || name.substr(0, 2) != "CTX" || name[4] != "_") return -1;
+    return name[3] - "0";
+  endfunction
+
+  // Every mapped register at its reset value. The registers of contexts at or above
+  // NumContexts are unmapped and left to probe_absent. The registers that are off count as
+  // one error per pass, so that the test runs on to the later steps.
+  task automatic check_reset_values(string what);
+    /*verilator no_inline_task*/
+    string       names = "";
+    int unsigned wrong = 0;
+    int unsigned checked = 0;
+    int unsigned unmapped = 0;
+    for (int i = 0; i < NUM_REGS; i++) begin
+      logic [31:0] want = TestBuild ? REGS[i].reset_test : REGS[i].reset_shipped;
+      logic [31:0] data;
+      logic        err;
+      if (context_of(i) >= int'(Cfg.NumContexts)) begin
+        unmapped++;
+        continue;
+      end
+      if (REGS[i].offset == CAPS_OFFSET) want = caps_value();
+      host.read(REGS[i].offset, data, err);
+      checked++;
+      if (err !== 1'b0 || data !== want) begin
+        if (wrong < 3) begin
+          $display("%s: %s at %03h reads %08h with PSLVERR %0b, expected %08h without", what, reg_name(i),
+                   REGS[i].offset, data, err, want);
+        end
+        names = {names, " ", reg_name(i)};
+        wrong++;
+      end
+    end
+    if (unmapped != 18 * (4 - Cfg.NumContexts) || checked + unmapped != NUM_REGS) begin
+      tb_error($sformatf("%s: %0d registers of absent contexts in the table, expected %0d", what, unmapped,
+                         18 * (4 - Cfg.NumContexts)));
+    end
+    if (wrong != 0) tb_error($sformatf("%s: %0d registers off their reset value or with PSLVERR:%s", what, wrong, names));
+    else $display("%s: %0d mapped registers at their reset value", what, checked);
+  endtask
+
+  // Every word of an absent context answers like a hole: PSLVERR with data 0 on a read, and
+  // PSLVERR on a write of all bytes and on a write of one byte
+  task automatic probe_absent(offsets_t words[4], string what);
+    /*verilator no_inline_task*/
+    int unsigned checks = 0;
+    int unsigned wrong = 0;
+    for (int k = Cfg.NumContexts; k < 4; k++) begin
+      foreach (words[k][i]) begin
+        logic [11:0] addr = words[k][i];
+        logic [31:0] data;
+        logic        read_err;
+        logic        write_err;
+        logic        byte_err;
+        host.read(addr, data, read_err);
+        host.write(addr, pattern(k, addr), 4'hF, write_err);
+        host.write(addr, 32'hFFFF_FFFF, 4'(1 << (i % 4)), byte_err);
+        checks += 4;
+        if (read_err !== 1'b1 || data !== 32'h0 || write_err !== 1'b1 || byte_err !== 1'b1) begin
+          if (wrong == 0) begin
+            $display("%s: context %0d word %03h reads %08h with PSLVERR %0b, writes with PSLVERR %0b and %0b", what, k,
+                     addr, data, read_err, write_err, byte_err);
+          end
+          wrong++;
+        end
+      end
+    end
+    if (checks == 0) tb_error({what, ": no word of an absent context was probed"});
+    else if (wrong != 0) tb_error($sformatf("%s: %0d words of absent contexts do not answer as holes", what, wrong));
+    else $display("%s: %0d checks on the words of absent contexts, every one a hole", what, checks);
+  endtask
+
+  task automatic write_context_words(int k, offsets_t words);
+    /*verilator no_inline_task*/
+    int unsigned refused = 0;
+    logic        err;
+    foreach (words[i]) begin
+      host.write(words[i], pattern(k, words[i]), 4'hF, err);
+      refused += int'(err !== 1'b0);
+    end
+    if (refused != 0) tb_error($sformatf("%0d of the %0d registers of context %0d refused a write", refused, words.size(), k));
+  endtask
+
+  task automatic expect_context_words(int k, offsets_t words, string what);
+    /*verilator no_inline_task*/
+    int unsigned wrong = 0;
+    logic [31:0] data;
+    logic        err;
+    foreach (words[i]) begin
+      host.read(words[i], data, err);
+      if (err !== 1'b0 || data !== pattern(k, words[i])) begin
+        if (wrong == 0) begin
+          $display("%s: register %03h reads %08h with PSLVERR %0b, expected %08h without", what, words[i], data, err,
+                   pattern(k, words[i]));
+        end
+        wrong++;
+      end
+    end
+    if (wrong != 0) tb_error($sformatf("%s: %0d of %0d registers do not read back their write", what, wrong, words.size()));
+  endtask
+
+  function automatic offsets_t context_registers(int k);
+    offsets_t offsets;
+    for (int i = 0; i < NUM_REGS; i++) if (context_of(i) == k) offsets.push_back(REGS[i].offset);
+    return offsets;
+  endfunction
+
+  function automatic logic [31:0] pattern(int k, logic [11:0] offset);
+    return 32'hC0DE_0000 | (32'(k) << 12) | 32'(offset);
+  endfunction
+
+  // A present context that no job names takes a write of its own value
+  task automatic open_write(int k, string what);
+    /*verilator no_inline_task*/
+    logic err;
+    host.write(ctx_offset(k) + 12'h20, contexts[k].ninv[31:0], 4'hF, err);
+    if (err !== 1'b0) tb_error($sformatf("context %0d, which no job names, refused a write %s", k, what));
+  endtask
+
+  task automatic wait_started(run_t r, int k);
+    /*verilator no_inline_task*/
+    int unsigned waited = 0;
+    while (!r.started && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!r.started) tb_error($sformatf("job %0d made no read in %0d cycles", jobs[k].job_id, waited));
+  endtask
+
+  task automatic flow_context_regs();
+    /*verilator no_inline_task*/
+    ntt_access                           access = new(host);
+    ksv_ntt_reg_sweep_pkg::ksv_reg_sweep sweep = new(access, TestBuild);
+    offsets_t                            words[4];
+    logic [31:0]                         data;
+    logic                                err;
+    logic [11:0]                         mod2 = ctx_offset(2);
+    logic [11:0]                         mod3 = ctx_offset(3);
+    int                                  absent = 0;
+
+    foreach (jobs[k]) absent += int'(context_absent(k));
+    if (Cfg.NumContexts != 2 || jobs.size() < 4 || !context_absent(0) || !context_absent(1) ||
+        jobs[0].context_idx != 2 || jobs[1].context_idx != 3 || absent != 2) begin
+      tb_error("the case needs a build of two contexts, and jobs on contexts 2 and 3 first, then jobs on present contexts");
+      return;
+    end
+    if ((caps_value() & ~CAPS_NUM_CONTEXTS_MASK) !=
+        ((TestBuild ? CAPS_RESET_TEST : CAPS_RESET_SHIPPED) & ~CAPS_NUM_CONTEXTS_MASK)) begin
+      tb_error($sformatf("CAPS of the configuration %08h differs from the register table beyond NUM_CONTEXTS",
+                         caps_value()));
+    end
+    for (int k = 0; k < 4; k++) begin
+      words[k] = context_registers(k);
+      if (words[k].size() != 18) tb_error($sformatf("the table has %0d registers of context %0d", words[k].size(), k));
+    end
+
+    // reset values, holes of the table and of the absent contexts, reset values again
+    check_reset_values("after reset");
+    sweep.probe_holes(1'b1);
+    if (sweep.checks == 0) tb_error("the hole probe made no check");
+    if (sweep.errors != 0) tb_error($sformatf("hole probe: %0d errors", sweep.errors));
+    probe_absent(words, "after reset");
+    check_reset_values("after the hole probe");
+    reg_read(CAPS_OFFSET, data);
+    $display("CAPS %08h, NUM_CONTEXTS %0d", data, field(data, CAPS_NUM_CONTEXTS_LSB, CAPS_NUM_CONTEXTS_WIDTH));
+    if (field(data, CAPS_NUM_CONTEXTS_LSB, CAPS_NUM_CONTEXTS_WIDTH) != Cfg.NumContexts) begin
+      tb_error($sformatf("CAPS.NUM_CONTEXTS %0d in a build of %0d", field(data, CAPS_NUM_CONTEXTS_LSB,
+                         CAPS_NUM_CONTEXTS_WIDTH), Cfg.NumContexts));
+    end
+
+    // Every word of the four contexts gets a value of its own, so a write to an absent context
+    // that lands on a present one shows
+    for (int k = 0; k < 2; k++) write_context_words(k, words[k]);
+    for (int k = 2; k < 4; k++) begin
+      int unsigned taken = 0;
+      foreach (words[k][i]) begin
+        host.write(words[k][i], pattern(k, words[k][i]), 4'hF, err);
+        taken += int'(err !== 1'b1);
+      end
+      if (taken != 0) tb_error($sformatf("%0d of the %0d words of absent context %0d took a write without PSLVERR", taken,
+                                         words[k].size(), k));
+    end
+    host.write(mod3 + 12'h4, 32'hFFFF_FFFF, 4'b0100, err);
+    if (err !== 1'b1) tb_error("a write of byte 2 to absent context 3 gave no PSLVERR");
+    for (int k = 0; k < 2; k++) expect_context_words(k, words[k], $sformatf("context %0d after writes to contexts 2 and 3", k));
+    probe_absent(words, "after writes to every context");
+
+    // A queued job names its context even when the context is out of range, and no other
+    write_contexts();
+    push_job(0);
+    reg_expect(STATUS_OFFSET, (1 << STATUS_JOBQ_COUNT_LSB) | STATUS_CMPQ_EMPTY_MASK, '1,
+               "STATUS with a job on context 2 queued");
+    reg_expect(JOB_CFG_OFFSET, job_cfg(jobs[0]), '1, "JOB_CFG after pushing a job on context 2");
+    reg_write(mod2, 32'h1, 1'b1);
+    reg_write(mod2 + 12'h44, 32'h1, 1'b1);
+    reg_read(mod2, data, 1'b1);
+    if (data !== 32'h0) tb_error($sformatf("absent context 2 reads %08h with its job queued", data));
+    open_write(0, "with a job on context 2 queued");
+    open_write(1, "with a job on context 2 queued");
+    push_job(1);
+    reg_expect(JOB_CFG_OFFSET, job_cfg(jobs[1]), '1, "JOB_CFG after pushing a job on context 3");
+    reg_write(mod3, 32'h1, 1'b1);
+    open_write(0, "with jobs on contexts 2 and 3 queued");
+    open_write(1, "with jobs on contexts 2 and 3 queued");
+    probe_absent(words, "with jobs on contexts 2 and 3 queued");
+    reg_expect(STATUS_OFFSET, (2 << STATUS_JOBQ_COUNT_LSB) | STATUS_CMPQ_EMPTY_MASK, '1,
+               "STATUS with jobs on contexts 2 and 3 queued");
+
+    // both end BAD_DESCRIPTOR, and contexts 2 and 3 stay unmapped
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK | IRQ_ENABLE_ERROR_MASK);
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    wait_records(2, "the jobs on contexts 2 and 3");
+    check_next(1'b0);
+    check_next(1'b1);
+    check_bad_counters("the job on context 3");
+    probe_absent(words, "after the records of the jobs on contexts 2 and 3");
+    for (int k = 0; k < 2; k++) begin
+      reg_expect(ctx_offset(k) + 12'h20, contexts[k].ninv[31:0], '1,
+                 $sformatf("context %0d after the records of the jobs on contexts 2 and 3", k));
+    end
+
+    // FLUSH of a queued job on context 2
+    reg_write(CTRL_OFFSET, 32'h0);
+    push_job(0);
+    open_write(0, "with a job on context 2 held by ENABLE");
+    reg_write(CTRL_OFFSET, CTRL_FLUSH_MASK);
+    flush_queued(-1);
+    cur_run = runs.size();
+    reg_expect(STATUS_OFFSET, STATUS_RESET_SHIPPED, '1, "STATUS after FLUSH");
+    open_write(0, "after FLUSH");
+    open_write(1, "after FLUSH");
+
+    // While a job runs on context c, c + 2 stays unmapped and c keeps its value
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    for (int k = 2; k < jobs.size(); k++) begin
+      int unsigned c = jobs[k].context_idx;
+      string       what = $sformatf("job %0d on context %0d", jobs[k].job_id, c);
+      push_job(k);
+      wait_started(runs[$], k);
+      reg_write(ctx_offset(c) + 12'h20, 32'h0, 1'b1);
+      host.write(ctx_offset(c + 2) + 12'h20, 32'h5A5A_0000 | 32'(k), 4'hF, err);
+      if (err !== 1'b1) tb_error({what, ": a write to absent context ", $sformatf("%0d", c + 2), " gave no PSLVERR"});
+      reg_expect(ctx_offset(c) + 12'h20, contexts[c].ninv[31:0], '1, {what, ": its context after the refused writes"});
+      open_write(1 - c, {"beside ", what});
+      wait_records(1, what);
+      check_next(1'b1);
+    end
+    reg_read(CMP_INFO_OFFSET, data);
+    if (data[CMP_INFO_VALID_LSB]) tb_error("CMP_INFO.VALID high with an empty completion queue");
+  endtask
+
   // MAIN
   bit loaded;
 
@@ -832,8 +1468,8 @@ module ksv_ntt_tb_top;
     cross_check_model();
     repeat (5) @(posedge clk);
     reset_dut(4);
-    $display("test %s: %s build (TileLog %0d, ElemWidth %0d), flow %s, %0d jobs", name, BuildName, Cfg.TileLog,
-             Cfg.ElemWidth, flow, jobs.size());
+    $display("test %s: %s build (TileLog %0d, ElemWidth %0d, NumContexts %0d), flow %s, %0d jobs", name, BuildName,
+             Cfg.TileLog, Cfg.ElemWidth, Cfg.NumContexts, flow, jobs.size());
 `ifdef KSV_NTT_SELFTEST
     if (flow != "model") tb_error({"the self-test build runs only the model flow, not ", flow});
 `else
@@ -844,11 +1480,15 @@ module ksv_ntt_tb_top;
       "regs": flow_regs();
       "abort_aw": flow_abort_sweep(1'b0);
       "abort_b": flow_abort_sweep(1'b1);
+      "abort_start": flow_abort_start();
+      "irq_timing": flow_irq_timing();
       "same_cycle": flow_same_cycle();
       "abort_barrier": flow_abort_barrier();
       "reset_traffic": flow_reset_traffic();
       "enable_flush": flow_enable_flush();
       "abort_random": flow_abort_random();
+      "contexts": flow_contexts();
+      "context_regs": flow_context_regs();
       default: tb_error({"unknown flow ", flow});
     endcase
 `endif
