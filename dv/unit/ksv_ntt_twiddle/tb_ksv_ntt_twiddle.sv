@@ -590,10 +590,124 @@ module tb_ksv_ntt_twiddle;
     issuers_active--;
   endtask
 
+  // CONSUMER STALLS
+  // Ready is held low for 2 to 3 multiplier latencies when the count of factors taken on a side
+  // reaches a planned point, when the command of a tile that advances S_t is taken, and at
+  // random points.
+  bit     stall_mode;
+  longint stall_until   [2];
+  longint stall_points  [2] [$];
+  bit     stall_request [2];
+  int     stalls        [2];
+  int     planned_stalls[2];
+  int     stall_sweep   [2];
+  int     job_points    [2];
+  int     points_met    [2];
+
+  function automatic bit advances_scale(ksv_ntt_factor_cmd_t c);
+    return num_passes > 1 && c.kind != FactorInter && !c.restart;
+  endfunction
+
+  // Factor queue of a side, D + L_m + 8 entries. The ring D is the power of two at or above
+  // both L_m + 4 and the widest column block of any multi-pass split.
+  function automatic longint queue_entries();
+    longint ring;
+    longint widest;
+    widest = 1;
+    for (int k = int'(TileLog) + 1; k <= int'(Cfg.MaxLog); k++) begin
+      ksv_ntt_split_t split;
+      split = ntt_split(k, TileLog);
+      for (int p = 0; p < int'(split.num_passes); p++) begin
+        if ((longint'(1) << (TileLog - split.pass_log[p])) > widest) begin
+          widest = longint'(1) << (TileLog - split.pass_log[p]);
+        end
+      end
+    end
+    ring = 1;
+    while (ring < longint'(Latency) + 4 || ring < widest) begin
+      ring <<= 1;
+    end
+    return ring + longint'(Latency) + 8;
+  endfunction
+
+  // A stream starts a tile that advances S_t with no room in its factor queue when the
+  // consumer stops with exactly a queue of factors owed before the tile, so every such tile
+  // gets a stall at that point. A second point sweeps the 17 owed counts around it, in case
+  // the queue's depth moves, a third falls at random up to 3 latencies before the tile, and a
+  // fourth is at its first factor.
+  task automatic plan_stalls();
+    for (int side = 0; side < 2; side++) begin
+      longint first;
+      longint ordinal;
+      first   = longint'(factors_checked[side]);
+      ordinal = first;
+      stall_points[side].delete();
+      stall_request[side] = 1'b0;
+      foreach (side_tiles[side][i]) begin
+        factor_tile_t t;
+        t = side_tiles[side][i];
+        if (advances_scale(t.cmd)) begin
+          longint owed[4];
+          owed[0] = queue_entries();
+          owed[1] = queue_entries() - 8 + longint'(stall_sweep[side] % 17);
+          owed[2] = longint'($urandom_range(1, 3 * Latency + 16));
+          owed[3] = 0;
+          stall_sweep[side]++;
+          foreach (owed[j]) begin
+            stall_points[side].push_back((ordinal - owed[j] < first) ? first : ordinal - owed[j]);
+          end
+        end
+        ordinal += longint'(t.cmd.num_rows) << t.cmd.col_log;
+      end
+      stall_points[side].sort();
+      job_points[side] = 0;
+      points_met[side] = 0;
+      foreach (stall_points[side][i]) begin
+        if (i == 0 || stall_points[side][i] != stall_points[side][i-1]) begin
+          job_points[side]++;
+        end
+      end
+    end
+  endtask
+
+  // A planned stall runs its full length from its own cycle, even inside another stall
+  task automatic start_stall(int side, bit planned);
+    longint stall_end;
+    if (cycle < stall_until[side] && !planned) begin
+      return;
+    end
+    stall_end = cycle + longint'($urandom_range(2 * Latency, 3 * Latency));
+    if (stall_end > stall_until[side]) begin
+      stall_until[side] = stall_end;
+    end
+    stalls[side]++;
+    if (planned) begin
+      planned_stalls[side]++;
+    end
+  endtask
+
   task automatic drive_ready(int side);
     forever begin
       @(negedge clk);
-      factor_ready[side] = chance(ready_pct[side]);
+      if (stall_mode && job_active) begin
+        if (stall_points[side].size() != 0
+            && stall_points[side][0] == longint'(factors_checked[side])) begin
+          start_stall(side, 1'b1);
+          points_met[side]++;
+        end
+        while (stall_points[side].size() != 0
+               && stall_points[side][0] <= longint'(factors_checked[side])) begin
+          void'(stall_points[side].pop_front());
+        end
+        if (stall_request[side]) begin
+          start_stall(side, 1'b1);
+          stall_request[side] = 1'b0;
+        end
+        if ($urandom_range(0, 8 * Latency - 1) == 0) begin
+          start_stall(side, 1'b0);
+        end
+      end
+      factor_ready[side] = (cycle < stall_until[side]) ? 1'b0 : chance(ready_pct[side]);
     end
   endtask
 
@@ -717,6 +831,9 @@ module tb_ksv_ntt_twiddle;
             expected[side].push_back(offered_factors[side].pop_front());
           end
           cmd_taken[side] = 1'b1;
+          if (stall_mode && advances_scale(cmd[side]) && chance(50)) begin
+            stall_request[side] = 1'b1;
+          end
         end
       end
 
@@ -754,6 +871,9 @@ module tb_ksv_ntt_twiddle;
       end
     end
     expect_table();
+    if (stall_mode) begin
+      plan_stalls();
+    end
     stop_cycle = longint'(64'h7fff_ffff_ffff_ffff);
     tiles_issued[Load] = 0;
     tiles_issued[Store] = 0;
@@ -789,6 +909,15 @@ module tb_ksv_ntt_twiddle;
     end
     repeat (Latency + 10) @(negedge clk);
     void'(check(idle, "not idle after the last factor"));
+    if (stall_mode) begin
+      for (int side = 0; side < 2; side++) begin
+        void'(check(
+            stall_points[side].size() == 0 && points_met[side] == job_points[side],
+            $sformatf(
+                "side %0d met %0d of %0d stall points", side, points_met[side], job_points[side])
+        ));
+      end
+    end
     void'(check(
         tiles_issued[Load] == side_tiles[Load].size()
                 && tiles_issued[Store] == side_tiles[Store].size(),
@@ -944,6 +1073,53 @@ module tb_ksv_ntt_twiddle;
              worst_rate[Load], rate_tiles[Load], worst_rate[Store], rate_tiles[Store]);
   endtask
 
+  // Stalls on every multi-pass job, with the Pre stream alone, the Post stream alone, the Pre
+  // stream beside the inter-pass stream (only with beside_inter), and both scale streams. Single
+  // passes get random stalls.
+  task automatic scenario_stall(longint tiles_per_vector, int max_vectors, bit beside_inter);
+    int pre_tiles;
+    int post_tiles;
+    stall_mode = 1'b1;
+    pre_tiles  = 0;
+    post_tiles = 0;
+    foreach (log_list[i]) begin
+      int     k;
+      longint limit;
+      k = log_list[i];
+      limit = (TileLog < 12 && k > 12 && tiles_per_vector > 40) ? 40 : tiles_per_vector;
+      for (int run = (k <= int'(TileLog)) ? 3 : 0; run < 4; run++) begin
+        bit         prescale;
+        bit         postscale;
+        logic [1:0] sides;
+        if (run == 2 && !beside_inter) begin
+          continue;
+        end
+        case (run)
+          0: {prescale, postscale, sides} = {1'b1, 1'b0, 2'b01};
+          1: {prescale, postscale, sides} = {1'b0, 1'b1, 2'b10};
+          2: {prescale, postscale, sides} = {1'b1, 1'b0, 2'b11};
+          default: {prescale, postscale, sides} = {1'b1, 1'b1, 2'b11};
+        endcase
+        ready_pct[Load] = chance(75) ? 100 : 90;
+        ready_pct[Store] = chance(75) ? 100 : 90;
+        cmd_gap_pct = chance(50) ? 0 : 20;
+        run_job(random_modulus(), k, batch_size(k), prescale, postscale, limit, max_vectors, 1'b0,
+                1'b0, sides);
+        foreach (side_tiles[Load][t]) begin
+          pre_tiles += int'(advances_scale(side_tiles[Load][t].cmd));
+        end
+        foreach (side_tiles[Store][t]) begin
+          post_tiles += int'(advances_scale(side_tiles[Store][t].cmd));
+        end
+      end
+    end
+    $display("stalls: load %0d (%0d planned), store %0d (%0d planned), %0d Pre and %0d Post tiles",
+             stalls[Load], planned_stalls[Load], stalls[Store], planned_stalls[Store], pre_tiles,
+             post_tiles);
+    void'(check(pre_tiles > 0 && post_tiles > 0, "no tile that advances S_t"));
+    void'(check(planned_stalls[Load] > 0 && planned_stalls[Store] > 0, "no planned stall"));
+  endtask
+
   task automatic scenario_abandon(int rounds);
     for (int r = 0; r < rounds; r++) begin
       int modulus_index;
@@ -976,6 +1152,7 @@ module tb_ksv_ntt_twiddle;
     stop_cycle = 0;
     issuers_active = 0;
     measure_rate = 1'b0;
+    stall_mode = 1'b0;
     table_entries = 0;
     job_start_cycle = 0;
     table_ready_cycle = -1;
@@ -990,6 +1167,13 @@ module tb_ksv_ntt_twiddle;
       rate_tiles[side] = 0;
       factors_checked[side] = 0;
       ready_pct[side] = 70;
+      stall_until[side] = 0;
+      stall_request[side] = 1'b0;
+      stalls[side] = 0;
+      planned_stalls[side] = 0;
+      stall_sweep[side] = 0;
+      job_points[side] = 0;
+      points_met[side] = 0;
     end
     for (int s = 0; s < TwiddleReadLatency; s++) begin
       for (int l = 0; l < int'(Lanes); l++) begin
@@ -1058,6 +1242,16 @@ module tb_ksv_ntt_twiddle;
       end
       "rate": scenario_rate(TileLog >= 12 ? 3 : 8);
       "abandon": scenario_abandon(TileLog >= 12 ? 3 : 10);
+      // Multi-pass jobs only at the shipped size, where the Pre stream meets the inter-pass
+      // stream in the runs with both scale streams
+      "stall": begin
+        if (TileLog >= 12) begin
+          log_list = '{13, 16, 23};
+          scenario_stall(3, 1, 1'b0);
+        end else begin
+          scenario_stall(Width > 64 ? 12 : 1 << 20, 2, 1'b1);
+        end
+      end
       default: $fatal(1, "unknown mode %s", mode);
     endcase
 
