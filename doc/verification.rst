@@ -1417,7 +1417,11 @@ Unit testbenches:
   place in the load or store order, for k from 1 to 16 at TileLog 6 and a
   sample at TileLog 12, with random backpressure, restarts, abandon and a
   following job on another modulus. One stream alone must give at least
-  0.95 factors per cycle over a tile.
+  0.95 factors per cycle over a tile. The stall tests hold the consumer's
+  ready low for two to three multiplier latencies, among other points
+  exactly where a tile that advances its seed starts with a full factor
+  queue. With the seed-step fix of the twiddle stream reverted on a copy,
+  all four stall tests fail on the first multi-pass job.
 - ``dv/unit/ksv_ntt_scale``, ``dv/unit/ksv_ntt_load``,
   ``dv/unit/ksv_ntt_store`` and ``dv/unit/ksv_ntt_seq`` were written by
   the units' designers, with stand-ins for the units around them, so they
