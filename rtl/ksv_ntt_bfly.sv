@@ -392,10 +392,24 @@ module ksv_ntt_bfly
   endproperty
   assert property (p_cmd_shape);
 
-  property p_no_issue_on_abandon;
-    @(posedge clk_i) disable iff (!rst_ni) abandon_i |-> !issue && !start;
+  // Drain under abandon
+  logic [FlightBits-1:0] abandon_cycles_q;  // consecutive abandon cycles, saturating
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abandon_cycles_q <= '0;
+    end else if (!abandon_i) begin
+      abandon_cycles_q <= '0;
+    end else if (abandon_cycles_q != '1) begin
+      abandon_cycles_q <= abandon_cycles_q + 1'b1;
+    end
+  end
+
+  property p_abandon_drains;
+    @(posedge clk_i) disable iff (!rst_ni) 32'(abandon_cycles_q) > WriteStep |-> idle_o;
   endproperty
-  assert property (p_no_issue_on_abandon);
+  assert property (p_abandon_drains)
+  else $error("ksv_ntt_bfly: not idle %0d cycles into abandon", abandon_cycles_q);
 
   property p_in_flight_bound;
     @(posedge clk_i) disable iff (!rst_ni) 32'(in_flight_q) <= LaneLatency + 1;
