@@ -16,7 +16,7 @@ rtl/ksv_ntt_tile.sv
 rtl/ksv_ntt_bfly.sv
 rtl/ksv_ntt_twiddle_roots.sv
 rtl/ksv_ntt_twiddle_stream.sv
-rtl/ksv_ntt_twiddle_queue.sv
+rtl/ksv_ntt_queue.sv
 rtl/ksv_ntt_twiddle.sv
 rtl/ksv_ntt_scale.sv
 rtl/ksv_ntt_load_bursts.sv

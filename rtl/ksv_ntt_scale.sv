@@ -149,7 +149,7 @@ module ksv_ntt_scale
   assign ld_pop        = ld_head_valid && (ld_result_ready_i || abandon_i);
   assign st_pop        = st_head_valid && (st_result_ready_i || abandon_i);
 
-  ksv_ntt_twiddle_queue #(
+  ksv_ntt_queue #(
       .Width(LdOutBits),
       .Depth(OutDepth)
   ) u_ld_out (
@@ -169,7 +169,7 @@ module ksv_ntt_scale
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  ksv_ntt_twiddle_queue #(
+  ksv_ntt_queue #(
       .Width(StOutBits),
       .Depth(OutDepth)
   ) u_st_out (

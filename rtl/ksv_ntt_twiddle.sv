@@ -524,7 +524,7 @@ module ksv_ntt_twiddle
                                           : QueueCountBits'(1);
   end
 
-  ksv_ntt_twiddle_queue #(
+  ksv_ntt_queue #(
       .Width(W),
       .Depth(OutDepth)
   ) u_ld_out (
@@ -541,7 +541,7 @@ module ksv_ntt_twiddle
       .empty_o        (ld_out_empty)
   );
 
-  ksv_ntt_twiddle_queue #(
+  ksv_ntt_queue #(
       .Width(W),
       .Depth(OutDepth)
   ) u_st_out (

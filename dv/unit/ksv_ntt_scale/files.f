@@ -4,7 +4,7 @@ rtl/ksv_ntt_pkg.sv
 rtl/ksv_fifo.sv
 rtl/ksv_credit.sv
 rtl/ksv_ram_1r1w.sv
-rtl/ksv_ntt_twiddle_queue.sv
+rtl/ksv_ntt_queue.sv
 rtl/ksv_mont_iter.sv
 rtl/ksv_mont.sv
 rtl/ksv_ntt_mul.sv

@@ -1,5 +1,5 @@
 // Factor queue on a RAM with a flop skid, handing out only the entries released so far.
-module ksv_ntt_twiddle_queue #(
+module ksv_ntt_queue #(
     parameter  int unsigned Width     = 256,
     parameter  int unsigned Depth     = 104,
     localparam int unsigned CountBits = $clog2(Depth + 1),
