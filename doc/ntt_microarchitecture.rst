@@ -199,7 +199,7 @@ row * B + col.
    * - store reads (``st_rd_*``), 2 elements
      - from the buffer in ``BufStore``. Data follows ``TileReadLatency``
        cycles after the address, on the same port index
-   * - lane reads (``ln_rd_*``) and writes (``ln_wr_*``), 2 * NumLanes each
+   * - lane reads (``lane_rd_*``) and writes (``lane_wr_*``), 2 * NumLanes each
      - to and from the buffer in ``BufCompute``. Port 2l is the upper input
        (u) of lane l and port 2l + 1 the lower input (v)
 

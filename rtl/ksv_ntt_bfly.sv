@@ -22,15 +22,15 @@ module ksv_ntt_bfly
     input  logic              abandon_i,
     output logic              idle_o,
 
-    output buf_idx_t                       ln_rd_buffer_o,
-    output logic     [NumPorts-1:0]        ln_rd_en_o,
-    output logic     [NumPorts-1:0][T-1:0] ln_rd_addr_o,
-    input  logic     [NumPorts-1:0][W-1:0] ln_rd_data_i,
+    output buf_idx_t                       lane_rd_buffer_o,
+    output logic     [NumPorts-1:0]        lane_rd_en_o,
+    output logic     [NumPorts-1:0][T-1:0] lane_rd_addr_o,
+    input  logic     [NumPorts-1:0][W-1:0] lane_rd_data_i,
 
-    output buf_idx_t                       ln_wr_buffer_o,
-    output logic     [NumPorts-1:0]        ln_wr_en_o,
-    output logic     [NumPorts-1:0][T-1:0] ln_wr_addr_o,
-    output logic     [NumPorts-1:0][W-1:0] ln_wr_data_o,
+    output buf_idx_t                       lane_wr_buffer_o,
+    output logic     [NumPorts-1:0]        lane_wr_en_o,
+    output logic     [NumPorts-1:0][T-1:0] lane_wr_addr_o,
+    output logic     [NumPorts-1:0][W-1:0] lane_wr_data_o,
 
     output logic [NumLanes-1:0]        tw_rd_en_o,
     output logic [NumLanes-1:0][T-2:0] tw_rd_addr_o,
@@ -248,14 +248,14 @@ module ksv_ntt_bfly
 
   // LANE READS AND TWIDDLE READS
   always_comb begin
-    ln_rd_buffer_o = ctrl_q[0].buffer;
+    lane_rd_buffer_o = ctrl_q[0].buffer;
     for (int l = 0; l < NumLanes; l++) begin
-      ln_rd_en_o[2*l]     = ctrl_q[0].lanes[l];
-      ln_rd_en_o[2*l+1]   = ctrl_q[0].lanes[l];
-      ln_rd_addr_o[2*l]   = step_addr_q[0][l][0];
-      ln_rd_addr_o[2*l+1] = step_addr_q[0][l][1];
-      tw_rd_en_o[l]       = ctrl_q[TwiddleStep].lanes[l];
-      tw_rd_addr_o[l]     = tw_index_q[TwiddleStep][l];
+      lane_rd_en_o[2*l]     = ctrl_q[0].lanes[l];
+      lane_rd_en_o[2*l+1]   = ctrl_q[0].lanes[l];
+      lane_rd_addr_o[2*l]   = step_addr_q[0][l][0];
+      lane_rd_addr_o[2*l+1] = step_addr_q[0][l][1];
+      tw_rd_en_o[l]         = ctrl_q[TwiddleStep].lanes[l];
+      tw_rd_addr_o[l]       = tw_index_q[TwiddleStep][l];
     end
   end
 
@@ -285,8 +285,8 @@ module ksv_ntt_bfly
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (ctrl_q[TileReadLatency].lanes[l]),
-        .a_i        (ln_rd_data_i[2*l]),
-        .b_i        (ln_rd_data_i[2*l+1]),
+        .a_i        (lane_rd_data_i[2*l]),
+        .b_i        (lane_rd_data_i[2*l+1]),
         .modulus_i  (modulus_i),
         .meta_i     (1'b0),
         .out_valid_o(sum_valid[l]),
@@ -301,8 +301,8 @@ module ksv_ntt_bfly
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (ctrl_q[TileReadLatency].lanes[l]),
-        .a_i        (ln_rd_data_i[2*l]),
-        .b_i        (ln_rd_data_i[2*l+1]),
+        .a_i        (lane_rd_data_i[2*l]),
+        .b_i        (lane_rd_data_i[2*l+1]),
         .modulus_i  (modulus_i),
         .meta_i     (1'b0),
         .out_valid_o(diff_valid[l]),
@@ -340,14 +340,14 @@ module ksv_ntt_bfly
 
   // WRITE-BACK
   always_comb begin
-    ln_wr_buffer_o = ctrl_q[WriteStep].buffer;
+    lane_wr_buffer_o = ctrl_q[WriteStep].buffer;
     for (int l = 0; l < NumLanes; l++) begin
-      ln_wr_en_o[2*l]     = ctrl_q[WriteStep].lanes[l];
-      ln_wr_en_o[2*l+1]   = ctrl_q[WriteStep].lanes[l];
-      ln_wr_addr_o[2*l]   = step_addr_q[WriteStep][l][0];
-      ln_wr_addr_o[2*l+1] = step_addr_q[WriteStep][l][1];
-      ln_wr_data_o[2*l]   = sum_delayed[l];
-      ln_wr_data_o[2*l+1] = product[l];
+      lane_wr_en_o[2*l]     = ctrl_q[WriteStep].lanes[l];
+      lane_wr_en_o[2*l+1]   = ctrl_q[WriteStep].lanes[l];
+      lane_wr_addr_o[2*l]   = step_addr_q[WriteStep][l][0];
+      lane_wr_addr_o[2*l+1] = step_addr_q[WriteStep][l][1];
+      lane_wr_data_o[2*l]   = sum_delayed[l];
+      lane_wr_data_o[2*l+1] = product[l];
     end
   end
 
@@ -492,23 +492,23 @@ module ksv_ntt_bfly
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (ln_rd_en_o[p]) begin
-          assert (written_stage[ln_rd_buffer_o][ln_rd_addr_o[p]] == stage_at_step[0])
+        if (lane_rd_en_o[p]) begin
+          assert (written_stage[lane_rd_buffer_o][lane_rd_addr_o[p]] == stage_at_step[0])
           else
             $error(
                 "ksv_ntt_bfly: stage %0d reads buffer %0d address %0d, last written by stage %0d",
                 stage_at_step[0],
-                ln_rd_buffer_o,
-                ln_rd_addr_o[p],
-                int'(written_stage[ln_rd_buffer_o][ln_rd_addr_o[p]]) - 1
+                lane_rd_buffer_o,
+                lane_rd_addr_o[p],
+                int'(written_stage[lane_rd_buffer_o][lane_rd_addr_o[p]]) - 1
             );
-          assert (32'(ln_rd_addr_o[p]) < (1 << tile_bits_at_read))
-          else $error("ksv_ntt_bfly: read address %0d outside the tile", ln_rd_addr_o[p]);
+          assert (32'(lane_rd_addr_o[p]) < (1 << tile_bits_at_read))
+          else $error("ksv_ntt_bfly: read address %0d outside the tile", lane_rd_addr_o[p]);
         end
       end
       for (int p = 0; p < NumPorts; p++) begin
-        if (ln_wr_en_o[p]) begin
-          written_stage[ln_wr_buffer_o][ln_wr_addr_o[p]] <= stage_at_step[WriteStep] + 1;
+        if (lane_wr_en_o[p]) begin
+          written_stage[lane_wr_buffer_o][lane_wr_addr_o[p]] <= stage_at_step[WriteStep] + 1;
         end
       end
       if (start) begin

@@ -23,15 +23,15 @@ module ksv_ntt_tile
     input  logic     [1:0][T-1:0] st_rd_addr_i,
     output logic     [1:0][W-1:0] st_rd_data_o,
 
-    input  buf_idx_t                       ln_rd_buffer_i,
-    input  logic     [NumPorts-1:0]        ln_rd_en_i,
-    input  logic     [NumPorts-1:0][T-1:0] ln_rd_addr_i,
-    output logic     [NumPorts-1:0][W-1:0] ln_rd_data_o,
+    input  buf_idx_t                       lane_rd_buffer_i,
+    input  logic     [NumPorts-1:0]        lane_rd_en_i,
+    input  logic     [NumPorts-1:0][T-1:0] lane_rd_addr_i,
+    output logic     [NumPorts-1:0][W-1:0] lane_rd_data_o,
 
-    input buf_idx_t                       ln_wr_buffer_i,
-    input logic     [NumPorts-1:0]        ln_wr_en_i,
-    input logic     [NumPorts-1:0][T-1:0] ln_wr_addr_i,
-    input logic     [NumPorts-1:0][W-1:0] ln_wr_data_i
+    input buf_idx_t                       lane_wr_buffer_i,
+    input logic     [NumPorts-1:0]        lane_wr_en_i,
+    input logic     [NumPorts-1:0][T-1:0] lane_wr_addr_i,
+    input logic     [NumPorts-1:0][W-1:0] lane_wr_data_i
 );
 
   localparam int unsigned BankAddrBits = T - 2;
@@ -71,14 +71,14 @@ module ksv_ntt_tile
       wr_phase[i]  = BufLoad;
     end
     for (int i = 0; i < NumPorts; i++) begin
-      rd_en[2+i]     = ln_rd_en_i[i];
-      rd_buffer[2+i] = ln_rd_buffer_i;
-      rd_addr[2+i]   = ln_rd_addr_i[i];
+      rd_en[2+i]     = lane_rd_en_i[i];
+      rd_buffer[2+i] = lane_rd_buffer_i;
+      rd_addr[2+i]   = lane_rd_addr_i[i];
       rd_phase[2+i]  = BufCompute;
-      wr_en[2+i]     = ln_wr_en_i[i];
-      wr_buffer[2+i] = ln_wr_buffer_i;
-      wr_addr[2+i]   = ln_wr_addr_i[i];
-      wr_data[2+i]   = ln_wr_data_i[i];
+      wr_en[2+i]     = lane_wr_en_i[i];
+      wr_buffer[2+i] = lane_wr_buffer_i;
+      wr_addr[2+i]   = lane_wr_addr_i[i];
+      wr_data[2+i]   = lane_wr_data_i[i];
       wr_phase[2+i]  = BufCompute;
     end
   end
@@ -165,37 +165,37 @@ module ksv_ntt_tile
   // The bank and buffer of each read are kept for the cycle in which the bank gives its data,
   // and the selected word is registered, so data leaves exactly TileReadLatency cycles after
   // its address.
-  logic     [NumAccess-1:0]        ret_valid_q;
-  buf_idx_t [NumAccess-1:0]        ret_buffer_q;
-  bank_t    [NumAccess-1:0]        ret_bank_q;
-  logic     [NumAccess-1:0][W-1:0] ret_data_q;
+  logic     [NumAccess-1:0]        return_valid_q;
+  buf_idx_t [NumAccess-1:0]        return_buffer_q;
+  bank_t    [NumAccess-1:0]        return_bank_q;
+  logic     [NumAccess-1:0][W-1:0] return_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ret_valid_q <= '0;
+      return_valid_q <= '0;
     end else begin
-      ret_valid_q <= rd_live;
+      return_valid_q <= rd_live;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NumAccess; i++) begin
       if (rd_live[i]) begin
-        ret_buffer_q[i] <= rd_buffer[i];
-        ret_bank_q[i]   <= rd_bank[i];
+        return_buffer_q[i] <= rd_buffer[i];
+        return_bank_q[i]   <= rd_bank[i];
       end
-      if (ret_valid_q[i]) begin
-        ret_data_q[i] <= bank_rd_data[ret_buffer_q[i]][ret_bank_q[i]];
+      if (return_valid_q[i]) begin
+        return_data_q[i] <= bank_rd_data[return_buffer_q[i]][return_bank_q[i]];
       end
     end
   end
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      st_rd_data_o[i] = ret_data_q[i];
+      st_rd_data_o[i] = return_data_q[i];
     end
     for (int i = 0; i < NumPorts; i++) begin
-      ln_rd_data_o[i] = ret_data_q[2+i];
+      lane_rd_data_o[i] = return_data_q[2+i];
     end
   end
 

@@ -46,14 +46,14 @@ module ksv_ntt_tile_syn
       .st_rd_en_i(st_rd_en_i),
       .st_rd_addr_i(st_rd_addr_i),
       .st_rd_data_o(st_rd_data_o),
-      .ln_rd_buffer_i(ln_rd_buffer_i),
-      .ln_rd_en_i(ln_rd_en_i),
-      .ln_rd_addr_i(ln_rd_addr_i),
-      .ln_rd_data_o(ln_rd_data_o),
-      .ln_wr_buffer_i(ln_wr_buffer_i),
-      .ln_wr_en_i(ln_wr_en_i),
-      .ln_wr_addr_i(ln_wr_addr_i),
-      .ln_wr_data_i(ln_wr_data_i)
+      .lane_rd_buffer_i(ln_rd_buffer_i),
+      .lane_rd_en_i(ln_rd_en_i),
+      .lane_rd_addr_i(ln_rd_addr_i),
+      .lane_rd_data_o(ln_rd_data_o),
+      .lane_wr_buffer_i(ln_wr_buffer_i),
+      .lane_wr_en_i(ln_wr_en_i),
+      .lane_wr_addr_i(ln_wr_addr_i),
+      .lane_wr_data_i(ln_wr_data_i)
   );
 
 endmodule

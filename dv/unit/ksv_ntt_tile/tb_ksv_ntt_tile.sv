@@ -58,26 +58,26 @@ module tb_ksv_ntt_tile;
   ksv_ntt_tile #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .buf_phase_i   (phase),
-      .buf_log_cols_i(log_cols),
-      .ld_wr_buffer_i(ld_buffer),
-      .ld_wr_en_i    (ld_en),
-      .ld_wr_addr_i  (ld_addr),
-      .ld_wr_data_i  (ld_data),
-      .st_rd_buffer_i(st_buffer),
-      .st_rd_en_i    (st_en),
-      .st_rd_addr_i  (st_addr),
-      .st_rd_data_o  (st_data),
-      .ln_rd_buffer_i(ln_rd_buffer),
-      .ln_rd_en_i    (ln_rd_en),
-      .ln_rd_addr_i  (ln_rd_addr),
-      .ln_rd_data_o  (ln_rd_data),
-      .ln_wr_buffer_i(ln_wr_buffer),
-      .ln_wr_en_i    (ln_wr_en),
-      .ln_wr_addr_i  (ln_wr_addr),
-      .ln_wr_data_i  (ln_wr_data)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .buf_phase_i     (phase),
+      .buf_log_cols_i  (log_cols),
+      .ld_wr_buffer_i  (ld_buffer),
+      .ld_wr_en_i      (ld_en),
+      .ld_wr_addr_i    (ld_addr),
+      .ld_wr_data_i    (ld_data),
+      .st_rd_buffer_i  (st_buffer),
+      .st_rd_en_i      (st_en),
+      .st_rd_addr_i    (st_addr),
+      .st_rd_data_o    (st_data),
+      .lane_rd_buffer_i(ln_rd_buffer),
+      .lane_rd_en_i    (ln_rd_en),
+      .lane_rd_addr_i  (ln_rd_addr),
+      .lane_rd_data_o  (ln_rd_data),
+      .lane_wr_buffer_i(ln_wr_buffer),
+      .lane_wr_en_i    (ln_wr_en),
+      .lane_wr_addr_i  (ln_wr_addr),
+      .lane_wr_data_i  (ln_wr_data)
   );
 
   // CLOCK AND WATCHDOG
