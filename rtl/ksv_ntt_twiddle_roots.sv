@@ -19,7 +19,7 @@ module ksv_ntt_twiddle_roots
     input logic [ElemWidth-1:0] post_ratio_i,
     input logic [ElemWidth-1:0] one_i,
 
-    output logic prop_valid_o,
+    output logic req_o,
     input  logic grant_i,
 
     output logic     [ElemWidth-1:0] op_a_o,
@@ -71,8 +71,8 @@ module ksv_ntt_twiddle_roots
     end
   end
 
-  assign prop_valid_o = (ready_chain != '0) && !abandon_i;
-  assign grant        = grant_i && prop_valid_o;
+  assign req_o        = (ready_chain != '0) && !abandon_i;
+  assign grant        = grant_i && req_o;
   assign result_chain = chain_t'(result_payload_i.index >> SlotBits);
   assign result_slot  = slot_t'(result_payload_i.index);
 
@@ -160,10 +160,10 @@ module ksv_ntt_twiddle_roots
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  property p_grant_proposed;
-    @(posedge clk_i) disable iff (!rst_ni) grant_i |-> prop_valid_o;
+  property p_grant_requested;
+    @(posedge clk_i) disable iff (!rst_ni) grant_i |-> req_o;
   endproperty
-  assert property (p_grant_proposed);
+  assert property (p_grant_requested);
 
   property p_result_expected;
     @(posedge clk_i) disable iff (!rst_ni) result_valid_i |-> busy_q[result_chain];

@@ -27,8 +27,8 @@ module ksv_ntt_twiddle_stream
     input logic [ElemWidth-1:0] one_i,
     input logic [ChainBits-1:0] one_addr_i,
 
-    output logic                 prop_valid_o,
-    output logic [ChainBits-1:0] prop_chain_addr_o,
+    output logic                 req_o,
+    output logic [ChainBits-1:0] req_chain_addr_o,
     input  logic                 grant_i,
 
     output logic     [ElemWidth-1:0] op_a_o,
@@ -95,8 +95,8 @@ module ksv_ntt_twiddle_stream
   count_t                      index_q;
   level_t                      level_q;
   logic                        first_q;
-  logic                        at_pow_q;
-  count_t                      next_pow_q;
+  logic                        at_power_q;
+  count_t                      next_power_q;
 
   // Grid seeding position
   level_t                      slot_q;
@@ -126,20 +126,20 @@ module ksv_ntt_twiddle_stream
 
   assign run_ready_o = (state_q == StIdle) && (in_flight_q == '0) && !abandon_i && !clear_i;
   assign accept      = run_valid_i && run_ready_o;
-  assign grant       = grant_i && prop_valid_o;
+  assign grant       = grant_i && req_o;
 
-  // PROPOSAL
-  logic                       prop_ready;
-  logic                       prop_barrier;
-  logic                       prop_value;
-  src_e                       prop_src;
-  ring_addr_t                 prop_src_addr;
-  logic                       prop_b_grid;
+  // REQUEST
+  logic                       req_wanted;
+  logic                       req_barrier;
+  logic                       req_value;
+  src_e                       req_src;
+  ring_addr_t                 req_src_addr;
+  logic                       req_b_grid;
   // verilator lint_off UNUSEDSIGNAL
-  ring_addr_t                 prop_b_addr;  // grid RAM only
+  ring_addr_t                 req_b_addr;  // grid RAM only
   // verilator lint_on UNUSEDSIGNAL
-  logic       [ChainBits-1:0] prop_chain;
-  payload_t                   prop_payload;
+  logic       [ChainBits-1:0] req_chain;
+  payload_t                   req_payload;
   ring_addr_t                 grid_addr;
   ring_addr_t                 ring_back;
 
@@ -147,82 +147,82 @@ module ksv_ntt_twiddle_stream
   assign ring_back = ring_addr_t'(index_q) - ring_addr_t'(count_t'(1) << level_q);
 
   always_comb begin
-    prop_ready    = 1'b0;
-    prop_barrier  = 1'b0;
-    prop_value    = 1'b0;
-    prop_src      = SrcOne;
-    prop_src_addr = '0;
-    prop_b_grid   = 1'b0;
-    prop_b_addr   = '0;
-    prop_chain    = one_addr_i;
-    prop_payload  = '0;
+    req_wanted   = 1'b0;
+    req_barrier  = 1'b0;
+    req_value    = 1'b0;
+    req_src      = SrcOne;
+    req_src_addr = '0;
+    req_b_grid   = 1'b0;
+    req_b_addr   = '0;
+    req_chain    = one_addr_i;
+    req_payload  = '0;
 
     unique case (state_q)
       StStep: begin
         // S_(t+1) = S_t * Q^(2^c)
-        prop_ready      = 1'b1;
-        prop_src        = SrcSeed;
-        prop_chain      = q_base_q + ChainBits'(col_log_q);
-        prop_payload.op = OpSeed;
+        req_wanted     = 1'b1;
+        req_src        = SrcSeed;
+        req_chain      = q_base_q + ChainBits'(col_log_q);
+        req_payload.op = OpSeed;
       end
 
       StSeedGrid: begin
         // G_j(0) = X^(2^j), then X^(2^j) of the next tile
-        prop_ready    = 1'b1;
-        prop_src      = restart_q ? SrcOne : SrcHead;
-        prop_src_addr = ring_addr_t'(slot_q);
+        req_wanted   = 1'b1;
+        req_src      = restart_q ? SrcOne : SrcHead;
+        req_src_addr = ring_addr_t'(slot_q);
         if (power_half_q) begin
-          prop_chain       = q_base_q + ChainBits'(col_log_q) + ChainBits'(slot_q);
-          prop_payload.op  = OpPower;
-          prop_payload.aux = ring_addr_t'(slot_q);
+          req_chain       = q_base_q + ChainBits'(col_log_q) + ChainBits'(slot_q);
+          req_payload.op  = OpPower;
+          req_payload.aux = ring_addr_t'(slot_q);
         end else begin
-          prop_payload.op  = OpGrid;
-          prop_payload.aux = ring_addr_t'(slot_q) << col_log_q;
+          req_payload.op  = OpGrid;
+          req_payload.aux = ring_addr_t'(slot_q) << col_log_q;
         end
       end
 
       StGrow: begin
         // G_j(b) = G_j(b - 2^l) * w^(2^(j + l)), one round per l
-        prop_ready       = 1'b1;
-        prop_barrier     = (slot_q == '0) && (offset_q == '0);
-        prop_src         = SrcGrid;
-        prop_src_addr    = grid_addr;
-        prop_chain       = q_base_q + ChainBits'(slot_q) + ChainBits'(round_q);
-        prop_payload.op  = OpGrid;
-        prop_payload.aux = grid_addr | round_size;
+        req_wanted      = 1'b1;
+        req_barrier     = (slot_q == '0) && (offset_q == '0);
+        req_src         = SrcGrid;
+        req_src_addr    = grid_addr;
+        req_chain       = q_base_q + ChainBits'(slot_q) + ChainBits'(round_q);
+        req_payload.op  = OpGrid;
+        req_payload.aux = grid_addr | round_size;
       end
 
       StValue: begin
-        prop_ready = 1'b1;
-        prop_value = 1'b1;
-        prop_payload.op = OpValue;
-        prop_payload.index = index_q;
-        prop_payload.head_wr = head_on_q && (col >> RingLog) == '0;
-        prop_payload.seal     = (index_q >> RingLog) == '0
-                             && (index_q == count_t'(RingDepth - 1) || last_value);
+        req_wanted = 1'b1;
+        req_value = 1'b1;
+        req_payload.op = OpValue;
+        req_payload.index = index_q;
+        req_payload.head_wr = head_on_q && (col >> RingLog) == '0;
+        req_payload.seal     = (index_q >> RingLog) == '0
+                            && (index_q == count_t'(RingDepth - 1) || last_value);
         if (first_q) begin
-          prop_src = grid_q ? SrcOne : SrcSeed;
+          req_src = grid_q ? SrcOne : SrcSeed;
         end else if (grid_q && !row_nonzero) begin
-          prop_src = SrcOne;
+          req_src = SrcOne;
         end else if (head_on_q && row_nonzero && (col >> RingLog) == '0) begin
           // Row head from the same column of the row above, which left 2^c cycles ago
-          prop_src      = SrcHead;
-          prop_src_addr = ring_addr_t'(col);
-          prop_chain    = a_one_q ? one_addr_i : a_base_q;
+          req_src      = SrcHead;
+          req_src_addr = ring_addr_t'(col);
+          req_chain    = a_one_q ? one_addr_i : a_base_q;
         end else begin
-          prop_barrier  = at_pow_q && (level_q != level_t'(RingLog));
-          prop_src      = SrcRing;
-          prop_src_addr = ring_back;
+          req_barrier  = at_power_q && (level_q != level_t'(RingLog));
+          req_src      = SrcRing;
+          req_src_addr = ring_back;
           if (grid_q) begin
-            prop_b_grid = 1'b1;
-            prop_b_addr = ((ring_addr_t'(level_q) - ring_addr_t'(col_log_q)) << col_log_q)
+            req_b_grid = 1'b1;
+            req_b_addr = ((ring_addr_t'(level_q) - ring_addr_t'(col_log_q)) << col_log_q)
                         | ring_addr_t'(col);
           end else if (shape_t'(level_q) < col_log_q) begin
-            prop_chain = q_base_q + ChainBits'(level_q);
+            req_chain = q_base_q + ChainBits'(level_q);
           end else if (a_one_q) begin
-            prop_chain = one_addr_i;
+            req_chain = one_addr_i;
           end else begin
-            prop_chain = a_base_q + ChainBits'(level_q) - ChainBits'(col_log_q);
+            req_chain = a_base_q + ChainBits'(level_q) - ChainBits'(col_log_q);
           end
         end
       end
@@ -234,10 +234,10 @@ module ksv_ntt_twiddle_stream
   // The step waits for a credit too, so the first value follows it within the arbitration delay.
   // Otherwise a stalled consumer holds the first value until the step product has replaced the
   // seed it must read.
-  assign prop_valid_o = prop_ready && !abandon_i && !clear_i
-                     && (!prop_barrier || in_flight_q == '0)
-                     && (!(prop_value || state_q == StStep) || !UseCredit || credit_q != '0);
-  assign prop_chain_addr_o = prop_chain;
+  assign req_o = req_wanted && !abandon_i && !clear_i
+                     && (!req_barrier || in_flight_q == '0)
+                     && (!(req_value || state_q == StStep) || !UseCredit || credit_q != '0);
+  assign req_chain_addr_o = req_chain;
 
   // SEQUENCING
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,8 +246,8 @@ module ksv_ntt_twiddle_stream
       index_q      <= '0;
       level_q      <= '0;
       first_q      <= 1'b0;
-      at_pow_q     <= 1'b0;
-      next_pow_q   <= '0;
+      at_power_q   <= 1'b0;
+      next_power_q <= '0;
       slot_q       <= '0;
       round_q      <= '0;
       offset_q     <= '0;
@@ -259,8 +259,8 @@ module ksv_ntt_twiddle_stream
       index_q      <= '0;
       level_q      <= '0;
       first_q      <= 1'b1;
-      at_pow_q     <= 1'b0;
-      next_pow_q   <= count_t'(1);
+      at_power_q   <= 1'b0;
+      next_power_q <= count_t'(1);
       slot_q       <= '0;
       round_q      <= '0;
       offset_q     <= '0;
@@ -307,14 +307,14 @@ module ksv_ntt_twiddle_stream
           first_q <= 1'b0;
           if (first_q) begin
             level_q    <= '0;
-            at_pow_q   <= 1'b1;
-            next_pow_q <= count_t'(2);
-          end else if (index_q + 1'b1 == next_pow_q && level_q != level_t'(RingLog)) begin
+            at_power_q   <= 1'b1;
+            next_power_q <= count_t'(2);
+          end else if (index_q + 1'b1 == next_power_q && level_q != level_t'(RingLog)) begin
             level_q    <= level_q + 1'b1;
-            at_pow_q   <= 1'b1;
-            next_pow_q <= next_pow_q << 1;
+            at_power_q   <= 1'b1;
+            next_power_q <= next_power_q << 1;
           end else begin
-            at_pow_q <= 1'b0;
+            at_power_q <= 1'b0;
           end
         end
 
@@ -355,14 +355,14 @@ module ksv_ntt_twiddle_stream
       if (clear_i) begin
         credit_q <= CreditBits'(OutDepth);
       end else begin
-        credit_q <= credit_q - CreditBits'(UseCredit && grant && prop_value)
+        credit_q <= credit_q - CreditBits'(UseCredit && grant && req_value)
                   + CreditBits'(UseCredit && out_pop_i);
       end
     end
   end
 
   // OPERANDS
-  // The RAMs read the proposal's addresses in every cycle, so their data in the cycle after a
+  // The RAMs read the request's addresses in every cycle, so their data in the cycle after a
   // grant belongs to the granted product.
   logic                     issued_q;
   src_e                     issued_src_q;
@@ -382,9 +382,9 @@ module ksv_ntt_twiddle_stream
 
   always_ff @(posedge clk_i) begin
     if (grant) begin
-      issued_src_q     <= prop_src;
-      issued_b_grid_q  <= prop_b_grid;
-      issued_payload_q <= prop_payload;
+      issued_src_q     <= req_src;
+      issued_b_grid_q  <= req_b_grid;
+      issued_payload_q <= req_payload;
     end
   end
 
@@ -416,8 +416,8 @@ module ksv_ntt_twiddle_stream
       .wr_en_i  (result_value),
       .wr_addr_i(ring_addr_t'(result_payload_i.index)),
       .wr_data_i(result_i),
-      .rd_en_i  (prop_ready && prop_src == SrcRing),
-      .rd_addr_i(prop_src_addr),
+      .rd_en_i  (req_wanted && req_src == SrcRing),
+      .rd_addr_i(req_src_addr),
       .rd_data_o(ring_rd_data)
   );
 
@@ -439,8 +439,8 @@ module ksv_ntt_twiddle_stream
         .wr_addr_i((result_payload_i.op == OpPower) ? result_payload_i.aux
                                                     : ring_addr_t'(result_payload_i.index)),
         .wr_data_i(result_i),
-        .rd_en_i(prop_ready && prop_src == SrcHead),
-        .rd_addr_i(prop_src_addr),
+        .rd_en_i(req_wanted && req_src == SrcHead),
+        .rd_addr_i(req_src_addr),
         .rd_data_o(head_rd_data)
     );
   end else begin : gen_no_head
@@ -450,7 +450,7 @@ module ksv_ntt_twiddle_stream
   if (HasGrid) begin : gen_grid
     logic grid_rd_en;
 
-    assign grid_rd_en = prop_ready && (prop_src == SrcGrid || prop_b_grid);
+    assign grid_rd_en = req_wanted && (req_src == SrcGrid || req_b_grid);
 
     ksv_ram_1r1w #(
         .Depth(RingDepth),
@@ -462,7 +462,7 @@ module ksv_ntt_twiddle_stream
         .wr_addr_i(result_payload_i.aux),
         .wr_data_i(result_i),
         .rd_en_i  (grid_rd_en),
-        .rd_addr_i(prop_b_grid ? prop_b_addr : prop_src_addr),
+        .rd_addr_i(req_b_grid ? req_b_addr : req_src_addr),
         .rd_data_o(grid_rd_data)
     );
   end else begin : gen_no_grid
@@ -477,10 +477,10 @@ module ksv_ntt_twiddle_stream
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  property p_grant_proposed;
-    @(posedge clk_i) disable iff (!rst_ni) grant_i |-> prop_valid_o;
+  property p_grant_requested;
+    @(posedge clk_i) disable iff (!rst_ni) grant_i |-> req_o;
   endproperty
-  assert property (p_grant_proposed);
+  assert property (p_grant_requested);
 
   property p_result_in_flight;
     @(posedge clk_i) disable iff (!rst_ni) result_valid_i |-> in_flight_q != '0 || issued_q;
