@@ -88,8 +88,6 @@ module ksv_modsub #(
   end
 
   // STAGE 2: CARRY CHAIN AND SELECT
-  // The chain of a - b starts with a carry in of 1, which completes the two's complement of b.
-  // Only the low Width bits of a - b + p are used, because it is chosen only when a < b.
   logic  [PadWidth-1:0] sub_full;
   /* verilator lint_off UNUSEDSIGNAL */
   logic  [PadWidth-1:0] wrap_full;
@@ -122,7 +120,7 @@ module ksv_modsub #(
     end
   end
 
-  // A negative a - b takes a - b + p
+  // Wrap a negative difference
   assign diff_d = sub_full[SignBit] ? wrap_full[Width-1:0] : sub_full[Width-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

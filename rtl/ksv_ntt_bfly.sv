@@ -44,7 +44,7 @@ module ksv_ntt_bfly
   localparam int unsigned LaneLatency = TileReadLatency + ModAddLatency + MulLatency;
   localparam int unsigned FlightBits = $clog2(LaneLatency + 2) + 1;
 
-  // Pipeline positions, counted from the cycle of the lane reads
+  // Pipeline steps from lane reads
   localparam int unsigned TwiddleStep = TileReadLatency;  // twiddle read, with the lane data
   localparam int unsigned WriteStep = LaneLatency;
 
@@ -60,8 +60,8 @@ module ksv_ntt_bfly
   end
 
   // TILE AND STAGE STATE
-  // q is the address bit that the stage pairs. The per-stage masks and hazard thresholds are
-  // registered at the stage change, so the issue cycle only compares and adds nothing.
+  // The masks and hazard limits of a stage (pair bit q) are registered at the stage change, so
+  // the issue path only compares.
   logic                      busy_q;
   buf_idx_t                  buffer_q;
   shape_t                    cols_q;
@@ -101,7 +101,7 @@ module ksv_ntt_bfly
   assign accept = cmd_valid_i && cmd_ready_o;
   assign start = accept && !abandon_i;
 
-  // Stage constants from the pair bit
+  // Per-stage constants
   function automatic addr_t low_mask_of(int unsigned pair_bit);
     return addr_t'((T'(1) << pair_bit) - 1'b1);
   endfunction
@@ -155,7 +155,6 @@ module ksv_ntt_bfly
       limit_set_q   <= start_groups;
       limit_clear_q <= start_groups;
       tw_shift_q    <= cmd_i.tw_shift;
-      // Lane l has work when beta = l exists, that is when the tile has more than l butterflies
       for (int l = 0; l < NumLanes; l++) begin
         lanes_q[l] <= (l == 0) || (32'(start_bits) > LaneLog);
       end
@@ -195,7 +194,6 @@ module ksv_ntt_bfly
   end
 
   // LANE PIPELINE CONTROL
-  // Entry 0 is the cycle of the lane reads and entry WriteStep the cycle of the write-back.
   typedef struct packed {
     logic [NumLanes-1:0] lanes;
     buf_idx_t            buffer;
@@ -327,7 +325,7 @@ module ksv_ntt_bfly
         .meta_o     (product_meta)
     );
 
-    // Sum delay, to meet the product
+    // Sum delay line
     always_ff @(posedge clk_i) begin
       sum_q[0] <= sum;
       for (int i = 1; i < MulLatency; i++) begin
@@ -352,7 +350,6 @@ module ksv_ntt_bfly
   end
 
   // DONE AND IDLE
-  // An abandoned tile gets no done, even when its last write-back was already in the pipeline.
   logic     done_q;
   buf_idx_t done_buffer_q;
 
@@ -421,7 +418,7 @@ module ksv_ntt_bfly
   endproperty
   assert property (p_no_retire_when_empty);
 
-  // Lane datapath stays aligned with the control pipeline
+  // Datapath and control alignment
   for (genvar l = 0; l < NumLanes; l++) begin : gen_lane_checks
     property p_diff_aligned;
       @(posedge clk_i) disable iff (!rst_ni)
@@ -436,8 +433,7 @@ module ksv_ntt_bfly
     assert property (p_product_aligned);
   end
 
-  // Hazard rule in its counted form. The groups of the tile whose writes have completed must
-  // exceed (s - 1) * S + (gamma | (2^(q_(s-1) - 1) >> LaneLog)) when group gamma of stage s issues.
+  // Hazard rule in counted form
   longint issued_total;
   longint retired_total;
   longint tile_base;
@@ -471,8 +467,7 @@ module ksv_ntt_bfly
   endproperty
   assert property (p_hazard_rule);
 
-  // Scoreboard of the stage that last wrote each element of each buffer, 0 after the load.
-  // A lane read in stage s needs exactly s, so it follows the previous stage's write.
+  // Last stage written per element
   int unsigned written_stage[NumBuffers][2**T];
   int unsigned stage_at_step[WriteStep+1];
   int unsigned tile_bits;

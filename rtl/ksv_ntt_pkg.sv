@@ -1,8 +1,6 @@
 // Shared configuration, job, message and bus types of the NTT engine.
 package ksv_ntt_pkg;
 
-  // Package constants serve several units and the testbench, so some are
-  // unused in any one unit.
   /* verilator lint_off UNUSEDPARAM */
 
   // CONFIGURATION
@@ -28,7 +26,7 @@ package ksv_ntt_pkg;
       WriteBursts: 64
   };
 
-  // Three- and four-pass transforms in simulation time
+  // Small tiles for multi-pass tests
   localparam ksv_ntt_cfg_t KsvNttTestCfg = '{
       NumLanes: 2,
       TileLog: 6,
@@ -41,8 +39,8 @@ package ksv_ntt_pkg;
   };
 
   // FIXED WIDTHS
-  // Message fields are sized for the largest legal configuration, so one set of types serves
-  // every configuration. A unit uses the low ElemWidth bits of an element.
+  // Message fields are sized for the largest legal configuration, and a unit uses the low
+  // ElemWidth bits of an element.
   localparam int unsigned ElemBits = 256;
   localparam int unsigned AddrBits = 64;
   localparam int unsigned LogBits = 6;  // k, 1 to MaxLog
@@ -71,7 +69,7 @@ package ksv_ntt_pkg;
   localparam int unsigned ApbAddrBits = 12;
   localparam int unsigned ApbDataBits = 32;
 
-  // Fixed latencies of the shared datapath, in cycles from request to data
+  // Datapath latencies in cycles
   localparam int unsigned TileReadLatency = 2;
   localparam int unsigned TwiddleReadLatency = 2;
   localparam int unsigned ModAddLatency = 2;
@@ -87,7 +85,7 @@ package ksv_ntt_pkg;
   typedef logic [StageBits-1:0] stage_t;
   typedef logic [JobIdBits-1:0] job_id_t;
 
-  // Cycles from in_valid to out_valid of ksv_mont at a given width
+  // Latency of ksv_mont
   function automatic int unsigned mont_latency(int unsigned elem_width);
     return 2 * (elem_width / 16) + 4;
   endfunction
@@ -164,7 +162,7 @@ package ksv_ntt_pkg;
     return split;
   endfunction
 
-  // Job plan, fixed from the job's start to its record
+  // Job plan
   typedef struct packed {
     log_t           log_n;
     ksv_ntt_split_t split;
@@ -209,7 +207,6 @@ package ksv_ntt_pkg;
     if (log_cols <= 1) begin
       return addr >> 2;
     end
-    // Bits 1 to log_cols - 1 stay, bit log_cols goes, the rest move down by two
     low_mask = (MaxTileLog'(1) << log_cols) - 1'b1;
     mid = (addr & low_mask) >> 1;
     high = (addr >> (log_cols + 1)) << (log_cols - 1);
@@ -263,7 +260,7 @@ package ksv_ntt_pkg;
   //   FactorPost  single pass c * h^b, last pass S_t * (h^M)^r * h^b
   //   FactorInter column pass p, X_t^r * w_Rp^(r * b)
   // restart marks the first tile of a vector (Pre, Post) or of a sub-problem (Inter), where
-  // S_t starts at a or c and X_t at one; every other tile advances S_t or X_t by the ratio to
+  // S_t starts at a or c and X_t at one. Every other tile advances S_t or X_t by the ratio to
   // the power 2^col_log.
   typedef enum logic [1:0] {
     FactorPre   = 2'd0,
@@ -279,7 +276,7 @@ package ksv_ntt_pkg;
     logic         restart;
   } ksv_ntt_factor_cmd_t;
 
-  // Meta of the load and store sides through ksv_ntt_scale
+  // Scale unit meta
   typedef struct packed {
     buf_idx_t              buffer;
     logic [MaxTileLog-1:0] addr;

@@ -1,4 +1,4 @@
-// Factor queue on a RAM with a flop skid, handing out only the entries released so far.
+// Queue on a RAM with a flop skid that hands out only the entries released so far.
 module ksv_ntt_queue #(
     parameter  int unsigned Width     = 256,
     parameter  int unsigned Depth     = 104,
@@ -53,7 +53,6 @@ module ksv_ntt_queue #(
   );
 
   // SKID
-  // A RAM read is started only when the skid will have room for its data.
   logic [$clog2(SkidDepth+1)-1:0] skid_count;
   logic                           skid_valid;
   logic                           pop;
@@ -70,7 +69,6 @@ module ksv_ntt_queue #(
       .in_i       (rd_data),
       .in_valid_i (reading_q),
       // verilator lint_off PINCONNECTEMPTY
-      // Reads start only with room in the skid.
       .in_ready_o (),
       // verilator lint_on PINCONNECTEMPTY
       .out_o      (out_o),

@@ -46,8 +46,6 @@ module ksv_ntt_tile
   end
 
   // ACCESS LISTS
-  // Reads and writes each form one list, the memory side in entries 0 and 1 and the lanes
-  // after them. Every entry names its buffer and the phase that buffer must be in.
   logic       [NumAccess-1:0]        rd_en;
   buf_idx_t   [NumAccess-1:0]        rd_buffer;
   logic       [NumAccess-1:0][T-1:0] rd_addr;
@@ -84,8 +82,8 @@ module ksv_ntt_tile
   end
 
   // BANK MAP
-  // An access goes to its buffer only while that buffer is in the access's phase, so a
-  // misdirected access cannot corrupt a tile that another unit owns.
+  // An access outside its buffer's phase is dropped, so a stray access cannot corrupt a tile
+  // that another unit owns.
   bank_t      [NumAccess-1:0] rd_bank;
   bank_addr_t [NumAccess-1:0] rd_bank_addr;
   logic       [NumAccess-1:0] rd_live;
@@ -162,9 +160,6 @@ module ksv_ntt_tile
   end
 
   // READ RETURN
-  // The bank and buffer of each read are kept for the cycle in which the bank gives its data,
-  // and the selected word is registered, so data leaves exactly TileReadLatency cycles after
-  // its address.
   logic     [NumAccess-1:0]        return_valid_q;
   buf_idx_t [NumAccess-1:0]        return_buffer_q;
   bank_t    [NumAccess-1:0]        return_bank_q;
@@ -244,7 +239,7 @@ module ksv_ntt_tile
       else $error("ksv_ntt_tile: writes %b meet on buffer %0d bank %0d", wr_hit[b][k], b, k);
     end
 
-    // The bank map needs at least one row bit
+    // At least one row bit
     property p_shape;
       @(posedge clk_i) disable iff (!rst_ni)
         buf_phase_i[b] != BufFree |-> 32'(buf_log_cols_i[b]) <= T - 1;

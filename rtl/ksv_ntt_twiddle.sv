@@ -1,4 +1,4 @@
-// Twiddle unit: roots by squaring, the butterfly twiddle table and the two factor streams.
+// Twiddle table and factor streams of the NTT engine on one shared multiplier.
 module ksv_ntt_twiddle
   import ksv_ntt_pkg::*;
 #(
@@ -12,7 +12,6 @@ module ksv_ntt_twiddle
 
     input  logic          job_start_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the ring values, the context and the split are read here.
     input  ksv_ntt_job_t  job_i,
     input  ksv_ntt_plan_t plan_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -187,7 +186,6 @@ module ksv_ntt_twiddle
       .out_valid_o(ld_cmd_valid),
       .out_ready_i(ld_run_ready && roots_ready),
       // verilator lint_off PINCONNECTEMPTY
-      // The command queue only buffers, its count is not needed.
       .count_o    ()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -211,7 +209,6 @@ module ksv_ntt_twiddle
   );
 
   // TABLE RUN
-  // The table is u^i for i < N_0 / 2 with u = w^(2^(k - m_0)), one row from one.
   logic table_wanted_q;
   logic table_run_ready;
   run_t table_run;
@@ -255,7 +252,6 @@ module ksv_ntt_twiddle
       .accept_i(1'b1),
       .gnt_o   (grant),
       // verilator lint_off PINCONNECTEMPTY
-      // Any grant is taken, so the grant vector alone is enough.
       .valid_o ()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -329,9 +325,8 @@ module ksv_ntt_twiddle
   end
 
   // ROOTS
-  // A single pass reads slots up to RingLog only. Several passes read up to about k + RingLog.
   logic  roots_idle;
-  slot_t top_slot;
+  slot_t top_slot;  // last slot the job reads
 
   assign top_slot = single ? slot_t'(RingLog) : log_n + slot_t'(RingLog);
 
@@ -500,10 +495,9 @@ module ksv_ntt_twiddle
   );
 
   // FACTOR QUEUES
-  // The values of a run up to RingDepth are made by doubling, at a few per multiplier latency.
-  // They are held in the queue and released together when the last of them lands, so each
-  // tile reaches its consumer at one factor per cycle from its first factor on. The queue
-  // covers the held values and the credit loop.
+  // The first RingDepth values of a run come out slowly while the chains double, so they are
+  // held in the queue and released together when the last of them lands. A tile then reaches
+  // its consumer at one factor per cycle.
   localparam int unsigned QueueCountBits = $clog2(OutDepth + 1);
 
   logic                      ld_release;
@@ -559,7 +553,6 @@ module ksv_ntt_twiddle
   );
 
   // TWIDDLE TABLE
-  // Reads are registered before the RAM, so data follows the address by two cycles.
   logic table_ready_q;
   logic table_wr;
   logic [T-2:0] table_wr_addr;
@@ -669,7 +662,7 @@ module ksv_ntt_twiddle
   endproperty
   assert property (p_one_result_owner);
 
-  // The lanes read the table only once it is complete, so reads never meet writes
+  // Table complete before reads
   property p_read_after_ready;
     @(posedge clk_i) disable iff (!rst_ni) tw_rd_en_i != '0 |-> table_ready_o;
   endproperty
@@ -692,7 +685,7 @@ module ksv_ntt_twiddle
   endproperty
   assert property (p_start_idle);
 
-  // No factor leaves while a job is abandoned
+  // No factor under abandon
   property p_abandon_no_push;
     @(posedge clk_i) disable iff (!rst_ni) abandon_i |=> !ld_factor_valid_o && !st_factor_valid_o;
   endproperty

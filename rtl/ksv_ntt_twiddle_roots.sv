@@ -29,7 +29,6 @@ module ksv_ntt_twiddle_roots
     input logic                     result_valid_i,
     input logic     [ElemWidth-1:0] result_i,
     // verilator lint_off UNUSEDSIGNAL
-    // The chain and slot travel in the index field alone.
     input payload_t                 result_payload_i,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -43,8 +42,7 @@ module ksv_ntt_twiddle_roots
   typedef logic [SlotBits-1:0] slot_t;
   typedef logic [1:0] chain_t;
 
-  // Chain 3 holds the Montgomery one alone, so a stream can name it by address
-  localparam chain_t ChainOne = 2'd3;
+  localparam chain_t ChainOne = 2'd3;  // mont_one alone, so a stream can name it by address
 
   // CHAIN STATE
   logic                                  started_q;
@@ -111,7 +109,7 @@ module ksv_ntt_twiddle_roots
   end
 
   // OPERANDS
-  // Slot 0 is the given value times one, every later slot the square of the one before.
+  // Base times one, then squares
   chain_t                 issued_chain_q;
   slot_t                  issued_slot_q;
   logic   [ElemWidth-1:0] base;

@@ -39,7 +39,6 @@ module ksv_ntt_twiddle_stream
     input logic                     result_valid_i,
     input logic     [ElemWidth-1:0] result_i,
     // verilator lint_off UNUSEDSIGNAL
-    // A stream without head or grid RAM ignores their fields.
     input payload_t                 result_payload_i,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -73,7 +72,7 @@ module ksv_ntt_twiddle_stream
     SrcGrid
   } src_e;
 
-  // Payload operations, shared with the result path
+  // Payload operations
   localparam logic [1:0] OpValue = 2'd0;
   localparam logic [1:0] OpSeed = 2'd1;
   localparam logic [1:0] OpPower = 2'd2;  // X_t^(2^j) of a grid, kept in the head RAM
@@ -205,7 +204,7 @@ module ksv_ntt_twiddle_stream
         end else if (grid_q && !row_nonzero) begin
           req_src = SrcOne;
         end else if (head_on_q && row_nonzero && (col >> RingLog) == '0) begin
-          // Row head from the same column of the row above, which left 2^c cycles ago
+          // Head from the row above
           req_src      = SrcHead;
           req_src_addr = ring_addr_t'(col);
           req_chain    = a_one_q ? one_addr_i : a_base_q;
@@ -336,7 +335,7 @@ module ksv_ntt_twiddle_stream
     end
   end
 
-  // Seed register, loaded by a restart and advanced by the step product
+  // Seed register
   always_ff @(posedge clk_i) begin
     if (accept && run_i.load_seed) begin
       seed_q <= run_i.seed;
@@ -497,7 +496,7 @@ module ksv_ntt_twiddle_stream
   endproperty
   assert property (p_clear_idle);
 
-  // A grid row must fit the ring, and only a stream with grid and head RAMs builds grids
+  // Grid runs and their shape
   if (HasGrid && HasHead) begin : gen_grid_check
     property p_grid_shape;
       @(posedge clk_i) disable iff (!rst_ni)
@@ -511,7 +510,7 @@ module ksv_ntt_twiddle_stream
     assert property (p_no_grid);
   end
 
-  // Long rows of several rows take their heads from the head RAM
+  // Head RAM for long rows
   if (!HasHead) begin : gen_head_check
     property p_head_present;
       @(posedge clk_i) disable iff (!rst_ni)
@@ -525,7 +524,7 @@ module ksv_ntt_twiddle_stream
   endproperty
   assert property (p_run_nonempty);
 
-  // Values leave in index order from 0
+  // Values in index order
   count_t expected_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -544,7 +543,7 @@ module ksv_ntt_twiddle_stream
   endproperty
   assert property (p_values_in_order);
 
-  // The first value of a run reads the seed before the step product replaces it
+  // Seed read before its step
   property p_seed_read_first;
     @(posedge clk_i) disable iff (!rst_ni)
       result_valid_i && result_payload_i.op == OpSeed |-> !(state_q == StValue && first_q);
