@@ -22,15 +22,15 @@ module ksv_ntt_bfly
     input  logic              abandon_i,
     output logic              idle_o,
 
-    output buf_idx_t                       ln_rd_buffer_o,
-    output logic     [NumPorts-1:0]        ln_rd_en_o,
-    output logic     [NumPorts-1:0][T-1:0] ln_rd_addr_o,
-    input  logic     [NumPorts-1:0][W-1:0] ln_rd_data_i,
+    output buf_idx_t                       lane_rd_buffer_o,
+    output logic     [NumPorts-1:0]        lane_rd_en_o,
+    output logic     [NumPorts-1:0][T-1:0] lane_rd_addr_o,
+    input  logic     [NumPorts-1:0][W-1:0] lane_rd_data_i,
 
-    output buf_idx_t                       ln_wr_buffer_o,
-    output logic     [NumPorts-1:0]        ln_wr_en_o,
-    output logic     [NumPorts-1:0][T-1:0] ln_wr_addr_o,
-    output logic     [NumPorts-1:0][W-1:0] ln_wr_data_o,
+    output buf_idx_t                       lane_wr_buffer_o,
+    output logic     [NumPorts-1:0]        lane_wr_en_o,
+    output logic     [NumPorts-1:0][T-1:0] lane_wr_addr_o,
+    output logic     [NumPorts-1:0][W-1:0] lane_wr_data_o,
 
     output logic [NumLanes-1:0]        tw_rd_en_o,
     output logic [NumLanes-1:0][T-2:0] tw_rd_addr_o,
@@ -44,7 +44,7 @@ module ksv_ntt_bfly
   localparam int unsigned LaneLatency = TileReadLatency + ModAddLatency + MulLatency;
   localparam int unsigned FlightBits = $clog2(LaneLatency + 2) + 1;
 
-  // Pipeline positions, counted from the cycle of the lane reads
+  // Pipeline steps from lane reads
   localparam int unsigned TwiddleStep = TileReadLatency;  // twiddle read, with the lane data
   localparam int unsigned WriteStep = LaneLatency;
 
@@ -60,8 +60,8 @@ module ksv_ntt_bfly
   end
 
   // TILE AND STAGE STATE
-  // q is the address bit that the stage pairs. The per-stage masks and hazard thresholds are
-  // registered at the stage change, so the issue cycle only compares and adds nothing.
+  // The masks and hazard limits of a stage (pair bit q) are registered at the stage change, so
+  // the issue path only compares.
   logic                      busy_q;
   buf_idx_t                  buffer_q;
   shape_t                    cols_q;
@@ -101,7 +101,7 @@ module ksv_ntt_bfly
   assign accept = cmd_valid_i && cmd_ready_o;
   assign start = accept && !abandon_i;
 
-  // Stage constants from the pair bit
+  // Per-stage constants
   function automatic addr_t low_mask_of(int unsigned pair_bit);
     return addr_t'((T'(1) << pair_bit) - 1'b1);
   endfunction
@@ -155,7 +155,6 @@ module ksv_ntt_bfly
       limit_set_q   <= start_groups;
       limit_clear_q <= start_groups;
       tw_shift_q    <= cmd_i.tw_shift;
-      // Lane l has work when beta = l exists, that is when the tile has more than l butterflies
       for (int l = 0; l < NumLanes; l++) begin
         lanes_q[l] <= (l == 0) || (32'(start_bits) > LaneLog);
       end
@@ -195,7 +194,6 @@ module ksv_ntt_bfly
   end
 
   // LANE PIPELINE CONTROL
-  // Entry 0 is the cycle of the lane reads and entry WriteStep the cycle of the write-back.
   typedef struct packed {
     logic [NumLanes-1:0] lanes;
     buf_idx_t            buffer;
@@ -248,14 +246,14 @@ module ksv_ntt_bfly
 
   // LANE READS AND TWIDDLE READS
   always_comb begin
-    ln_rd_buffer_o = ctrl_q[0].buffer;
+    lane_rd_buffer_o = ctrl_q[0].buffer;
     for (int l = 0; l < NumLanes; l++) begin
-      ln_rd_en_o[2*l]     = ctrl_q[0].lanes[l];
-      ln_rd_en_o[2*l+1]   = ctrl_q[0].lanes[l];
-      ln_rd_addr_o[2*l]   = step_addr_q[0][l][0];
-      ln_rd_addr_o[2*l+1] = step_addr_q[0][l][1];
-      tw_rd_en_o[l]       = ctrl_q[TwiddleStep].lanes[l];
-      tw_rd_addr_o[l]     = tw_index_q[TwiddleStep][l];
+      lane_rd_en_o[2*l]     = ctrl_q[0].lanes[l];
+      lane_rd_en_o[2*l+1]   = ctrl_q[0].lanes[l];
+      lane_rd_addr_o[2*l]   = step_addr_q[0][l][0];
+      lane_rd_addr_o[2*l+1] = step_addr_q[0][l][1];
+      tw_rd_en_o[l]         = ctrl_q[TwiddleStep].lanes[l];
+      tw_rd_addr_o[l]       = tw_index_q[TwiddleStep][l];
     end
   end
 
@@ -285,8 +283,8 @@ module ksv_ntt_bfly
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (ctrl_q[TileReadLatency].lanes[l]),
-        .a_i        (ln_rd_data_i[2*l]),
-        .b_i        (ln_rd_data_i[2*l+1]),
+        .a_i        (lane_rd_data_i[2*l]),
+        .b_i        (lane_rd_data_i[2*l+1]),
         .modulus_i  (modulus_i),
         .meta_i     (1'b0),
         .out_valid_o(sum_valid[l]),
@@ -301,8 +299,8 @@ module ksv_ntt_bfly
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (ctrl_q[TileReadLatency].lanes[l]),
-        .a_i        (ln_rd_data_i[2*l]),
-        .b_i        (ln_rd_data_i[2*l+1]),
+        .a_i        (lane_rd_data_i[2*l]),
+        .b_i        (lane_rd_data_i[2*l+1]),
         .modulus_i  (modulus_i),
         .meta_i     (1'b0),
         .out_valid_o(diff_valid[l]),
@@ -327,7 +325,7 @@ module ksv_ntt_bfly
         .meta_o     (product_meta)
     );
 
-    // Sum delay, to meet the product
+    // Sum delay line
     always_ff @(posedge clk_i) begin
       sum_q[0] <= sum;
       for (int i = 1; i < MulLatency; i++) begin
@@ -340,19 +338,18 @@ module ksv_ntt_bfly
 
   // WRITE-BACK
   always_comb begin
-    ln_wr_buffer_o = ctrl_q[WriteStep].buffer;
+    lane_wr_buffer_o = ctrl_q[WriteStep].buffer;
     for (int l = 0; l < NumLanes; l++) begin
-      ln_wr_en_o[2*l]     = ctrl_q[WriteStep].lanes[l];
-      ln_wr_en_o[2*l+1]   = ctrl_q[WriteStep].lanes[l];
-      ln_wr_addr_o[2*l]   = step_addr_q[WriteStep][l][0];
-      ln_wr_addr_o[2*l+1] = step_addr_q[WriteStep][l][1];
-      ln_wr_data_o[2*l]   = sum_delayed[l];
-      ln_wr_data_o[2*l+1] = product[l];
+      lane_wr_en_o[2*l]     = ctrl_q[WriteStep].lanes[l];
+      lane_wr_en_o[2*l+1]   = ctrl_q[WriteStep].lanes[l];
+      lane_wr_addr_o[2*l]   = step_addr_q[WriteStep][l][0];
+      lane_wr_addr_o[2*l+1] = step_addr_q[WriteStep][l][1];
+      lane_wr_data_o[2*l]   = sum_delayed[l];
+      lane_wr_data_o[2*l+1] = product[l];
     end
   end
 
   // DONE AND IDLE
-  // An abandoned tile gets no done, even when its last write-back was already in the pipeline.
   logic     done_q;
   buf_idx_t done_buffer_q;
 
@@ -392,10 +389,24 @@ module ksv_ntt_bfly
   endproperty
   assert property (p_cmd_shape);
 
-  property p_no_issue_on_abandon;
-    @(posedge clk_i) disable iff (!rst_ni) abandon_i |-> !issue && !start;
+  // Drain under abandon
+  logic [FlightBits-1:0] abandon_cycles_q;  // consecutive abandon cycles, saturating
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abandon_cycles_q <= '0;
+    end else if (!abandon_i) begin
+      abandon_cycles_q <= '0;
+    end else if (abandon_cycles_q != '1) begin
+      abandon_cycles_q <= abandon_cycles_q + 1'b1;
+    end
+  end
+
+  property p_abandon_drains;
+    @(posedge clk_i) disable iff (!rst_ni) 32'(abandon_cycles_q) > WriteStep |-> idle_o;
   endproperty
-  assert property (p_no_issue_on_abandon);
+  assert property (p_abandon_drains)
+  else $error("ksv_ntt_bfly: not idle %0d cycles into abandon", abandon_cycles_q);
 
   property p_in_flight_bound;
     @(posedge clk_i) disable iff (!rst_ni) 32'(in_flight_q) <= LaneLatency + 1;
@@ -407,7 +418,7 @@ module ksv_ntt_bfly
   endproperty
   assert property (p_no_retire_when_empty);
 
-  // Lane datapath stays aligned with the control pipeline
+  // Datapath and control alignment
   for (genvar l = 0; l < NumLanes; l++) begin : gen_lane_checks
     property p_diff_aligned;
       @(posedge clk_i) disable iff (!rst_ni)
@@ -422,8 +433,7 @@ module ksv_ntt_bfly
     assert property (p_product_aligned);
   end
 
-  // Hazard rule in its counted form. The groups of the tile whose writes have completed must
-  // exceed (s - 1) * S + (gamma | (2^(q_(s-1) - 1) >> LaneLog)) when group gamma of stage s issues.
+  // Hazard rule in counted form
   longint issued_total;
   longint retired_total;
   longint tile_base;
@@ -457,8 +467,7 @@ module ksv_ntt_bfly
   endproperty
   assert property (p_hazard_rule);
 
-  // Scoreboard of the stage that last wrote each element of each buffer, 0 after the load.
-  // A lane read in stage s needs exactly s, so it follows the previous stage's write.
+  // Last stage written per element
   int unsigned written_stage[NumBuffers][2**T];
   int unsigned stage_at_step[WriteStep+1];
   int unsigned tile_bits;
@@ -478,23 +487,23 @@ module ksv_ntt_bfly
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       for (int p = 0; p < NumPorts; p++) begin
-        if (ln_rd_en_o[p]) begin
-          assert (written_stage[ln_rd_buffer_o][ln_rd_addr_o[p]] == stage_at_step[0])
+        if (lane_rd_en_o[p]) begin
+          assert (written_stage[lane_rd_buffer_o][lane_rd_addr_o[p]] == stage_at_step[0])
           else
             $error(
                 "ksv_ntt_bfly: stage %0d reads buffer %0d address %0d, last written by stage %0d",
                 stage_at_step[0],
-                ln_rd_buffer_o,
-                ln_rd_addr_o[p],
-                int'(written_stage[ln_rd_buffer_o][ln_rd_addr_o[p]]) - 1
+                lane_rd_buffer_o,
+                lane_rd_addr_o[p],
+                int'(written_stage[lane_rd_buffer_o][lane_rd_addr_o[p]]) - 1
             );
-          assert (32'(ln_rd_addr_o[p]) < (1 << tile_bits_at_read))
-          else $error("ksv_ntt_bfly: read address %0d outside the tile", ln_rd_addr_o[p]);
+          assert (32'(lane_rd_addr_o[p]) < (1 << tile_bits_at_read))
+          else $error("ksv_ntt_bfly: read address %0d outside the tile", lane_rd_addr_o[p]);
         end
       end
       for (int p = 0; p < NumPorts; p++) begin
-        if (ln_wr_en_o[p]) begin
-          written_stage[ln_wr_buffer_o][ln_wr_addr_o[p]] <= stage_at_step[WriteStep] + 1;
+        if (lane_wr_en_o[p]) begin
+          written_stage[lane_wr_buffer_o][lane_wr_addr_o[p]] <= stage_at_step[WriteStep] + 1;
         end
       end
       if (start) begin

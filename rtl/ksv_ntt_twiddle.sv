@@ -1,4 +1,4 @@
-// Twiddle unit: roots by squaring, the butterfly twiddle table and the two factor streams.
+// Twiddle table and factor streams of the NTT engine on one shared multiplier.
 module ksv_ntt_twiddle
   import ksv_ntt_pkg::*;
 #(
@@ -12,7 +12,6 @@ module ksv_ntt_twiddle
 
     input  logic          job_start_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the ring values, the context and the split are read here.
     input  ksv_ntt_job_t  job_i,
     input  ksv_ntt_plan_t plan_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -187,7 +186,6 @@ module ksv_ntt_twiddle
       .out_valid_o(ld_cmd_valid),
       .out_ready_i(ld_run_ready && roots_ready),
       // verilator lint_off PINCONNECTEMPTY
-      // The command queue only buffers, its count is not needed.
       .count_o    ()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -211,7 +209,6 @@ module ksv_ntt_twiddle
   );
 
   // TABLE RUN
-  // The table is u^i for i < N_0 / 2 with u = w^(2^(k - m_0)), one row from one.
   logic table_wanted_q;
   logic table_run_ready;
   run_t table_run;
@@ -238,7 +235,7 @@ module ksv_ntt_twiddle
   end
 
   // ISSUE
-  logic        [NumUnits-1:0] prop_valid;
+  logic        [NumUnits-1:0] mul_req;
   logic        [NumUnits-1:0] grant;
   chain_addr_t                table_chain_addr;
   chain_addr_t                ld_chain_addr;
@@ -251,11 +248,10 @@ module ksv_ntt_twiddle
   ) u_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (prop_valid),
+      .req_i   (mul_req),
       .accept_i(1'b1),
       .gnt_o   (grant),
       // verilator lint_off PINCONNECTEMPTY
-      // Any grant is taken, so the grant vector alone is enough.
       .valid_o ()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -329,9 +325,8 @@ module ksv_ntt_twiddle
   end
 
   // ROOTS
-  // A single pass reads slots up to RingLog only. Several passes read up to about k + RingLog.
   logic  roots_idle;
-  slot_t top_slot;
+  slot_t top_slot;  // last slot the job reads
 
   assign top_slot = single ? slot_t'(RingLog) : log_n + slot_t'(RingLog);
 
@@ -349,7 +344,7 @@ module ksv_ntt_twiddle
       .pre_ratio_i     (job_i.desc.pre_ratio[W-1:0]),
       .post_ratio_i    (job_i.desc.post_ratio[W-1:0]),
       .one_i           (one),
-      .prop_valid_o    (prop_valid[UnitRoots]),
+      .req_o           (mul_req[UnitRoots]),
       .grant_i         (grant[UnitRoots]),
       .op_a_o          (op_a[UnitRoots]),
       .op_b_o          (op_b[UnitRoots]),
@@ -382,30 +377,30 @@ module ksv_ntt_twiddle
       .run_t    (run_t),
       .payload_t(payload_t)
   ) u_table_stream (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .clear_i          (job_start_i),
-      .abandon_i        (abandon_i),
-      .run_i            (table_run),
-      .run_valid_i      (table_wanted_q && roots_ready),
-      .run_ready_o      (table_run_ready),
-      .one_i            (one),
-      .one_addr_i       (OneAddr),
-      .prop_valid_o     (prop_valid[UnitTable]),
-      .prop_chain_addr_o(table_chain_addr),
-      .grant_i          (grant[UnitTable]),
-      .op_a_o           (op_a[UnitTable]),
-      .op_b_o           (op_b[UnitTable]),
-      .op_b_chain_o     (op_b_chain[UnitTable]),
-      .op_payload_o     (op_payload[UnitTable]),
-      .result_valid_i   (unit_result[UnitTable]),
-      .result_i         (result),
-      .result_payload_i (result_meta.payload),
-      .value_valid_o    (table_value_valid),
-      .value_o          (table_value),
-      .value_payload_o  (table_value_meta),
-      .out_pop_i        (1'b0),
-      .idle_o           (table_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (job_start_i),
+      .abandon_i       (abandon_i),
+      .run_i           (table_run),
+      .run_valid_i     (table_wanted_q && roots_ready),
+      .run_ready_o     (table_run_ready),
+      .one_i           (one),
+      .one_addr_i      (OneAddr),
+      .req_o           (mul_req[UnitTable]),
+      .req_chain_addr_o(table_chain_addr),
+      .grant_i         (grant[UnitTable]),
+      .op_a_o          (op_a[UnitTable]),
+      .op_b_o          (op_b[UnitTable]),
+      .op_b_chain_o    (op_b_chain[UnitTable]),
+      .op_payload_o    (op_payload[UnitTable]),
+      .result_valid_i  (unit_result[UnitTable]),
+      .result_i        (result),
+      .result_payload_i(result_meta.payload),
+      .value_valid_o   (table_value_valid),
+      .value_o         (table_value),
+      .value_payload_o (table_value_meta),
+      .out_pop_i       (1'b0),
+      .idle_o          (table_idle)
   );
 
   // LOAD AND STORE STREAMS
@@ -436,30 +431,30 @@ module ksv_ntt_twiddle
       .run_t    (run_t),
       .payload_t(payload_t)
   ) u_ld_stream (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .clear_i          (job_start_i),
-      .abandon_i        (abandon_i),
-      .run_i            (factor_run(ld_cmd)),
-      .run_valid_i      (ld_cmd_valid && roots_ready),
-      .run_ready_o      (ld_run_ready),
-      .one_i            (one),
-      .one_addr_i       (OneAddr),
-      .prop_valid_o     (prop_valid[UnitLoad]),
-      .prop_chain_addr_o(ld_chain_addr),
-      .grant_i          (grant[UnitLoad]),
-      .op_a_o           (op_a[UnitLoad]),
-      .op_b_o           (op_b[UnitLoad]),
-      .op_b_chain_o     (op_b_chain[UnitLoad]),
-      .op_payload_o     (op_payload[UnitLoad]),
-      .result_valid_i   (unit_result[UnitLoad]),
-      .result_i         (result),
-      .result_payload_i (result_meta.payload),
-      .value_valid_o    (ld_value_valid),
-      .value_o          (ld_value),
-      .value_payload_o  (ld_value_meta),
-      .out_pop_i        (ld_pop),
-      .idle_o           (ld_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (job_start_i),
+      .abandon_i       (abandon_i),
+      .run_i           (factor_run(ld_cmd)),
+      .run_valid_i     (ld_cmd_valid && roots_ready),
+      .run_ready_o     (ld_run_ready),
+      .one_i           (one),
+      .one_addr_i      (OneAddr),
+      .req_o           (mul_req[UnitLoad]),
+      .req_chain_addr_o(ld_chain_addr),
+      .grant_i         (grant[UnitLoad]),
+      .op_a_o          (op_a[UnitLoad]),
+      .op_b_o          (op_b[UnitLoad]),
+      .op_b_chain_o    (op_b_chain[UnitLoad]),
+      .op_payload_o    (op_payload[UnitLoad]),
+      .result_valid_i  (unit_result[UnitLoad]),
+      .result_i        (result),
+      .result_payload_i(result_meta.payload),
+      .value_valid_o   (ld_value_valid),
+      .value_o         (ld_value),
+      .value_payload_o (ld_value_meta),
+      .out_pop_i       (ld_pop),
+      .idle_o          (ld_idle)
   );
 
   ksv_ntt_twiddle_stream #(
@@ -473,37 +468,36 @@ module ksv_ntt_twiddle
       .run_t    (run_t),
       .payload_t(payload_t)
   ) u_st_stream (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .clear_i          (job_start_i),
-      .abandon_i        (abandon_i),
-      .run_i            (factor_run(st_cmd)),
-      .run_valid_i      (st_cmd_valid && roots_ready),
-      .run_ready_o      (st_run_ready),
-      .one_i            (one),
-      .one_addr_i       (OneAddr),
-      .prop_valid_o     (prop_valid[UnitStore]),
-      .prop_chain_addr_o(st_chain_addr),
-      .grant_i          (grant[UnitStore]),
-      .op_a_o           (op_a[UnitStore]),
-      .op_b_o           (op_b[UnitStore]),
-      .op_b_chain_o     (op_b_chain[UnitStore]),
-      .op_payload_o     (op_payload[UnitStore]),
-      .result_valid_i   (unit_result[UnitStore]),
-      .result_i         (result),
-      .result_payload_i (result_meta.payload),
-      .value_valid_o    (st_value_valid),
-      .value_o          (st_value),
-      .value_payload_o  (st_value_meta),
-      .out_pop_i        (st_pop),
-      .idle_o           (st_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (job_start_i),
+      .abandon_i       (abandon_i),
+      .run_i           (factor_run(st_cmd)),
+      .run_valid_i     (st_cmd_valid && roots_ready),
+      .run_ready_o     (st_run_ready),
+      .one_i           (one),
+      .one_addr_i      (OneAddr),
+      .req_o           (mul_req[UnitStore]),
+      .req_chain_addr_o(st_chain_addr),
+      .grant_i         (grant[UnitStore]),
+      .op_a_o          (op_a[UnitStore]),
+      .op_b_o          (op_b[UnitStore]),
+      .op_b_chain_o    (op_b_chain[UnitStore]),
+      .op_payload_o    (op_payload[UnitStore]),
+      .result_valid_i  (unit_result[UnitStore]),
+      .result_i        (result),
+      .result_payload_i(result_meta.payload),
+      .value_valid_o   (st_value_valid),
+      .value_o         (st_value),
+      .value_payload_o (st_value_meta),
+      .out_pop_i       (st_pop),
+      .idle_o          (st_idle)
   );
 
   // FACTOR QUEUES
-  // The values of a run up to RingDepth are made by doubling, at a few per multiplier latency.
-  // They are held in the queue and released together when the last of them lands, so each
-  // tile reaches its consumer at one factor per cycle from its first factor on. The queue
-  // covers the held values and the credit loop.
+  // The first RingDepth values of a run come out slowly while the chains double, so they are
+  // held in the queue and released together when the last of them lands. A tile then reaches
+  // its consumer at one factor per cycle.
   localparam int unsigned QueueCountBits = $clog2(OutDepth + 1);
 
   logic                      ld_release;
@@ -524,7 +518,7 @@ module ksv_ntt_twiddle
                                           : QueueCountBits'(1);
   end
 
-  ksv_ntt_twiddle_queue #(
+  ksv_ntt_queue #(
       .Width(W),
       .Depth(OutDepth)
   ) u_ld_out (
@@ -541,7 +535,7 @@ module ksv_ntt_twiddle
       .empty_o        (ld_out_empty)
   );
 
-  ksv_ntt_twiddle_queue #(
+  ksv_ntt_queue #(
       .Width(W),
       .Depth(OutDepth)
   ) u_st_out (
@@ -559,7 +553,6 @@ module ksv_ntt_twiddle
   );
 
   // TWIDDLE TABLE
-  // Reads are registered before the RAM, so data follows the address by two cycles.
   logic table_ready_q;
   logic table_wr;
   logic [T-2:0] table_wr_addr;
@@ -669,7 +662,7 @@ module ksv_ntt_twiddle
   endproperty
   assert property (p_one_result_owner);
 
-  // The lanes read the table only once it is complete, so reads never meet writes
+  // Table complete before reads
   property p_read_after_ready;
     @(posedge clk_i) disable iff (!rst_ni) tw_rd_en_i != '0 |-> table_ready_o;
   endproperty
@@ -692,7 +685,7 @@ module ksv_ntt_twiddle
   endproperty
   assert property (p_start_idle);
 
-  // No factor leaves while a job is abandoned
+  // No factor under abandon
   property p_abandon_no_push;
     @(posedge clk_i) disable iff (!rst_ni) abandon_i |=> !ld_factor_valid_o && !st_factor_valid_o;
   endproperty

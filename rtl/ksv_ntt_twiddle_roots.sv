@@ -19,7 +19,7 @@ module ksv_ntt_twiddle_roots
     input logic [ElemWidth-1:0] post_ratio_i,
     input logic [ElemWidth-1:0] one_i,
 
-    output logic prop_valid_o,
+    output logic req_o,
     input  logic grant_i,
 
     output logic     [ElemWidth-1:0] op_a_o,
@@ -29,7 +29,6 @@ module ksv_ntt_twiddle_roots
     input logic                     result_valid_i,
     input logic     [ElemWidth-1:0] result_i,
     // verilator lint_off UNUSEDSIGNAL
-    // The chain and slot travel in the index field alone.
     input payload_t                 result_payload_i,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -43,8 +42,7 @@ module ksv_ntt_twiddle_roots
   typedef logic [SlotBits-1:0] slot_t;
   typedef logic [1:0] chain_t;
 
-  // Chain 3 holds the Montgomery one alone, so a stream can name it by address
-  localparam chain_t ChainOne = 2'd3;
+  localparam chain_t ChainOne = 2'd3;  // mont_one alone, so a stream can name it by address
 
   // CHAIN STATE
   logic                                  started_q;
@@ -71,8 +69,8 @@ module ksv_ntt_twiddle_roots
     end
   end
 
-  assign prop_valid_o = (ready_chain != '0) && !abandon_i;
-  assign grant        = grant_i && prop_valid_o;
+  assign req_o        = (ready_chain != '0) && !abandon_i;
+  assign grant        = grant_i && req_o;
   assign result_chain = chain_t'(result_payload_i.index >> SlotBits);
   assign result_slot  = slot_t'(result_payload_i.index);
 
@@ -111,7 +109,7 @@ module ksv_ntt_twiddle_roots
   end
 
   // OPERANDS
-  // Slot 0 is the given value times one, every later slot the square of the one before.
+  // Base times one, then squares
   chain_t                 issued_chain_q;
   slot_t                  issued_slot_q;
   logic   [ElemWidth-1:0] base;
@@ -160,10 +158,10 @@ module ksv_ntt_twiddle_roots
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  property p_grant_proposed;
-    @(posedge clk_i) disable iff (!rst_ni) grant_i |-> prop_valid_o;
+  property p_grant_requested;
+    @(posedge clk_i) disable iff (!rst_ni) grant_i |-> req_o;
   endproperty
-  assert property (p_grant_proposed);
+  assert property (p_grant_requested);
 
   property p_result_expected;
     @(posedge clk_i) disable iff (!rst_ni) result_valid_i |-> busy_q[result_chain];
