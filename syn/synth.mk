@@ -51,11 +51,31 @@ synth-unit:
 	TMPDIR=/tmp $(call SYN_FLOW,$(UNIT)) synth 2>&1 | tee $(SYN_DIR)/$(UNIT)_$(BUILD)/flow.log
 	@$(MAKE) --no-print-directory synth-timing UNIT=$(UNIT) BUILD=$(BUILD)
 
-# Timing and summary of a finished synthesis
+# Timing and summary of a finished synthesis. The whole NTT engine is timed in OpenSTA
+# alone on the hierarchical netlist, because OpenROAD's flat database of its 4.7 million
+# cells took more than the machine's 21 GiB in the timing step. SYN_TIMING=openroad or
+# sta overrides the choice.
+ifeq ($(UNIT),ksv_ntt_top_syn)
+  SYN_TIMING ?= sta
+else
+  SYN_TIMING ?= openroad
+endif
+SYN_RESULTS    = $(SYN_DIR)/$(UNIT)_$(BUILD)/results/asap7/$(UNIT)/base
+SYN_REPORTS    = $(SYN_DIR)/$(UNIT)_$(BUILD)/reports/asap7/$(UNIT)/base
+SYN_FLOW_VAR   = $$($(call SYN_FLOW,$(UNIT)) print-$(1) | sed -n 's/^$(1): //p')
+
 synth-timing:
 	@rm -f $(SYN_DIR)/$(UNIT)_$(BUILD)/summary.txt
+ifeq ($(SYN_TIMING),sta)
+	@test -f $(SYN_RESULTS)/1_2_yosys.v || { echo "synth-timing: no netlist in $(SYN_RESULTS)"; exit 1; }
+	CORNER=$(call SYN_FLOW_VAR,CORNER) LIB_FILES="$(call SYN_FLOW_VAR,LIB_FILES)" \
+	  DESIGN_NAME=$(call SYN_FLOW_VAR,DESIGN_NAME) KSV_NETLIST=$(SYN_RESULTS)/1_2_yosys.v \
+	  KSV_SDC=$(SYN_RESULTS)/1_synth.sdc REPORTS_DIR=$(SYN_REPORTS) \
+	  $(SYN_TIME) sta -no_init -exit $(CURDIR)/syn/timing_sta.tcl 2>&1 | tee $(SYN_DIR)/$(UNIT)_$(BUILD)/timing.log
+else
 	$(SYN_TIME) $(call SYN_FLOW,$(UNIT)) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing \
 	  2>&1 | tee $(SYN_DIR)/$(UNIT)_$(BUILD)/timing.log
+endif
 	@$(MAKE) --no-print-directory synth-summary UNIT=$(UNIT) BUILD=$(BUILD)
 
 synth-summary:
