@@ -468,8 +468,8 @@ module ksv_ntt_store
   end
 
   // W CHANNEL
-  // W follows the AW handshake, so a beat never leads its AW
-  logic   [OpenBits-1:0] w_open_q;  // AWs taken whose last beat has not left
+  // W is offered from the cycle its AW is raised and never waits for AWREADY, because a
+  // subordinate may hold AWREADY until it sees WVALID.
   logic   [         3:0] w_beat_q;
   logic   [         3:0] len_head;
   logic                  w_valid;
@@ -493,7 +493,7 @@ module ksv_ntt_store
       .count_o    (len_count)
   );
 
-  assign w_valid = beat_valid && (w_open_q != '0);
+  assign w_valid = beat_valid && len_valid;
   assign w_last  = (w_beat_q == len_head);
   assign w_fire  = w_valid && axi_rsp_i.w_ready;
 
@@ -507,13 +507,9 @@ module ksv_ntt_store
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_open_q <= '0;
       w_beat_q <= '0;
-    end else begin
-      w_open_q <= w_open_q + OpenBits'(aw_fire) - OpenBits'(w_fire && w_last);
-      if (w_fire) begin
-        w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
-      end
+    end else if (w_fire) begin
+      w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
     end
   end
 
@@ -635,14 +631,33 @@ module ksv_ntt_store
   endproperty
   assert property (p_w_stable);
 
+  // Bus view of the write order
+  int unsigned aw_taken_q;
+  int unsigned w_bursts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_taken_q <= 0;
+      w_bursts_q <= 0;
+    end else begin
+      aw_taken_q <= aw_taken_q + 32'(aw_fire);
+      w_bursts_q <= w_bursts_q + 32'(w_fire && w_last);
+    end
+  end
+
   property p_w_after_aw;
-    @(posedge clk_i) disable iff (!rst_ni) w_valid |-> w_open_q != '0 && len_valid;
+    @(posedge clk_i) disable iff (!rst_ni) w_valid |-> w_bursts_q < aw_taken_q + 32'(aw_valid_q);
   endproperty
   assert property (p_w_after_aw);
 
-  // Every beat of a taken AW is already in the FIFO, so W never waits inside a burst
+  property p_w_before_aw_ready;
+    @(posedge clk_i) disable iff (!rst_ni)
+      aw_valid_q && (w_bursts_q == aw_taken_q) |-> ##[0:2] w_valid;
+  endproperty
+  assert property (p_w_before_aw_ready);
+
   property p_w_no_gap;
-    @(posedge clk_i) disable iff (!rst_ni) w_open_q != '0 |-> w_valid;
+    @(posedge clk_i) disable iff (!rst_ni) len_valid && (w_beat_q != '0) |-> w_valid;
   endproperty
   assert property (p_w_no_gap);
 
@@ -670,9 +685,7 @@ module ksv_ntt_store
   assert property (p_elem_credit);
 
   property p_open_bursts;
-    @(posedge clk_i) disable iff (!rst_ni)
-      len_count <= resp_count && 32'(resp_count) <= Cfg.WriteBursts
-      && 32'(w_open_q) <= 32'(len_count);
+    @(posedge clk_i) disable iff (!rst_ni) len_count <= resp_count;
   endproperty
   assert property (p_open_bursts);
 

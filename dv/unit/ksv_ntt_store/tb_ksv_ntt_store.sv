@@ -308,11 +308,12 @@ module tb_ksv_ntt_store;
 
   // AXI4 WRITE MEMORY
   typedef struct {
-    int unsigned     beats;
-    int unsigned     sent;
-    int              number;
-    bit              tile_last;
-    longint unsigned taken;     // cycle of the AW handshake
+    int unsigned beats;
+    int unsigned sent;
+    int          number;
+    bit          tile_last;
+    bit          taken;      // AW handshake done
+    bit          w_offered;  // WVALID seen for this burst
   } open_t;
 
   typedef struct {
@@ -321,9 +322,10 @@ module tb_ksv_ntt_store;
     longint unsigned due;
   } b_job_t;
 
-  open_t           open_bursts[$];  // AWs taken, beats still to come
+  open_t           open_bursts[$];  // AWs raised, handshake or beats still to come
   b_job_t          b_pipe[$];
   int unsigned     aw_count = 0;
+  int unsigned     aw_raised = 0;
   int unsigned     awaiting_b = 0;
   int unsigned     max_awaiting = 0;
   bit              aw_wait = 1'b0;
@@ -347,12 +349,20 @@ module tb_ksv_ntt_store;
   longint unsigned first_aw = 0;
   longint unsigned last_aw = 0;
 
+  // AWREADY only after WVALID of its burst, or held low for long stretches
+  bit              aw_waits_w = 1'b0;
+  bit              aw_stalls = 1'b0;
+  int unsigned     aw_stall_left = 0;
+  int unsigned     w_before_aw = 0;  // W beats sent before their AW handshake
+  int unsigned     bursts_before_aw = 0;  // bursts whose every beat went before the handshake
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axi_rsp <= '0;
       open_bursts.delete();
       b_pipe.delete();
       aw_count = 0;
+      aw_raised = 0;
       awaiting_b = 0;
       aw_wait = 1'b0;
       w_wait = 1'b0;
@@ -378,8 +388,19 @@ module tb_ksv_ntt_store;
       if (aw_wait) begin
         expect_true(axi_req.aw_valid && (axi_req.aw == aw_last), "AW changed before AWREADY");
       end
-      if (axi_req.aw_valid && (!aw_prev_valid || aw_prev_ready) && abandon_prev) begin
-        aw_new_in_abandon++;
+      if (axi_req.aw_valid && (!aw_prev_valid || aw_prev_ready)) begin
+        open_t o;
+        o.beats = int'(axi_req.aw.len) + 1;
+        o.sent = 0;
+        o.number = int'(aw_raised);
+        o.tile_last = 1'b0;
+        o.taken = 1'b0;
+        o.w_offered = 1'b0;
+        open_bursts.push_back(o);
+        aw_raised++;
+        if (abandon_prev) begin
+          aw_new_in_abandon++;
+        end
       end
       if (event_seen && axi_req.aw_valid && (!aw_prev_valid || aw_prev_ready)
           && (cycle >= event_cycle + 2)) begin
@@ -391,53 +412,67 @@ module tb_ksv_ntt_store;
       aw_prev_ready = axi_rsp.aw_ready;
       abandon_prev = abandon;
 
-      // W channel. A beat never leads its AW, and the beats of a taken AW have no gap.
+      // W channel. A beat never leads its AW, and a burst once started has no gap.
       if (w_wait) begin
         expect_true(axi_req.w_valid && (axi_req.w == w_last), "W changed before WREADY");
       end
       w_wait = axi_req.w_valid && !axi_rsp.w_ready;
       w_last = axi_req.w;
-      if ((open_bursts.size() != 0) && (open_bursts[0].taken < cycle) && !axi_req.w_valid) begin
-        w_gaps++;
-      end
-      if (axi_req.w_valid) begin
-        expect_true((open_bursts.size() != 0) && (open_bursts[0].taken < cycle),
-                    "W beat before its AW");
-      end
-      if (axi_req.w_valid && axi_rsp.w_ready && (open_bursts.size() != 0)) begin
-        exp_w_t x;
-        w_beats++;
-        if (first_w == 0) begin
-          first_w = cycle;
-        end
-        last_w = cycle;
-        expect_true(exp_w.size() != 0, "unexpected W beat");
-        if (exp_w.size() != 0) begin
-          x = exp_w.pop_front();
-          expect_true(axi_req.w.data == x.data,
-                      $sformatf("WDATA %h, expected %h", axi_req.w.data, x.data));
-        end
-        expect_true(axi_req.w.strb == '1, "WSTRB not all ones");
-        expect_true(axi_req.w.last == (open_bursts[0].sent + 1 == open_bursts[0].beats),
-                    "WLAST misplaced");
-        open_bursts[0].sent++;
-        if (open_bursts[0].sent == open_bursts[0].beats) begin
-          b_job_t b;
-          b.resp = ($urandom_range(7) == 0) ? 2'b01 : 2'b00;
-          if (open_bursts[0].number == inject_burst) begin
-            b.resp = inject_resp;
+      begin
+        int at;
+        at = -1;
+        foreach (open_bursts[k]) begin
+          if (open_bursts[k].sent < open_bursts[k].beats) begin
+            at = k;
+            break;
           end
-          b.tile_last = open_bursts[0].tile_last;
-          b.due = cycle + 64'($urandom_range(latency_max, latency_min));
-          b_pipe.push_back(b);
-          void'(open_bursts.pop_front());
+        end
+        if (at >= 0 && open_bursts[at].sent != 0 && !axi_req.w_valid) begin
+          w_gaps++;
+        end
+        if (axi_req.w_valid) begin
+          expect_true(at >= 0, "W beat before its AW");
+        end
+        if (axi_req.w_valid && at >= 0) begin
+          open_bursts[at].w_offered = 1'b1;
+        end
+        if (axi_req.w_valid && axi_rsp.w_ready && at >= 0) begin
+          exp_w_t x;
+          w_beats++;
+          if (first_w == 0) begin
+            first_w = cycle;
+          end
+          last_w = cycle;
+          if (!open_bursts[at].taken) begin
+            w_before_aw++;
+          end
+          expect_true(exp_w.size() != 0, "unexpected W beat");
+          if (exp_w.size() != 0) begin
+            x = exp_w.pop_front();
+            expect_true(axi_req.w.data == x.data,
+                        $sformatf("WDATA %h, expected %h", axi_req.w.data, x.data));
+          end
+          expect_true(axi_req.w.strb == '1, "WSTRB not all ones");
+          expect_true(axi_req.w.last == (open_bursts[at].sent + 1 == open_bursts[at].beats),
+                      "WLAST misplaced");
+          open_bursts[at].sent++;
+          if (open_bursts[at].sent == open_bursts[at].beats && !open_bursts[at].taken) begin
+            bursts_before_aw++;
+          end
         end
       end
 
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
-        open_t o;
+        int at;
+        at = -1;
+        foreach (open_bursts[k]) begin
+          if (!open_bursts[k].taken) begin
+            at = k;
+            break;
+          end
+        end
+        expect_true(at >= 0, "AW handshake of no raised AW");
         expect_true(exp_aw.size() != 0, $sformatf("unexpected AW at %h", axi_req.aw.addr));
-        o.tile_last = 1'b0;
         if (exp_aw.size() != 0) begin
           exp_aw_t x;
           x = exp_aw.pop_front();
@@ -445,19 +480,19 @@ module tb_ksv_ntt_store;
                       $sformatf("AWADDR %h, expected %h", axi_req.aw.addr, x.burst.addr[63:0]));
           expect_true(int'(axi_req.aw.len) == x.burst.beats - 1,
                       $sformatf("AWLEN %0d, expected %0d", axi_req.aw.len, x.burst.beats - 1));
-          o.tile_last = x.burst.last;
+          if (at >= 0) begin
+            open_bursts[at].tile_last = x.burst.last;
+          end
+          if (x.burst.last) begin
+            aw_done_due.push_back(cycle + 1);
+          end
         end
         expect_true(axi_req.aw.size == 3'd6 && axi_req.aw.burst == 2'b01 && axi_req.aw.id == '0
                     && axi_req.aw.cache == '0 && axi_req.aw.prot == '0, "AW attributes");
         expect_true(int'(axi_req.aw.addr[9:6]) + int'(axi_req.aw.len) < 16,
                     "AW crosses a 1 KiB boundary");
-        o.beats = int'(axi_req.aw.len) + 1;
-        o.sent = 0;
-        o.number = int'(aw_count);
-        o.taken = cycle;
-        open_bursts.push_back(o);
-        if (o.tile_last) begin
-          aw_done_due.push_back(cycle + 1);
+        if (at >= 0) begin
+          open_bursts[at].taken = 1'b1;
         end
         aw_count++;
         awaiting_b++;
@@ -470,6 +505,20 @@ module tb_ksv_ntt_store;
         end
         last_aw = cycle;
         last_aw_fire = cycle;
+      end
+
+      // A burst gets its B once its AW is taken and its last beat has gone
+      while (open_bursts.size() != 0 && open_bursts[0].taken
+             && open_bursts[0].sent == open_bursts[0].beats) begin
+        b_job_t b;
+        b.resp = ($urandom_range(7) == 0) ? 2'b01 : 2'b00;
+        if (open_bursts[0].number == inject_burst) begin
+          b.resp = inject_resp;
+        end
+        b.tile_last = open_bursts[0].tile_last;
+        b.due = cycle + 64'($urandom_range(latency_max, latency_min));
+        b_pipe.push_back(b);
+        void'(open_bursts.pop_front());
       end
 
       // B channel, in order
@@ -497,8 +546,29 @@ module tb_ksv_ntt_store;
       end else begin
         axi_rsp.b_valid <= 1'b0;
       end
-      axi_rsp.aw_ready <= !(hold_last_aw && exp_aw.size() <= 1)
-                          && ($urandom_range(99) < aw_ready_pct);
+      begin
+        bit allow;
+        allow = !(hold_last_aw && exp_aw.size() <= 1) && ($urandom_range(99) < aw_ready_pct);
+        if (aw_waits_w) begin
+          bit seen;
+          seen = 1'b0;
+          foreach (open_bursts[k]) begin
+            if (!open_bursts[k].taken) begin
+              seen = open_bursts[k].w_offered;
+              break;
+            end
+          end
+          allow = allow && seen;
+        end
+        if (aw_stalls) begin
+          if (aw_stall_left == 0) begin
+            aw_stall_left = $urandom_range(200, 20);
+          end
+          aw_stall_left--;
+          allow = allow && (aw_stall_left < 2);
+        end
+        axi_rsp.aw_ready <= allow;
+      end
       axi_rsp.w_ready  <= ($urandom_range(99) < w_ready_pct);
     end
   end
@@ -866,6 +936,28 @@ module tb_ksv_ntt_store;
     $display("abandon: %0d offered commands withdrawn", withdrawals);
   endtask
 
+  // A subordinate that takes AW only after WVALID, and one that holds AWREADY low for long
+  // stretches. W must flow without the AW handshake in both.
+  task automatic mode_aw_after_w();
+    busy_memory();
+    aw_waits_w = 1'b1;
+    random_traffic(12, 50, 4);
+    wait_quiet(2000000);
+    $display("aw_after_w: %0d of %0d beats before their AW handshake", w_before_aw, w_beats);
+    expect_true(w_before_aw != 0, "no W beat before its AW handshake");
+  endtask
+
+  task automatic mode_aw_stall();
+    busy_memory();
+    aw_ready_pct = 100;
+    aw_stalls = 1'b1;
+    random_traffic(6, 50, 4);
+    wait_quiet(2000000);
+    $display("aw_stall: %0d of %0d beats and %0d of %0d bursts before their AW handshake",
+             w_before_aw, w_beats, bursts_before_aw, aw_count);
+    expect_true(bursts_before_aw != 0, "W held back while AWREADY was low");
+  endtask
+
   task automatic mode_reset();
     busy_memory();
     traffic_then_stop();
@@ -905,9 +997,11 @@ module tb_ksv_ntt_store;
       "reset":       mode_reset();
       "rank":        mode_rank();
       "abandon_partial": mode_abandon_partial();
+      "aw_after_w":  mode_aw_after_w();
+      "aw_stall":    mode_aw_stall();
       default: expect_true(1'b0, {"unknown mode ", mode});
     endcase
-    expect_true(w_gaps == 0, $sformatf("%0d cycles without W inside a taken burst", w_gaps));
+    expect_true(w_gaps == 0, $sformatf("%0d cycles without W inside a started burst", w_gaps));
     $display("%0d checks, %0d errors, %0d tiles read, %0d acked, %0d bursts, at most %0d awaiting B",
              checks, errors, tiles_read, tiles_acked, aw_count, max_awaiting);
     if (errors == 0 && checks > 100 && tiles_read > 0 && tiles_acked > 0) begin
