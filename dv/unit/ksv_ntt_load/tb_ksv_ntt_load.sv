@@ -684,16 +684,18 @@ module tb_ksv_ntt_load;
   endtask
 
   // Read error on a random beat of a random burst of the second tile
-  task automatic mode_read_error();
+  // With hold set, ARs are slow and abandon comes long after the event, so the unit's own
+  // halt is what keeps further bursts from being raised
+  task automatic mode_read_error(input bit hold);
     burst_t list0[$];
     burst_t list1[$];
     ksv_ntt_xfer_cmd_t c0;
     ksv_ntt_xfer_cmd_t c1;
     int unsigned pick;
-    ar_ready_pct = 80;
+    ar_ready_pct = hold ? 10 : 80;
     r_gap_pct = 10;
-    latency_min = 50;
-    latency_max = 200;
+    latency_min = hold ? 5 : 50;
+    latency_max = hold ? 10 : 200;
     sc_ready_pct = 70;
     c0 = random_cmd(T, take_buffer(), $urandom_range(1), 4);
     c1 = random_cmd(T, take_buffer(), $urandom_range(1), 4);
@@ -705,12 +707,29 @@ module tb_ksv_ntt_load;
     inject_resp = $urandom_range(1) ? 2'b10 : 2'b11;
     err_pass = c1.pass;
     err_vector = list1[pick].vector;
-    send(c0);
-    send(c1);
-    send(random_cmd(T, take_buffer(), $urandom_range(1), 4));
-    wait_event(400000);
-    expect_true(event_seen, "no read error event");
-    run_abandon();
+    if (hold) begin
+      inject_burst = 0;
+      inject_beat = 0;
+      err_pass = c0.pass;
+      err_vector = list0[0].vector;
+    end
+    // A halted unit may stop taking commands, so the sends run beside the event wait
+    fork
+      begin
+        send(c0);
+        send(c1);
+        send(random_cmd(T, take_buffer(), $urandom_range(1), 4));
+      end
+      begin
+        wait_event(400000);
+        expect_true(event_seen, "no read error event");
+        if (hold) begin
+          repeat (300) @(negedge clk);
+          expect_true(exp_ar.size() != 0, "no burst left to raise after the event");
+        end
+        run_abandon();
+      end
+    join
     inject_burst = -1;
     random_traffic(4, 50, 4);
     wait_quiet(400000);
@@ -869,7 +888,8 @@ module tb_ksv_ntt_load;
       "rate_factor": mode_rate_factor();
       "range":       mode_range(1'b0);
       "range_carry": mode_range(1'b1);
-      "read_error":  mode_read_error();
+      "read_error":  mode_read_error(1'b0);
+      "read_error_hold": mode_read_error(1'b1);
       "abandon":     mode_abandon();
       "reset":       mode_reset();
       "overlap":     mode_overlap();

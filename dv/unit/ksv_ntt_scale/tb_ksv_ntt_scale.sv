@@ -465,8 +465,11 @@ module tb_ksv_ntt_scale;
           break;
         end
       end
-      repeat ($urandom_range(10, 1)) @(negedge clk);
-      if (!idle) fail("idle dropped while abandoned");
+      // A pair taken while abandoned would hold a credit and drop idle
+      repeat ($urandom_range(10, 1)) begin
+        @(negedge clk);
+        if (!idle) fail("idle dropped while abandoned");
+      end
       if (dropped_inputs == 0) fail("no input was offered while abandoned");
       abandon         = 1'b0;
       ld_elem_valid   = 1'b0;

@@ -785,13 +785,20 @@ module tb_ksv_ntt_store;
     wait_quiet(400000);
   endtask
 
-  task automatic mode_write_error();
+  // With hold set, AWs are slow and abandon comes long after the event, so the unit's own
+  // halt is what keeps further bursts from being raised
+  task automatic mode_write_error(input bit hold);
     burst_t list0[$];
     burst_t list1[$];
     ksv_ntt_xfer_cmd_t c0;
     ksv_ntt_xfer_cmd_t c1;
     int unsigned pick;
     busy_memory();
+    if (hold) begin
+      aw_ready_pct = 10;
+      latency_min = 5;
+      latency_max = 10;
+    end
     c0 = random_cmd(T, take_buffer(), $urandom_range(1), 4);
     c1 = random_cmd(T, take_buffer(), $urandom_range(1), 4);
     bursts_of(c0, list0);
@@ -801,12 +808,28 @@ module tb_ksv_ntt_store;
     inject_resp = $urandom_range(1) ? 2'b10 : 2'b11;
     err_pass = c1.pass;
     err_vector = list1[pick].vector;
-    send(c0);
-    send(c1);
-    send(random_cmd(T, take_buffer(), $urandom_range(1), 4));
-    wait_event(400000);
-    expect_true(event_seen, "no write error event");
-    run_abandon();
+    if (hold) begin
+      inject_burst = 0;
+      err_pass = c0.pass;
+      err_vector = list0[0].vector;
+    end
+    // A halted unit may stop taking commands, so the sends run beside the event wait
+    fork
+      begin
+        send(c0);
+        send(c1);
+        send(random_cmd(T, take_buffer(), $urandom_range(1), 4));
+      end
+      begin
+        wait_event(400000);
+        expect_true(event_seen, "no write error event");
+        if (hold) begin
+          repeat (300) @(negedge clk);
+          expect_true(exp_aw.size() != 0, "no burst left to raise after the event");
+        end
+        run_abandon();
+      end
+    join
     inject_burst = -1;
     random_traffic(4, 50, 4);
     wait_quiet(400000);
@@ -992,7 +1015,8 @@ module tb_ksv_ntt_store;
       "rate_factor": mode_rate_w(1'b1);
       "range":       mode_range(1'b0);
       "range_carry": mode_range(1'b1);
-      "write_error": mode_write_error();
+      "write_error": mode_write_error(1'b0);
+      "write_error_hold": mode_write_error(1'b1);
       "abandon":     mode_abandon();
       "reset":       mode_reset();
       "rank":        mode_rank();
