@@ -19,7 +19,7 @@ rtl/ksv_ntt_twiddle_stream.sv
 rtl/ksv_ntt_twiddle_queue.sv
 rtl/ksv_ntt_twiddle.sv
 rtl/ksv_ntt_scale.sv
-rtl/ksv_ntt_load_bursts.sv
+rtl/ksv_ntt_bursts.sv
 rtl/ksv_ntt_load.sv
 rtl/ksv_ntt_store_beats.sv
 rtl/ksv_ntt_store.sv

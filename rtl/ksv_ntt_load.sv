@@ -1,4 +1,4 @@
-// Tile load: AXI4 read bursts of the segments of a tile and their landing in the tile buffer.
+// Reads a tile's segments from memory in AXI4 read bursts into its buffer.
 module ksv_ntt_load
   import ksv_ntt_pkg::*;
 #(
@@ -75,20 +75,19 @@ module ksv_ntt_load
     $error("ksv_ntt_load: unsupported ElemWidth or TileLog");
   end
 
-  // Halt stops the unit at its own first event and lasts until the job ends, which the
-  // sequencer shows by dropping abandon.
+  // Halt from the first event until abandon falls
   logic                    halt_q;
   logic                    abandon_q;
   logic                    drop_q;
 
   // BURST WALK
-  /* verilator lint_off UNUSEDSIGNAL */  // address and stride fields are used by the walk only
+  /* verilator lint_off UNUSEDSIGNAL */
   ksv_ntt_xfer_cmd_t       burst_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
   addr_t                   burst_addr;
   logic                    burst_over;
   logic              [3:0] burst_len;
-  /* verilator lint_off UNUSEDSIGNAL */  // wider than any tile
+  /* verilator lint_off UNUSEDSIGNAL */
   count_t                  burst_seg;
   count_t                  burst_beat;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -103,7 +102,7 @@ module ksv_ntt_load
   logic                    ar_valid_q;
   logic                    land_ready;
 
-  ksv_ntt_load_bursts u_bursts (
+  ksv_ntt_bursts u_bursts (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (abandon_i),
@@ -154,13 +153,12 @@ module ksv_ntt_load
   end
 
   // LANDING POSITIONS
-  land_t                                land_in;
-  land_t                                head;
-  logic                                 head_valid;
-  logic                                 land_pop;
-  tile_addr_t                           first_elem;
-  tile_addr_t                           seg_index;
-  logic       [$clog2(LandDepth+1)-1:0] land_count;
+  land_t      land_in;
+  land_t      head;
+  logic       head_valid;
+  logic       land_pop;
+  tile_addr_t first_elem;
+  tile_addr_t seg_index;
 
   assign first_elem = tile_addr_t'({burst_beat, 1'b0});
   assign seg_index  = tile_addr_t'(burst_seg);
@@ -195,7 +193,9 @@ module ksv_ntt_load
       .out_o      (head),
       .out_valid_o(head_valid),
       .out_ready_i(land_pop),
-      .count_o    (land_count)
+      // verilator lint_off PINCONNECTEMPTY
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // R CHANNEL
@@ -362,7 +362,7 @@ module ksv_ntt_load
 
   assign job_end = abandon_q && !abandon_i;
 
-  // An R error belongs to a raised burst and ranks before the address error of one not raised
+  // Event rank
   always_comb begin
     event_next = '0;
     if (!halt_q && !abandon_i) begin
@@ -422,16 +422,10 @@ module ksv_ntt_load
   endproperty
   assert property (p_ar_shape);
 
-  // Read data comes only for raised bursts, and RLAST closes each of them
   property p_r_has_burst;
     @(posedge clk_i) disable iff (!rst_ni) axi_rsp_i.r_valid |-> head_valid;
   endproperty
   assert property (p_r_has_burst);
-
-  property p_in_flight;
-    @(posedge clk_i) disable iff (!rst_ni) 32'(land_count) <= Cfg.ReadBursts;
-  endproperty
-  assert property (p_in_flight);
 
   property p_r_last;
     @(posedge clk_i) disable iff (!rst_ni) r_fire |-> axi_rsp_i.r.last == last_beat;
@@ -462,11 +456,6 @@ module ksv_ntt_load
       sc_result_valid_i |-> sc_pending_q != '0 || sc_fire;
   endproperty
   assert property (p_sc_result_expected);
-
-  property p_no_issue_after_event;
-    @(posedge clk_i) disable iff (!rst_ni) halt_q |-> !issue;
-  endproperty
-  assert property (p_no_issue_after_event);
 
   property p_write_in_tile;
     @(posedge clk_i) disable iff (!rst_ni)

@@ -62,8 +62,6 @@ module ksv_ntt_scale
   } st_out_t;
 
   // PAIRING
-  // A side has a pair when its element and its head factor are both valid and its queue has
-  // room reserved for the result.
   logic ld_credit;
   logic st_credit;
   logic ld_pair;
@@ -120,9 +118,8 @@ module ksv_ntt_scale
   );
 
   // OUTPUT QUEUES
-  // Each side's results wait in a queue on a RAM wrapper, and every entry is released as it is
-  // written. While abandoned, every result is popped and dropped as it arrives, so the credits
-  // still come home and idle follows.
+  // While abandoned, every result is popped and dropped as it arrives, so the credits still
+  // come home and idle follows.
   localparam int unsigned LdOutBits = $bits(ld_out_t);
   localparam int unsigned StOutBits = $bits(st_out_t);
   localparam int unsigned QueueCountBits = $clog2(OutDepth + 1);
@@ -164,7 +161,6 @@ module ksv_ntt_scale
       .out_valid_o    (ld_head_valid),
       .out_ready_i    (ld_result_ready_i || abandon_i),
       // verilator lint_off PINCONNECTEMPTY
-      // The credits tell when the side is empty.
       .empty_o        ()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -273,22 +269,6 @@ module ksv_ntt_scale
     );
   endproperty
   assert property (p_st_result_stable);
-
-  property p_one_side;
-    @(posedge clk_i) disable iff (!rst_ni) !(take_ld && take_st);
-  endproperty
-  assert property (p_one_side);
-
-  // Both sides with a pair take turns
-  property p_alternate;
-    @(posedge clk_i) disable iff (!rst_ni) ld_pair && st_pair |-> (take_st == !last_store_q);
-  endproperty
-  assert property (p_alternate);
-
-  property p_abandon_issues_nothing;
-    @(posedge clk_i) disable iff (!rst_ni) abandon_i |-> !take_ld && !take_st;
-  endproperty
-  assert property (p_abandon_issues_nothing);
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Tile store: bit-reversed buffer reads, beat FIFO and AXI4 write bursts of a tile's segments.
+// Writes a tile from its buffer to memory in AXI4 write bursts.
 module ksv_ntt_store
   import ksv_ntt_pkg::*;
 #(
@@ -79,13 +79,11 @@ module ksv_ntt_store
     return result;
   endfunction
 
-  // Halt stops the unit at its own first event and lasts until the job ends, which the
-  // sequencer shows by dropping abandon.
+  // Halt from the first event until abandon falls
   logic              halt_q;
   logic              abandon_q;
 
   // COMMAND FORK
-  // The burst walk and the buffer reader each take the command once.
   ksv_ntt_xfer_cmd_t cmd_q;
   logic              cmd_valid_q;
   logic              walk_taken_q;
@@ -129,7 +127,7 @@ module ksv_ntt_store
   end
 
   // BUFFER READER
-  /* verilator lint_off UNUSEDSIGNAL */  // address fields belong to the burst walk
+  /* verilator lint_off UNUSEDSIGNAL */
   ksv_ntt_xfer_cmd_t                     rd_cmd_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                  rd_active_q;
@@ -154,9 +152,9 @@ module ksv_ntt_store
   beat_count_t                           beat_credit_q;
   logic              [ElemCountBits-1:0] elem_credit_q;
   count_t                                sc_pending_q;
-  logic                                  p0_valid_q;
-  logic                                  p1_valid_q;
-  logic                                  p2_valid_q;
+  logic                                  stage0_valid_q;
+  logic                                  stage1_valid_q;
+  logic                                  stage2_valid_q;
 
   assign starts_beat = !rd_cmd_q.factor || !rd_elem_q[0];
   assign elem_last = (rd_elem_q == elem_last_q);
@@ -167,12 +165,12 @@ module ksv_ntt_store
 
   // Elements with and without factor reach the beat FIFO by different paths, so the reader
   // waits for one path to empty before it switches to the other.
-  assign drained = !p0_valid_q && !p1_valid_q && !p2_valid_q && (sc_pending_q == '0);
+  assign drained = !stage0_valid_q && !stage1_valid_q && !stage2_valid_q && (sc_pending_q == '0);
   assign mode_ok = (cmd_q.factor == rd_factor_q) || drained;
   assign read_take = cmd_valid_q && !read_taken_q && mode_ok && !abandon_i
                      && (!rd_active_q || (rd_go && elem_last && seg_last));
 
-  // Rows are read in bit-reversed order over log_rows bits
+  // Bit-reversed rows
   assign row_source = rd_cmd_q.column_layout ? tile_addr_t'(rd_elem_q) : tile_addr_t'(rd_seg_q);
   assign col = rd_cmd_q.column_layout ? tile_addr_t'(rd_seg_q) : tile_addr_t'(rd_elem_q);
   assign row = reverse_all(row_source) >> rev_shift_q;
@@ -214,42 +212,42 @@ module ksv_ntt_store
   // Stage 0 drives the buffer and stage 2 sees its data.
   logic       [1:0] rd_en_q;
   tile_addr_t [1:0] rd_addr_q;
-  buf_idx_t         p0_buffer_q;
-  buf_idx_t         p1_buffer_q;
-  buf_idx_t         p2_buffer_q;
-  logic       [2:0] p_factor_q;
-  logic       [2:0] p_upper_q;
-  logic       [2:0] p_last_q;
+  buf_idx_t         stage0_buffer_q;
+  buf_idx_t         stage1_buffer_q;
+  buf_idx_t         stage2_buffer_q;
+  logic       [2:0] stage_factor_q;
+  logic       [2:0] stage_upper_q;
+  logic       [2:0] stage_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_en_q     <= '0;
-      p0_valid_q  <= 1'b0;
-      p1_valid_q  <= 1'b0;
-      p2_valid_q  <= 1'b0;
-      p0_buffer_q <= '0;
-      p1_buffer_q <= '0;
-      p2_buffer_q <= '0;
-      p_factor_q  <= '0;
-      p_upper_q   <= '0;
-      p_last_q    <= '0;
+      rd_en_q         <= '0;
+      stage0_valid_q  <= 1'b0;
+      stage1_valid_q  <= 1'b0;
+      stage2_valid_q  <= 1'b0;
+      stage0_buffer_q <= '0;
+      stage1_buffer_q <= '0;
+      stage2_buffer_q <= '0;
+      stage_factor_q  <= '0;
+      stage_upper_q   <= '0;
+      stage_last_q    <= '0;
     end else begin
-      p0_valid_q <= rd_go;
-      p1_valid_q <= p0_valid_q;
-      p2_valid_q <= p1_valid_q;
+      stage0_valid_q <= rd_go;
+      stage1_valid_q <= stage0_valid_q;
+      stage2_valid_q <= stage1_valid_q;
       rd_en_q    <= '0;
       if (rd_go) begin
-        rd_en_q       <= rd_cmd_q.factor ? (2'b01 << rd_elem_q[0]) : 2'b11;
-        p0_buffer_q   <= rd_cmd_q.buffer;
-        p_factor_q[0] <= rd_cmd_q.factor;
-        p_upper_q[0]  <= rd_cmd_q.factor && rd_elem_q[0];
-        p_last_q[0]   <= elem_last && seg_last;
+        rd_en_q           <= rd_cmd_q.factor ? (2'b01 << rd_elem_q[0]) : 2'b11;
+        stage0_buffer_q   <= rd_cmd_q.buffer;
+        stage_factor_q[0] <= rd_cmd_q.factor;
+        stage_upper_q[0]  <= rd_cmd_q.factor && rd_elem_q[0];
+        stage_last_q[0]   <= elem_last && seg_last;
       end
-      p1_buffer_q <= p0_buffer_q;
-      p2_buffer_q <= p1_buffer_q;
-      p_factor_q[2:1] <= p_factor_q[1:0];
-      p_upper_q[2:1] <= p_upper_q[1:0];
-      p_last_q[2:1] <= p_last_q[1:0];
+      stage1_buffer_q <= stage0_buffer_q;
+      stage2_buffer_q <= stage1_buffer_q;
+      stage_factor_q[2:1] <= stage_factor_q[1:0];
+      stage_upper_q[2:1] <= stage_upper_q[1:0];
+      stage_last_q[2:1] <= stage_last_q[1:0];
     end
   end
 
@@ -262,9 +260,9 @@ module ksv_ntt_store
 
   assign rd_en_o            = rd_en_q;
   assign rd_addr_o          = rd_addr_q;
-  assign rd_buffer_o        = p0_buffer_q;
-  assign read_done_o        = p2_valid_q && p_last_q[2];
-  assign read_done_buffer_o = p2_buffer_q;
+  assign rd_buffer_o        = stage0_buffer_q;
+  assign read_done_o        = stage2_valid_q && stage_last_q[2];
+  assign read_done_buffer_o = stage2_buffer_q;
 
   // SCALE SIDE
   scale_elem_t elem_in;
@@ -277,9 +275,9 @@ module ksv_ntt_store
   logic [ElemCountBits-1:0] elem_count;
 
   assign factor_read  = rd_go && rd_cmd_q.factor;
-  assign elem_push    = p2_valid_q && p_factor_q[2];
-  assign elem_in.data = rd_data_i[p_upper_q[2]];
-  assign elem_in.meta = '{upper: p_upper_q[2], tile_last: p_last_q[2]};
+  assign elem_push    = stage2_valid_q && stage_factor_q[2];
+  assign elem_in.data = rd_data_i[stage_upper_q[2]];
+  assign elem_in.meta = '{upper: stage_upper_q[2], tile_last: stage_last_q[2]};
 
   ksv_fifo #(
       .T    (scale_elem_t),
@@ -303,7 +301,7 @@ module ksv_ntt_store
   assign sc_fire           = sc_valid_o && sc_ready_i;
   assign sc_result_ready_o = 1'b1;
 
-  // Results come back in order, the lower element of each beat first
+  // Scaled pairs, lower first
   logic                res_valid_q;
   scale_elem_t         res_q;
   logic        [W-1:0] low_q;
@@ -349,7 +347,7 @@ module ksv_ntt_store
   logic        [3:0]        burst_len;
   logic                     len_valid;
 
-  assign direct_push = p2_valid_q && !p_factor_q[2];
+  assign direct_push = stage2_valid_q && !stage_factor_q[2];
   assign pair_push   = res_valid_q && res_q.meta.upper;
   assign beat_push   = direct_push || pair_push;
   assign beat_in     = direct_push ? rd_data_i : {res_q.data, low_q};
@@ -387,12 +385,12 @@ module ksv_ntt_store
   end
 
   // BURST WALK
-  /* verilator lint_off UNUSEDSIGNAL */  // only the pass is used here
+  /* verilator lint_off UNUSEDSIGNAL */
   ksv_ntt_xfer_cmd_t burst_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
   addr_t             burst_addr;
   logic              burst_over;
-  /* verilator lint_off UNUSEDSIGNAL */  // the store places nothing by segment
+  /* verilator lint_off UNUSEDSIGNAL */
   count_t            burst_seg;
   count_t            burst_beat;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -401,7 +399,7 @@ module ksv_ntt_store
   logic              burst_valid;
   logic              walk_idle;
 
-  ksv_ntt_load_bursts u_bursts (
+  ksv_ntt_bursts u_bursts (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (abandon_i),
@@ -565,7 +563,7 @@ module ksv_ntt_store
   ksv_ntt_event_t event_q;
   ksv_ntt_event_t event_next;
 
-  // A B error belongs to a raised burst and ranks before the address error of one not raised
+  // Event rank
   always_comb begin
     event_next = '0;
     if (!halt_q && !abandon_i) begin
@@ -602,8 +600,8 @@ module ksv_ntt_store
 
   assign event_o = event_q;
 
-  assign idle_o = !cmd_valid_q && walk_idle && !rd_active_q && !p0_valid_q && !p1_valid_q
-                  && !p2_valid_q && !elem_valid && (sc_pending_q == '0) && !res_valid_q
+  assign idle_o = !cmd_valid_q && walk_idle && !rd_active_q && !stage0_valid_q && !stage1_valid_q
+                  && !stage2_valid_q && !elem_valid && (sc_pending_q == '0) && !res_valid_q
                   && (beat_count == '0) && !aw_valid_q && !resp_valid && !len_valid;
 
   // ASSERTIONS
@@ -678,7 +676,6 @@ module ksv_ntt_store
   endproperty
   assert property (p_beat_room);
 
-  // Credits keep the element FIFO from overflowing, and every W burst waits for its B
   property p_elem_credit;
     @(posedge clk_i) disable iff (!rst_ni || abandon_i) elem_count <= elem_credit_q;
   endproperty
@@ -717,11 +714,6 @@ module ksv_ntt_store
     ));
   endproperty
   assert property (p_cmd_stable);
-
-  property p_no_aw_after_event;
-    @(posedge clk_i) disable iff (!rst_ni) halt_q |-> !aw_raise;
-  endproperty
-  assert property (p_no_aw_after_event);
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Write beat FIFO of the store: a RAM drained through two output registers, with a flush.
+// Write beat FIFO of the store, a RAM drained through two output registers.
 module ksv_ntt_store_beats #(
     parameter  int unsigned Depth     = 64,
     parameter  int unsigned Width     = 512,

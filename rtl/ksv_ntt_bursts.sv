@@ -1,5 +1,5 @@
-// Segment and burst walk of one transfer command, one burst per cycle, for the load and the store.
-module ksv_ntt_load_bursts
+// Segment and burst walk of a transfer command, shared by the load and the store.
+module ksv_ntt_bursts
   import ksv_ntt_pkg::*;
 (
     input logic clk_i,
@@ -117,73 +117,73 @@ module ksv_ntt_load_bursts
   // BURST SPLIT
   // A burst runs to the end of its segment or of its 1 KiB block, whichever comes first.
   // It never crosses the block, so it lies below 2^64 exactly when its first byte does.
-  ksv_ntt_xfer_cmd_t               spl_cmd_q;
-  logic                            spl_valid_q;
-  addr_t                           spl_addr_q;
-  logic                            spl_over_q;
-  count_t                          spl_left_q;  // beats of the segment still to issue
-  count_t                          spl_beat_q;
-  count_t                          spl_seg_q;
-  vector_t                         spl_vector_q;
-  logic                            spl_seg_last_q;
-  logic                            spl_load;
+  ksv_ntt_xfer_cmd_t               split_cmd_q;
+  logic                            split_valid_q;
+  addr_t                           split_addr_q;
+  logic                            split_over_q;
+  count_t                          split_left_q;  // beats of the segment still to issue
+  count_t                          split_beat_q;
+  count_t                          split_seg_q;
+  vector_t                         split_vector_q;
+  logic                            split_seg_last_q;
+  logic                            split_load;
   logic                            burst_fire;
   room_t                           block_room;
   logic                            seg_end;
   room_t                           beats;
   logic              [BlockBits:0] next_block;
 
-  assign block_room = room_t'(BurstMaxBeats) - room_t'(spl_addr_q[BlockShift-1:BeatShift]);
-  assign seg_end    = (spl_left_q <= count_t'(block_room));
-  assign beats      = seg_end ? room_t'(spl_left_q) : block_room;
-  assign next_block = {1'b0, spl_addr_q[AddrBits-1:BlockShift]} + 1'b1;
+  assign block_room = room_t'(BurstMaxBeats) - room_t'(split_addr_q[BlockShift-1:BeatShift]);
+  assign seg_end    = (split_left_q <= count_t'(block_room));
+  assign beats      = seg_end ? room_t'(split_left_q) : block_room;
+  assign next_block = {1'b0, split_addr_q[AddrBits-1:BlockShift]} + 1'b1;
 
-  assign burst_fire = spl_valid_q && burst_ready_i;
-  assign spl_load   = gen_valid_q && (!spl_valid_q || (burst_fire && seg_end));
-  assign gen_take   = spl_load;
+  assign burst_fire = split_valid_q && burst_ready_i;
+  assign split_load = gen_valid_q && (!split_valid_q || (burst_fire && seg_end));
+  assign gen_take   = split_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      spl_valid_q <= 1'b0;
+      split_valid_q <= 1'b0;
     end else if (clear_i) begin
-      spl_valid_q <= 1'b0;
-    end else if (spl_load) begin
-      spl_valid_q <= 1'b1;
+      split_valid_q <= 1'b0;
+    end else if (split_load) begin
+      split_valid_q <= 1'b1;
     end else if (burst_fire && seg_end) begin
-      spl_valid_q <= 1'b0;
+      split_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (spl_load) begin
-      spl_cmd_q      <= gen_cmd_q;
-      spl_addr_q     <= {seg_high_q[HalfBits-1:0], seg_low_q};
-      spl_over_q     <= seg_high_q[HalfBits];
-      spl_left_q     <= count_t'(1) << (gen_cmd_q.seg_log - 1'b1);
-      spl_beat_q     <= '0;
-      spl_seg_q      <= seg_index_q;
-      spl_vector_q   <= seg_vector_q;
-      spl_seg_last_q <= (segs_left_q == '0);
+    if (split_load) begin
+      split_cmd_q      <= gen_cmd_q;
+      split_addr_q     <= {seg_high_q[HalfBits-1:0], seg_low_q};
+      split_over_q     <= seg_high_q[HalfBits];
+      split_left_q     <= count_t'(1) << (gen_cmd_q.seg_log - 1'b1);
+      split_beat_q     <= '0;
+      split_seg_q      <= seg_index_q;
+      split_vector_q   <= seg_vector_q;
+      split_seg_last_q <= (segs_left_q == '0);
     end else if (burst_fire) begin
-      spl_addr_q <= {next_block[BlockBits-1:0], BlockShift'(0)};
-      spl_over_q <= spl_over_q | next_block[BlockBits];
-      spl_left_q <= spl_left_q - count_t'(beats);
-      spl_beat_q <= spl_beat_q + count_t'(beats);
+      split_addr_q <= {next_block[BlockBits-1:0], BlockShift'(0)};
+      split_over_q <= split_over_q | next_block[BlockBits];
+      split_left_q <= split_left_q - count_t'(beats);
+      split_beat_q <= split_beat_q + count_t'(beats);
     end
   end
 
   // OUTPUT
-  assign burst_cmd_o    = spl_cmd_q;
-  assign burst_addr_o   = spl_addr_q;
-  assign burst_over_o   = spl_over_q;
+  assign burst_cmd_o    = split_cmd_q;
+  assign burst_addr_o   = split_addr_q;
+  assign burst_over_o   = split_over_q;
   assign burst_len_o    = 4'(beats - 1'b1);
-  assign burst_seg_o    = spl_seg_q;
-  assign burst_beat_o   = spl_beat_q;
-  assign burst_vector_o = spl_vector_q;
-  assign burst_last_o   = spl_seg_last_q && seg_end;
-  assign burst_valid_o  = spl_valid_q;
+  assign burst_seg_o    = split_seg_q;
+  assign burst_beat_o   = split_beat_q;
+  assign burst_vector_o = split_vector_q;
+  assign burst_last_o   = split_seg_last_q && seg_end;
+  assign burst_valid_o  = split_valid_q;
 
-  assign idle_o = !cmd_valid_q && !gen_valid_q && !spl_valid_q;
+  assign idle_o = !cmd_valid_q && !gen_valid_q && !split_valid_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -197,13 +197,13 @@ module ksv_ntt_load_bursts
 
   property p_burst_in_block;
     @(posedge clk_i) disable iff (!rst_ni)
-      spl_valid_q |-> (room_t'(spl_addr_q[BlockShift-1:BeatShift]) + room_t'(burst_len_o)
-                       < room_t'(BurstMaxBeats)) && spl_addr_q[BeatShift-1:0] == '0;
+      split_valid_q |-> (room_t'(split_addr_q[BlockShift-1:BeatShift]) + room_t'(burst_len_o)
+                       < room_t'(BurstMaxBeats)) && split_addr_q[BeatShift-1:0] == '0;
   endproperty
   assert property (p_burst_in_block);
 
   property p_left_nonzero;
-    @(posedge clk_i) disable iff (!rst_ni) spl_valid_q |-> spl_left_q != '0;
+    @(posedge clk_i) disable iff (!rst_ni) split_valid_q |-> split_left_q != '0;
   endproperty
   assert property (p_left_nonzero);
 
