@@ -344,7 +344,8 @@ cycle, in the segment order of the command, with rows in bit-reversed order
 over ``log_rows`` bits, and packs two elements per beat into a beat FIFO,
 through the store side of ``ksv_ntt_scale`` when ``factor`` is set. An AW
 (``AWID`` 0, cut at 1 KiB boundaries like the load) is raised only when
-every beat of its burst is in the FIFO. Up to ``WriteBursts`` bursts await
+every beat of its burst is in the FIFO, and its W beats are offered from
+that cycle without waiting for AWREADY. Up to ``WriteBursts`` bursts await
 their B. ``read_done`` gives the buffer when its last element has been read,
 ``aw_done`` pulses when the last AW of a tile has its handshake, and
 ``acked`` pulses, in tile order, when every B of a tile has arrived. The

@@ -71,7 +71,7 @@ module ksv_ntt_load
     ksv_ntt_ld_meta_t meta;
   } result_t;
 
-  if (ElemBits < W || T > MaxTileLog || T < 2) begin : gen_cfg_check
+  if (ElemBits < W || T > MaxTileLog || T < 3) begin : gen_cfg_check
     $error("ksv_ntt_load: unsupported ElemWidth or TileLog");
   end
 

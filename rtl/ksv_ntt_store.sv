@@ -67,7 +67,7 @@ module ksv_ntt_store
     ksv_ntt_st_meta_t meta;
   } scale_elem_t;
 
-  if (ElemBits < W || T > MaxTileLog || T < 2) begin : gen_cfg_check
+  if (ElemBits < W || T > MaxTileLog || T < 3) begin : gen_cfg_check
     $error("ksv_ntt_store: unsupported ElemWidth or TileLog");
   end
 
