@@ -1457,8 +1457,19 @@ passes), k = 1, 11, 12, 13 and 16 in the shipped configuration, both scales
 and round trips, batches up to 65,535 vectors, moduli of 64 to 255 bits in
 both domains, the source equal to the destination and to the scratch, read
 and write errors, DR16, aborts around the last AW and the last response,
-three events in one cycle, an abort at the pass barrier, reset under
-traffic, the register sweep and the refusal rules, and the rate targets.
+three events in one cycle (also in a tile shared by several vectors), an
+abort at the pass barrier, aborts from two cycles before the push of a job
+to four cycles past its first AR (except the setup cycle of the push and the
+two after it, which one APB host cannot reach), reset under traffic, the
+register sweep and the refusal rules, the timing of ``irq_o``, a subordinate
+that holds AWREADY for the first or every W beat of a burst, and the rate
+targets. A build of the test configuration at two contexts (``ntt_ctx2``)
+runs jobs on the absent contexts 2 and 3 and checks that their registers are
+unmapped.
+
+Not run at the top level: a three- or four-pass transform in the shipped
+configuration (k of 23 or more), which runs only in the sequencer's and the
+twiddle unit's tests.
 
 Not run for the NTT engine: formal proofs, mutants, gate-level tests and
 layout. These are listed in the README's known issues.
