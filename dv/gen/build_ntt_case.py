@@ -446,6 +446,22 @@ def enable_flush(case, args):
     case.flow = "enable_flush"
 
 
+def flush_start(case, args):
+    p = test_prime(case) if case.width == 64 else ntt_prime(255, 32, case.rng)
+    case.context(0, p)
+    t = case.tile_log
+    # job 0 outlasts the two pushes behind it
+    case.add_job(0, t, 6)
+    case.add_job(0, t - 2, 2)
+    case.add_job(0, t - 1, 1)
+    case.add_job(0, 3, 2)
+    case.add_job(0, t, 1)
+    case.flow = "flush_start"
+    case.knobs.update({"flush_from": args.from_, "flush_to": args.to})
+    for channel in ("ar", "r", "aw", "w", "b"):
+        case.knobs[f"{channel}_pct"] = 100
+
+
 def abort_random(case, args):
     p = test_prime(case) if case.width == 64 else ntt_prime(255, 32, case.rng)
     case.context(0, p)
@@ -561,7 +577,7 @@ def main():
         "sizes": sizes, "scales": scales, "batch": batch, "edges": edges, "moduli": moduli,
         "overlap": overlap, "errors": errors, "bad_desc": bad_desc, "abort": abort,
         "same_cycle": same_cycle, "barrier": barrier, "reset_traffic": reset_traffic,
-        "regs": regs, "enable_flush": enable_flush, "abort_random": abort_random, "perf": perf, "file": from_file, "model": model,
+        "regs": regs, "enable_flush": enable_flush, "flush_start": flush_start, "abort_random": abort_random, "perf": perf, "file": from_file, "model": model,
     }
     if args.scenario not in scenarios:
         sys.exit(f"unknown scenario {args.scenario}")

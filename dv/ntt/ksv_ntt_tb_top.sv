@@ -645,6 +645,129 @@ module ksv_ntt_tb_top;
     run_one(3);
   endtask
 
+  // FLUSH AGAINST A JOB START
+  // Job 0 runs with jobs 1 and 2 queued behind it, with fixed latency and always-ready ports, so
+  // every rerun from reset keeps the timing of the reference run. One sweep reads STATUS once
+  // per rerun on each cycle around the end of job 0. The last cycle that still counts two queued
+  // jobs is the cycle job 1 leaves the queue. A second sweep writes FLUSH on the same cycles, and
+  // job 1 must be removed by every FLUSH before that cycle and run after every FLUSH from it on.
+  task automatic start_three();
+    /*verilator no_inline_task*/
+    reset_dut();
+    start_engine();
+    for (int k = 0; k < 3; k++) push_job(k);
+  endtask
+
+  // Returns at the edge that makes cycle setup the setup phase of the next transfer
+  task automatic wait_setup(longint unsigned setup, string what);
+    /*verilator no_inline_task*/
+    if (setup < ksv_tb_pkg::cycle + 3) tb_error($sformatf("%s: cycle %0d has passed", what, setup));
+    while (ksv_tb_pkg::cycle + 2 < setup) @(posedge clk);
+  endtask
+
+  task automatic finish_three(string what);
+    /*verilator no_inline_task*/
+    wait_records(3, what);
+    check_next(1'b0);
+    check_next(1'b0);
+    check_next(1'b1);
+  endtask
+
+  task automatic flow_flush_start();
+    /*verilator no_inline_task*/
+    int              from = knob("flush_from", -3);
+    int              to = knob("flush_to", 3);
+    int unsigned     queued[int];
+    longint unsigned delta;
+    int              leave;
+    bit              found = 1'b0;
+
+    start_three();
+    wait_records(3, "reference run");
+    if (!runs[$-2].irq_seen) begin
+      tb_error("reference run: irq_o never rose for job 0");
+      return;
+    end
+    delta = runs[$-2].irq_cycle - runs[$-2].push_cycle;
+    $display("reference run: irq_o of job 0 rose %0d cycles after its push", delta);
+    check_next(1'b0);
+    check_next(1'b0);
+    check_next(1'b1);
+
+    // QUEUE COUNT SWEEP
+    for (int offset = from; offset <= to; offset++) begin
+      longint unsigned at;
+      logic [31:0]     status;
+      start_three();
+      at = longint'(runs[$-2].push_cycle + delta) + offset;
+      wait_setup(at, $sformatf("STATUS read at offset %0d", offset));
+      reg_read(STATUS_OFFSET, status);
+      if (host.last_access_cycle != at + 1) begin
+        tb_error($sformatf("STATUS read at offset %0d: setup phase in cycle %0d, wanted %0d", offset,
+                           host.last_access_cycle - 1, at));
+      end
+      queued[offset] = field(status, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH);
+      $display("offset %0d: STATUS %08h, %0d queued jobs", offset, status, queued[offset]);
+      finish_three($sformatf("jobs after the STATUS read at offset %0d", offset));
+    end
+    for (int offset = from; offset < to; offset++) begin
+      if (queued[offset] == 2 && queued[offset+1] == 1) begin
+        if (found) tb_error("the queued count fell from two to one more than once");
+        found = 1'b1;
+        leave = offset;
+      end
+    end
+    for (int offset = from; offset <= to; offset++) begin
+      if (found && queued[offset] != (offset <= leave ? 2 : 1)) begin
+        tb_error($sformatf("offset %0d: %0d queued jobs, expected %0d", offset, queued[offset], offset <= leave ? 2 : 1));
+      end
+    end
+    if (!found) begin
+      tb_error($sformatf("job 1 did not leave the queue between offsets %0d and %0d", from, to));
+      return;
+    end
+    $display("job 1 leaves the queue at offset %0d", leave);
+
+    // FLUSH SWEEP
+    // Jobs 3 and 4 follow every FLUSH, so a queue left with wrong pointers shows in their runs
+    for (int offset = from; offset <= to; offset++) begin
+      longint unsigned at;
+      int              base;
+      bit              started = offset >= leave;
+      int unsigned     records = started ? 2 : 1;
+      start_three();
+      base = runs.size() - 3;
+      at = longint'(runs[base].push_cycle + delta) + offset;
+      wait_setup(at, $sformatf("FLUSH at offset %0d", offset));
+      reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_FLUSH_MASK);
+      if (host.last_access_cycle != at + 1) begin
+        tb_error($sformatf("FLUSH at offset %0d: setup phase in cycle %0d, wanted %0d", offset,
+                           host.last_access_cycle - 1, at));
+      end
+      flush_queued(started ? base + 1 : base);
+      wait_records(records, $sformatf("jobs left by the FLUSH at offset %0d", offset));
+      repeat (2000) @(posedge clk);
+      reg_expect(STATUS_OFFSET, (records << STATUS_CMPQ_COUNT_LSB) | STATUS_JOBQ_EMPTY_MASK, '1,
+                 $sformatf("STATUS after the FLUSH at offset %0d", offset));
+      if (runs[base+1].started != started) begin
+        tb_error($sformatf("FLUSH at offset %0d: job 1 %s", offset, started ? string'("did not run") : string'("ran")));
+      end
+      if (runs[base+2].started) tb_error($sformatf("FLUSH at offset %0d: job 2 ran", offset));
+      check_next(!started);
+      if (started) check_next(1'b1);
+      next_pop = runs.size();
+      cur_run = runs.size();
+      $display("FLUSH at offset %0d: job 1 %s", offset,
+               started ? string'("ran, job 2 was removed") : string'("and job 2 were removed"));
+      push_job(3);
+      push_job(4);
+      wait_records(2, $sformatf("jobs pushed after the FLUSH at offset %0d", offset));
+      check_next(1'b0);
+      check_next(1'b1);
+      reg_expect(STATUS_OFFSET, STATUS_RESET_SHIPPED, '1, $sformatf("STATUS at the end of offset %0d", offset));
+    end
+  endtask
+
   // Each job is aborted at a random cycle after its first read, and every third abort names
   // another job id first, which must do nothing
   task automatic flow_abort_random();
@@ -845,6 +968,7 @@ module ksv_ntt_tb_top;
       "abort_barrier": flow_abort_barrier();
       "reset_traffic": flow_reset_traffic();
       "enable_flush": flow_enable_flush();
+      "flush_start": flow_flush_start();
       "abort_random": flow_abort_random();
       default: tb_error({"unknown flow ", flow});
     endcase
