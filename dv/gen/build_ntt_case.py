@@ -12,8 +12,8 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 
 # Configurations of ksv_ntt_pkg
 CONFIGS = {
-    "test": {"tile_log": 6, "max_log": 16, "width": 64, "lanes": 2},
-    "ship": {"tile_log": 12, "max_log": 32, "width": 256, "lanes": 2},
+    "test": {"tile_log": 6, "max_log": 16, "width": 64, "lanes": 2, "job_depth": 8},
+    "ship": {"tile_log": 12, "max_log": 32, "width": 256, "lanes": 2, "job_depth": 8},
 }
 
 # Inputs of up to this many elements get galois results
@@ -446,6 +446,13 @@ def enable_flush(case, args):
     case.flow = "enable_flush"
 
 
+def meet_case(case, args, flow):
+    case.flow = flow
+    case.knobs.update({"meet_from": args.from_, "meet_to": args.to})
+    for channel in ("ar", "r", "aw", "w", "b"):
+        case.knobs[f"{channel}_pct"] = 100
+
+
 def flush_start(case, args):
     p = test_prime(case) if case.width == 64 else ntt_prime(255, 32, case.rng)
     case.context(0, p)
@@ -456,10 +463,26 @@ def flush_start(case, args):
     case.add_job(0, t - 1, 1)
     case.add_job(0, 3, 2)
     case.add_job(0, t, 1)
-    case.flow = "flush_start"
-    case.knobs.update({"flush_from": args.from_, "flush_to": args.to})
-    for channel in ("ar", "r", "aw", "w", "b"):
-        case.knobs[f"{channel}_pct"] = 100
+    meet_case(case, args, "flush_start")
+
+
+def record_meet(case, args):
+    p = test_prime(case) if case.width == 64 else ntt_prime(255, 32, case.rng)
+    case.context(0, p)
+    case.add_job(0, case.tile_log, 2)
+    meet_case(case, args, "record_meet")
+
+
+def push_full(case, args):
+    p = test_prime(case) if case.width == 64 else ntt_prime(255, 32, case.rng)
+    case.context(0, p)
+    t = case.tile_log
+    # job 0 outlasts the pushes that fill the queue behind it, and the last job is staged
+    case.add_job(0, t, 12)
+    for _ in range(case.cfg["job_depth"]):
+        case.add_job(0, 3, 1)
+    case.add_job(0, 4, 2)
+    meet_case(case, args, "push_full")
 
 
 def abort_random(case, args):
@@ -577,7 +600,8 @@ def main():
         "sizes": sizes, "scales": scales, "batch": batch, "edges": edges, "moduli": moduli,
         "overlap": overlap, "errors": errors, "bad_desc": bad_desc, "abort": abort,
         "same_cycle": same_cycle, "barrier": barrier, "reset_traffic": reset_traffic,
-        "regs": regs, "enable_flush": enable_flush, "flush_start": flush_start, "abort_random": abort_random, "perf": perf, "file": from_file, "model": model,
+        "regs": regs, "enable_flush": enable_flush, "flush_start": flush_start,
+        "record_meet": record_meet, "push_full": push_full, "abort_random": abort_random, "perf": perf, "file": from_file, "model": model,
     }
     if args.scenario not in scenarios:
         sys.exit(f"unknown scenario {args.scenario}")

@@ -645,105 +645,134 @@ module ksv_ntt_tb_top;
     run_one(3);
   endtask
 
-  // FLUSH AGAINST A JOB START
-  // Job 0 runs with jobs 1 and 2 queued behind it, with fixed latency and always-ready ports, so
-  // every rerun from reset keeps the timing of the reference run. One sweep reads STATUS once
-  // per rerun on each cycle around the end of job 0. The last cycle that still counts two queued
-  // jobs is the cycle job 1 leaves the queue. A second sweep writes FLUSH on the same cycles, and
-  // job 1 must be removed by every FLUSH before that cycle and run after every FLUSH from it on.
-  task automatic start_three();
+  // SAME-CYCLE MEETINGS
+  // The first job of a rerun runs with fixed latency and always-ready ports, so every rerun
+  // from reset keeps the timing of the reference run while the APB traffic before the placed
+  // transfer stays the same. A STATUS sweep reads STATUS once per rerun on each cycle around
+  // the end of that job and finds the cycle where a queue count steps. The transfer under test
+  // is then placed on the same cycles, and its outcome must follow the state of its setup cycle.
+  string           meet;
+  longint unsigned meet_delta;  // cycles from the push of the first job to its irq_o rise
+  logic [31:0]     swept      [int];
+
+  task automatic start_meet(output int base);
     /*verilator no_inline_task*/
     reset_dut();
     start_engine();
-    for (int k = 0; k < 3; k++) push_job(k);
+    base = runs.size();
+    case (meet)
+      "flush": for (int k = 0; k < 3; k++) push_job(k);
+      "record": push_job(0);
+      default: begin
+        for (int k = 0; k <= JobDepth; k++) push_job(k);
+        write_desc(jobs[JobDepth+1]);
+      end
+    endcase
   endtask
 
-  // Returns at the edge that makes cycle setup the setup phase of the next transfer
-  task automatic wait_setup(longint unsigned setup, string what);
+  task automatic finish_meet(int unsigned count, string what);
     /*verilator no_inline_task*/
-    if (setup < ksv_tb_pkg::cycle + 3) tb_error($sformatf("%s: cycle %0d has passed", what, setup));
+    for (int unsigned i = 0; i < count; i++) begin
+      wait_records(1, what);
+      check_next(i == count - 1);
+    end
+  endtask
+
+  function automatic longint unsigned meet_cycle(int base, int offset);
+    return longint'(runs[base].push_cycle + meet_delta) + offset;
+  endfunction
+
+  // Returns at the edge that puts the setup phase of the next transfer on the cycle
+  task automatic wait_meet(int base, int offset, string what);
+    /*verilator no_inline_task*/
+    longint unsigned setup = meet_cycle(base, offset);
+    if (setup < ksv_tb_pkg::cycle + 3) tb_error($sformatf("%s at offset %0d: cycle %0d has passed", what, offset, setup));
     while (ksv_tb_pkg::cycle + 2 < setup) @(posedge clk);
   endtask
 
-  task automatic finish_three(string what);
+  function automatic void check_placed(int base, int offset, string what);
+    if (host.last_access_cycle != meet_cycle(base, offset) + 1) begin
+      tb_error($sformatf("%s at offset %0d: setup phase in cycle %0d, wanted %0d", what, offset,
+                         host.last_access_cycle - 1, meet_cycle(base, offset)));
+    end
+  endfunction
+
+  task automatic meet_reference(int unsigned count);
     /*verilator no_inline_task*/
-    wait_records(3, what);
-    check_next(1'b0);
-    check_next(1'b0);
-    check_next(1'b1);
+    int base;
+    start_meet(base);
+    finish_meet(count, "reference run");
+    if (!runs[base].irq_seen) begin
+      tb_error("reference run: irq_o never rose for the first job");
+      finish_test();
+    end
+    meet_delta = runs[base].irq_cycle - runs[base].push_cycle;
+    $display("reference run: irq_o of the first job rose %0d cycles after its push", meet_delta);
   endtask
 
-  task automatic flow_flush_start();
+  task automatic meet_status(int from, int to, int unsigned count);
     /*verilator no_inline_task*/
-    int              from = knob("flush_from", -3);
-    int              to = knob("flush_to", 3);
-    int unsigned     queued[int];
-    longint unsigned delta;
-    int              leave;
-    bit              found = 1'b0;
-
-    start_three();
-    wait_records(3, "reference run");
-    if (!runs[$-2].irq_seen) begin
-      tb_error("reference run: irq_o never rose for job 0");
-      return;
-    end
-    delta = runs[$-2].irq_cycle - runs[$-2].push_cycle;
-    $display("reference run: irq_o of job 0 rose %0d cycles after its push", delta);
-    check_next(1'b0);
-    check_next(1'b0);
-    check_next(1'b1);
-
-    // QUEUE COUNT SWEEP
+    swept.delete();
     for (int offset = from; offset <= to; offset++) begin
-      longint unsigned at;
-      logic [31:0]     status;
-      start_three();
-      at = longint'(runs[$-2].push_cycle + delta) + offset;
-      wait_setup(at, $sformatf("STATUS read at offset %0d", offset));
+      int          base;
+      logic [31:0] status;
+      start_meet(base);
+      wait_meet(base, offset, "STATUS read");
       reg_read(STATUS_OFFSET, status);
-      if (host.last_access_cycle != at + 1) begin
-        tb_error($sformatf("STATUS read at offset %0d: setup phase in cycle %0d, wanted %0d", offset,
-                           host.last_access_cycle - 1, at));
-      end
-      queued[offset] = field(status, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH);
-      $display("offset %0d: STATUS %08h, %0d queued jobs", offset, status, queued[offset]);
-      finish_three($sformatf("jobs after the STATUS read at offset %0d", offset));
+      check_placed(base, offset, "STATUS read");
+      swept[offset] = status;
+      $display("offset %0d: STATUS %08h", offset, status);
+      finish_meet(count, $sformatf("jobs after the STATUS read at offset %0d", offset));
     end
+  endtask
+
+  // Last offset at which a STATUS field still reads old_count, with new_count from the next offset on
+  task automatic meet_step(int from, int to, int lsb, int width, int unsigned old_count, int unsigned new_count,
+                           string what, output int last);
+    /*verilator no_inline_task*/
+    bit found = 1'b0;
+    last = from;
     for (int offset = from; offset < to; offset++) begin
-      if (queued[offset] == 2 && queued[offset+1] == 1) begin
-        if (found) tb_error("the queued count fell from two to one more than once");
+      if (field(swept[offset], lsb, width) == old_count && field(swept[offset+1], lsb, width) == new_count) begin
+        if (found) tb_error($sformatf("%s: the count stepped from %0d to %0d more than once", what, old_count, new_count));
         found = 1'b1;
-        leave = offset;
-      end
-    end
-    for (int offset = from; offset <= to; offset++) begin
-      if (found && queued[offset] != (offset <= leave ? 2 : 1)) begin
-        tb_error($sformatf("offset %0d: %0d queued jobs, expected %0d", offset, queued[offset], offset <= leave ? 2 : 1));
+        last = offset;
       end
     end
     if (!found) begin
-      tb_error($sformatf("job 1 did not leave the queue between offsets %0d and %0d", from, to));
-      return;
+      tb_error($sformatf("%s: no step from %0d to %0d between offsets %0d and %0d", what, old_count, new_count, from, to));
+      finish_test();
     end
-    $display("job 1 leaves the queue at offset %0d", leave);
-
-    // FLUSH SWEEP
-    // Jobs 3 and 4 follow every FLUSH, so a queue left with wrong pointers shows in their runs
     for (int offset = from; offset <= to; offset++) begin
-      longint unsigned at;
-      int              base;
-      bit              started = offset >= leave;
-      int unsigned     records = started ? 2 : 1;
-      start_three();
-      base = runs.size() - 3;
-      at = longint'(runs[base].push_cycle + delta) + offset;
-      wait_setup(at, $sformatf("FLUSH at offset %0d", offset));
-      reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_FLUSH_MASK);
-      if (host.last_access_cycle != at + 1) begin
-        tb_error($sformatf("FLUSH at offset %0d: setup phase in cycle %0d, wanted %0d", offset,
-                           host.last_access_cycle - 1, at));
+      int unsigned want = offset <= last ? old_count : new_count;
+      if (field(swept[offset], lsb, width) != want) begin
+        tb_error($sformatf("%s: offset %0d reads %0d, expected %0d", what, offset, field(swept[offset], lsb, width), want));
       end
+    end
+    $display("%s at offset %0d", what, last);
+  endtask
+
+  // FLUSH AGAINST A JOB START
+  // Job 0 runs with jobs 1 and 2 behind it. The last cycle that counts two queued jobs is the
+  // cycle job 1 leaves the queue. Every FLUSH before it removes job 1, and job 1 runs after
+  // every FLUSH from it on. Jobs 3 and 4 follow, so a queue left with wrong pointers shows.
+  task automatic flow_flush_start();
+    /*verilator no_inline_task*/
+    int from = knob("meet_from", -3);
+    int to = knob("meet_to", 2);
+    int leave;
+    meet = "flush";
+    meet_reference(3);
+    meet_status(from, to, 3);
+    meet_step(from, to, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH, 2, 1, "job 1 leaves the queue", leave);
+    for (int offset = from; offset <= to; offset++) begin
+      int          base;
+      bit          started = offset >= leave;
+      int unsigned records = started ? 2 : 1;
+      start_meet(base);
+      wait_meet(base, offset, "FLUSH");
+      reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_FLUSH_MASK);
+      check_placed(base, offset, "FLUSH");
       flush_queued(started ? base + 1 : base);
       wait_records(records, $sformatf("jobs left by the FLUSH at offset %0d", offset));
       repeat (2000) @(posedge clk);
@@ -761,10 +790,90 @@ module ksv_ntt_tb_top;
                started ? string'("ran, job 2 was removed") : string'("and job 2 were removed"));
       push_job(3);
       push_job(4);
-      wait_records(2, $sformatf("jobs pushed after the FLUSH at offset %0d", offset));
-      check_next(1'b0);
-      check_next(1'b1);
+      finish_meet(2, $sformatf("jobs pushed after the FLUSH at offset %0d", offset));
       reg_expect(STATUS_OFFSET, STATUS_RESET_SHIPPED, '1, $sformatf("STATUS at the end of offset %0d", offset));
+    end
+  endtask
+
+  // POP AND CONTEXT WRITE AGAINST A RECORD
+  // Job 0 runs alone. The last cycle with an empty completion queue is its record cycle. A
+  // CMP_POP up to that cycle is refused and one after it takes the record, and the context of
+  // the job refuses writes up to that cycle and takes them after it.
+  task automatic flow_record_meet();
+    /*verilator no_inline_task*/
+    int          from = knob("meet_from", -3);
+    int          to = knob("meet_to", 2);
+    int          record_at;
+    int unsigned ctx = jobs[0].context_idx;
+    logic [11:0] word = ctx_offset(ctx) + 12'h20;
+    logic [31:0] value = contexts[ctx].ninv[31:0];
+    meet = "record";
+    meet_reference(1);
+    meet_status(from, to, 1);
+    meet_step(from, to, STATUS_CMPQ_COUNT_LSB, STATUS_CMPQ_COUNT_WIDTH, 0, 1, "record cycle", record_at);
+
+    for (int offset = from; offset <= to; offset++) begin
+      int base;
+      bit refused = offset <= record_at;
+      start_meet(base);
+      wait_meet(base, offset, "CMP_POP");
+      reg_write(CMP_POP_OFFSET, 32'h1, refused);
+      check_placed(base, offset, "CMP_POP");
+      if (refused) begin
+        finish_meet(1, $sformatf("the record after the CMP_POP at offset %0d", offset));
+      end else begin
+        next_pop = runs.size();
+        reg_expect(STATUS_OFFSET, STATUS_RESET_SHIPPED, '1, $sformatf("STATUS after the CMP_POP at offset %0d", offset));
+      end
+      $display("CMP_POP at offset %0d %s", offset, refused ? string'("refused") : string'("took the record"));
+    end
+
+    for (int offset = from; offset <= to; offset++) begin
+      int base;
+      bit refused = offset <= record_at;
+      start_meet(base);
+      wait_meet(base, offset, "context write");
+      reg_write(word, ~value, refused);
+      check_placed(base, offset, "context write");
+      finish_meet(1, $sformatf("the record after the context write at offset %0d", offset));
+      reg_expect(word, refused ? value : ~value, '1, $sformatf("context word after the write at offset %0d", offset));
+      reg_write(word, value);
+      $display("context write at offset %0d %s", offset, refused ? string'("refused") : string'("taken"));
+    end
+  endtask
+
+  // PUSH AGAINST A JOB START
+  // Job 0 runs with a full queue behind it and the staging registers hold one more job. The
+  // last cycle that counts a full queue is the cycle job 1 leaves it. A JOB_PUSH up to that
+  // cycle is refused and one after it queues the staged job.
+  task automatic flow_push_full();
+    /*verilator no_inline_task*/
+    int from = knob("meet_from", -3);
+    int to = knob("meet_to", 2);
+    int leave;
+    if (jobs.size() < JobDepth + 2) begin
+      tb_error($sformatf("push_full needs %0d jobs, the case has %0d", JobDepth + 2, jobs.size()));
+      return;
+    end
+    meet = "full";
+    meet_reference(JobDepth + 1);
+    meet_status(from, to, JobDepth + 1);
+    meet_step(from, to, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH, JobDepth, JobDepth - 1,
+              "job 1 leaves the full queue", leave);
+    for (int offset = from; offset <= to; offset++) begin
+      int base;
+      bit refused = offset <= leave;
+      start_meet(base);
+      if (!refused) begin
+        run_t r = new(JobDepth + 1);
+        runs.push_back(r);
+      end
+      wait_meet(base, offset, "JOB_PUSH");
+      reg_write(JOB_PUSH_OFFSET, 32'h1, refused);
+      check_placed(base, offset, "JOB_PUSH");
+      if (!refused) runs[$].push_cycle = push_setup;
+      finish_meet(refused ? JobDepth + 1 : JobDepth + 2, $sformatf("jobs after the JOB_PUSH at offset %0d", offset));
+      $display("JOB_PUSH at offset %0d %s", offset, refused ? string'("refused") : string'("queued the staged job"));
     end
   endtask
 
@@ -969,6 +1078,8 @@ module ksv_ntt_tb_top;
       "reset_traffic": flow_reset_traffic();
       "enable_flush": flow_enable_flush();
       "flush_start": flow_flush_start();
+      "record_meet": flow_record_meet();
+      "push_full": flow_push_full();
       "abort_random": flow_abort_random();
       default: tb_error({"unknown flow ", flow});
     endcase
