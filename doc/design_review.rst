@@ -636,7 +636,10 @@ and the documents were fixed before the units were finished.
      - medium
      - Refusals and the flush act on the state of the setup cycle. The job
        handed over in the cycle of a flush runs.
-     - ``ntt_test_regs`` and ``ntt_test_enable_flush``.
+     - ``ntt_test_flush_start``, ``ntt_test_push_full`` and
+       ``ntt_test_record_meet`` (each request in every cycle around the
+       hand-over or the record, found from ``STATUS`` reads),
+       ``ntt_test_regs`` and ``ntt_test_enable_flush``.
      - RESULT_DR23
    * - DR24
      - The store's ``aw_done`` had no timing, so the sequencer could not
