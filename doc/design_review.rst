@@ -654,9 +654,12 @@ and the documents were fixed before the units were finished.
        the context check can never fire.
      - low
      - None in the RTL. The specification says the check fires only in a
-       configuration of fewer than four contexts.
-     - ``ntt_seq_bad`` checks the other descriptor faults.
-     - not testable at four contexts
+       configuration of fewer than four contexts, and that the registers of
+       an absent context are unmapped.
+     - ``ntt_ctx2_jobs`` and ``ntt_ctx2_regs`` in a build of two contexts
+       (jobs on contexts 2 and 3 among good jobs, and the absent contexts'
+       registers), and ``ntt_seq_bad`` for the other descriptor faults.
+     - RESULT_DR25
    * - DR26
      - The unused columns of the last single-pass tile hold stale data,
        possibly at or above p, which a result assertion could trip on.
