@@ -331,6 +331,13 @@ of ``ksv_ntt_scale`` one at a time when the command's ``factor`` is set.
 may take the next command while bursts of the previous one are in flight.
 RREADY is low only while the beat cannot be taken.
 
+The burst limit bounds the read rate of short segments. A pass with B = 2
+reads one-beat bursts, so at a latency of L cycles above ``ReadBursts`` it
+gets about ``ReadBursts`` / L beats per cycle (0.32 at 200 cycles), and a
+pass with B = 4 twice that. The store's writes are bounded the same way by
+``WriteBursts``. At the shipped configuration this slows the passes with B
+of 2 or 4, which k = 19 to 22 and 28 to 32 have.
+
 Before raising a burst, the load checks that every byte of it lies below
 2^64, counting ``addr_carry`` and the carries of the segment additions, and
 reports ``NttStatusAddressRange`` with the burst's pass and vector instead
