@@ -30,10 +30,14 @@ report_tns >> $report
 section $report "report_worst_slack"
 report_worst_slack -max >> $report
 report_worst_slack -min >> $report
-section $report "report_checks -path_delay min"
-report_checks -path_delay min -format full_clock_expanded >> $report
-section $report "report_checks -path_delay max"
-report_checks -path_delay max -format full_clock_expanded >> $report
+# One corner is loaded, and OpenSTA names it in a path report only when there are several
+foreach delay {min max} {
+  section $report "report_checks -path_delay $delay"
+  set out [open $report a]
+  puts $out "Corner: $::env(CORNER)"
+  close $out
+  report_checks -path_delay $delay -format full_clock_expanded >> $report
+}
 
 # Five worst setup endpoints, one path each
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -sort_by_slack \
