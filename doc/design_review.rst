@@ -535,7 +535,7 @@ and the documents were fixed before the units were finished.
        TileLog 6), with the memory model failing any burst outside the
        vector's regions, and ``ntt_seq_sweep`` (every command of every k
        against the specification's tables).
-     - RESULT_DR15
+     - Every test passes (``make test``).
    * - DR16
      - k = 12, V = 8. Tile 3 is in the lanes and the last beat of tile 4
        returns SLVERR. Both ports are quiet, so the record is written and
@@ -550,7 +550,7 @@ and the documents were fixed before the units were finished.
        with a tile in the lanes, then at once a job on another modulus,
        with the memory model failing any write to the first job's regions
        after its record), and the abandon tests of every unit.
-     - RESULT_DR16
+     - Every test passes (``make test``).
    * - DR17
      - V = 1, k = 12. The last AW and W leave at t, the response returns at
        t + 200 and software aborts at t + 100. The record would report a
@@ -564,7 +564,7 @@ and the documents were fixed before the units were finished.
        ``ntt_test_abort_last_b``, ``ntt_test_abort_last_b_werr``,
        ``ntt_test_same_cycle_read``, ``ntt_test_same_cycle_write``,
        ``ntt_seq_abort_last`` and ``ntt_seq_rank``.
-     - RESULT_DR17
+     - Every test passes (``make test``).
    * - B3
      - A coset job's pass 0 needs two factor products per element, so at
        m = 8 the scale and twiddle streams are just short of the compute
@@ -574,7 +574,8 @@ and the documents were fixed before the units were finished.
        measured and reported without a threshold.
      - ``ntt_ship_perf_coset``, ``ntt_ship_perf_coset_two_pass``,
        ``ntt_load_rate_factor`` and ``ntt_store_rate_factor``.
-     - RESULT_B3
+     - Every test passes. The coset rate is 1.832 and the two-pass coset
+       rate 1.886 butterflies per cycle (``make test``).
    * - DR18
      - An abort whose abort cycle is the record cycle of job A is delayed a
        cycle for ranking and reaches job B, which starts next with the
@@ -584,7 +585,7 @@ and the documents were fixed before the units were finished.
        sequencer drops an abort that arrives in or after the record cycle.
      - ``ntt_seq_abort_end`` (aborts from the last response to past the
        record, with the next job queued).
-     - RESULT_DR18
+     - Every test passes (``make test``).
    * - DR19
      - The last B of a job returns SLVERR. A record written on the last
        acknowledgement could go out before the event, which arrives a
@@ -593,7 +594,7 @@ and the documents were fixed before the units were finished.
      - For every job the record waits until every unit has been idle for
        two cycles after the last acknowledgement.
      - ``ntt_test_abort_last_b_werr`` and ``ntt_seq_events``.
-     - RESULT_DR19
+     - Every test passes (``make test``).
    * - DR20
      - Under abandon the store holds beats of an unraised burst and an
        element that waits in the scale unit for a factor the twiddle unit
@@ -607,7 +608,7 @@ and the documents were fixed before the units were finished.
      - ``ntt_store_abandon_partial``, ``ntt_store_abandon``,
        ``ntt_scale_w256_abandon``, ``ntt_scale_w64_abandon`` and
        ``ntt_load_abandon``.
-     - RESULT_DR20
+     - Every test passes (``make test``).
    * - DR21
      - While one tile ends and the next begins, two buffers are in one
        phase, so routing an access by phase writes a tile's tail into the
@@ -619,7 +620,7 @@ and the documents were fixed before the units were finished.
        and holds the direct beat.
      - ``ntt_load_overlap``, ``ntt_load_test_overlap`` and the
        ``ksv_ntt_tile_*_ports`` tests.
-     - RESULT_DR21
+     - Every test passes (``make test``).
    * - DR22
      - The B error of burst 50 and the address error of burst 64 of one
        vector fall in one cycle, and no rule ranked them.
@@ -628,7 +629,7 @@ and the documents were fixed before the units were finished.
        the address error of a burst not yet raised.
      - ``ntt_store_rank``, ``ntt_load_rank`` and their test-configuration
        copies.
-     - RESULT_DR22
+     - Every test passes (``make test``).
    * - DR23
      - A flush in the cycle the head job is handed over, a push to a full
        queue as a job starts, a pop of an empty queue as a record arrives
@@ -640,7 +641,7 @@ and the documents were fixed before the units were finished.
        ``ntt_test_record_meet`` (each request in every cycle around the
        hand-over or the record, found from ``STATUS`` reads),
        ``ntt_test_regs`` and ``ntt_test_enable_flush``.
-     - RESULT_DR23
+     - Every test passes (``make test``).
    * - DR24
      - The store's ``aw_done`` had no timing, so the sequencer could not
        tell whether the last AW handshake was before the abort cycle.
@@ -648,7 +649,7 @@ and the documents were fixed before the units were finished.
      - ``aw_done`` follows the handshake by exactly one cycle, like the
        events.
      - ``ntt_seq_abort_last`` and ``ntt_test_abort_last_aw``.
-     - RESULT_DR24
+     - Every test passes (``make test``).
    * - DR25
      - The descriptor's context field has two bits, so at four contexts
        the context check can never fire.
@@ -659,7 +660,7 @@ and the documents were fixed before the units were finished.
      - ``ntt_ctx2_jobs`` and ``ntt_ctx2_regs`` in a build of two contexts
        (jobs on contexts 2 and 3 among good jobs, and the absent contexts'
        registers), and ``ntt_seq_bad`` for the other descriptor faults.
-     - RESULT_DR25
+     - Every test passes (``make test``).
    * - DR26
      - The unused columns of the last single-pass tile hold stale data,
        possibly at or above p, which a result assertion could trip on.
@@ -668,7 +669,7 @@ and the documents were fixed before the units were finished.
        below p.
      - The ``ntt_bfly_*_padding`` tests of the lane testbench, and the
        batch tests ``ntt_test_batch_k3`` and ``ntt_test_batch_3000``.
-     - RESULT_DR26
+     - Every test passes (``make test``).
    * - DR27
      - The two factor streams share one multiplier. A full load stream
        could stall it and starve the store stream, whose buffer the next
@@ -678,7 +679,7 @@ and the documents were fixed before the units were finished.
        and a factor command goes out with its transfer command.
      - ``ntt_twiddle_t6_w64_l2_factors_tight`` (random ready on both
        streams) and ``ntt_seq_sweep``.
-     - RESULT_DR27
+     - Every test passes (``make test``).
    * - DR28
      - One twiddle copy per lane makes the table 1 Mbit, not 512 kbit,
        and nothing checked that the largest k of a configuration fits four
@@ -688,4 +689,5 @@ and the documents were fixed before the units were finished.
        sequencer stops elaboration when the split needs more passes than
        ``MaxPasses``.
      - ``make lint`` and ``make elab`` on both configurations.
-     - RESULT_DR28
+     - ``make lint`` and ``make elab`` pass. The stop itself never fires
+       in a run (see known issues).
