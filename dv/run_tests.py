@@ -46,14 +46,15 @@ VERILATOR_FLAGS = [
 # runs every cycle and the Verilator runtime at -O1. Their code that runs once
 # (constructors, coverage set-up, the settle at time 0) stays at Verilator's
 # default of no optimization, because at -O1 gcc spent over ten CPU minutes on
-# the coverage set-up function alone. The twiddle and lane testbenches at
-# TileLog 12 are built the same way, because their tests are long (the
-# twiddle factor test took 14 CPU seconds rather than 131, the lane moduli
-# test 16 rather than 119) and each build costs only a few minutes more. The
-# RTL and the checks are the same either way.
+# the coverage set-up function alone. The NTT twiddle, lane and sequencer
+# testbenches with the longest tests are built the same way, because there
+# the tests run about ten times faster (the lane moduli test at TileLog 12
+# took 14 CPU seconds rather than 107) for one to two minutes more of build.
+# The RTL and the checks are the same either way.
 CXX_OPT = "-O0"
 CXX_OPT_HIGH_BUILDS = {"top_full", "top_lite", "ntt_test", "ntt_ship", "ntt_twiddle_t12_w256_l2",
-                       "ntt_bfly_t12_w256_l2", "ntt_bfly_t12_w64_l2"}
+                       "ntt_twiddle_t6_w256_l2", "ntt_twiddle_t6_w64_l2", "ntt_bfly_t12_w256_l2",
+                       "ntt_bfly_t12_w256_l1", "ntt_bfly_t12_w64_l2", "ntt_seq_shipped"}
 CXX_OPT_HIGH_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
