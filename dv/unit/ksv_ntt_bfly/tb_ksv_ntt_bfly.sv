@@ -197,6 +197,10 @@ module tb_ksv_ntt_bfly;
     longint accept_cycle;
     longint done_cycle;
     bit     stored;
+    longint lane_reads;
+    longint lane_writes;
+    longint last_read_cycle;  // cycle of the last group's reads, -1 before it issues
+    longint last_write_cycle;
 
     function int unsigned size();
       return 1 << (log_rows + log_cols);
@@ -329,6 +333,12 @@ module tb_ksv_ntt_bfly;
     end
     tile.used_cols = cols;
     tile.stale_padding = 1'b0;
+    tile.accept_cycle = -1;
+    tile.done_cycle = -1;
+    tile.lane_reads = 0;
+    tile.lane_writes = 0;
+    tile.last_read_cycle = -1;
+    tile.last_write_cycle = -1;
     job.tiles.push_back(tile);
   endtask
 
@@ -682,8 +692,12 @@ module tb_ksv_ntt_bfly;
                         writes[b][a])
                 ));
                 reads[b][a]++;
+                tile.lane_reads++;
               end
             end
+          end
+          if (tile.lane_reads == longint'(tile.size()) * tile.log_rows) begin
+            tile.last_read_cycle = cycle;
           end
         end
       end
@@ -760,8 +774,12 @@ module tb_ksv_ntt_bfly;
                         reads[b][a])
                 ));
                 writes[b][a]++;
+                tile.lane_writes++;
               end
             end
+          end
+          if (tile.lane_writes == longint'(tile.size()) * tile.log_rows) begin
+            tile.last_write_cycle = cycle;
           end
         end
       end
@@ -809,6 +827,16 @@ module tb_ksv_ntt_bfly;
       end
       num_idle_cycles = idle ? num_idle_cycles + 1 : 0;
 
+      // Idle only once every lane write is out, with or without abandon
+      if (idle) begin
+        foreach (read_history[i]) begin
+          if (read_history[i].en != '0) begin
+            fail($sformatf("idle with lane writes due in %0d cycles", LaneLatency - i));
+            break;
+          end
+        end
+      end
+
       // Butterfly count
       if (perf_butterflies != 0) begin
         void'(check(perf_butterflies <= 2'(Lanes), "more butterflies in a cycle than lanes"));
@@ -828,6 +856,14 @@ module tb_ksv_ntt_bfly;
           longint pending;
           tile = in_lanes.pop_front();
           tile.done_cycle = cycle;
+          void'(check(
+              tile.last_write_cycle >= 0 && cycle == tile.last_write_cycle + 1,
+              $sformatf(
+                  "tile %0d done in cycle %0d, its last write in cycle %0d",
+                  tile.id,
+                  cycle,
+                  tile.last_write_cycle)
+          ));
           void'(check(
               int'(done_buffer) == tile.buffer,
               $sformatf(
@@ -880,6 +916,13 @@ module tb_ksv_ntt_bfly;
           cmd_taken = 1'b1;
         end
       end
+    end
+  end
+
+  // A done between jobs belongs to a tile that was abandoned or never issued
+  always @(posedge clk) begin
+    if (rst_n && !job_running && done) begin
+      fail($sformatf("done for buffer %0d with no job running", done_buffer));
     end
   end
 
@@ -979,6 +1022,32 @@ module tb_ksv_ntt_bfly;
     abandon_cycle = cycle;
     $display("abandon at cycle %0d with %0d tiles in the lanes, %0d commands withdrawn", cycle,
              in_lanes.size(), withdraw);
+    drain_abandon();
+  endtask
+
+  // Raises abandon in the cycle offset cycles after the job's first command is taken,
+  // withdrawing a command still offered
+  task automatic abandon_at(job_c job, longint offset);
+    tile_c first;
+    first = job.tiles[0];
+    start_job(job);
+    while (first.accept_cycle < 0) begin
+      @(negedge clk);
+    end
+    while (cycle < first.accept_cycle + offset) begin
+      @(negedge clk);
+    end
+    pipeline_stop = 1'b1;
+    if (cmd_valid && !cmd_taken) begin
+      cmd_valid = 1'b0;
+    end
+    abandon = 1'b1;
+    abandon_cycle = cycle;
+    drain_abandon();
+  endtask
+
+  // Waits for the lanes to drain and report idle under abandon, then frees the buffers
+  task automatic drain_abandon();
     num_checks++;
     repeat (2) @(negedge clk);
     while (num_idle_cycles < 2) begin
@@ -996,6 +1065,16 @@ module tb_ksv_ntt_bfly;
     end
     while (store_queue.size() != 0 || buf_phase_busy_storing() || loader_busy) begin
       @(negedge clk);
+    end
+    foreach (in_lanes[i]) begin
+      void'(check(
+          in_lanes[i].lane_writes == in_lanes[i].lane_reads,
+          $sformatf(
+              "tile %0d abandoned with %0d lane reads and %0d writes",
+              in_lanes[i].id,
+              in_lanes[i].lane_reads,
+              in_lanes[i].lane_writes)
+      ));
     end
     abandon = 1'b0;
     in_lanes.delete();
@@ -1320,6 +1399,104 @@ module tb_ksv_ntt_bfly;
     end
   endtask
 
+  // Abandon in every cycle from a little before the issue of the first tile's last group to a
+  // few cycles past its done, each run followed by a job on another modulus. A reference run
+  // of the shape gives the cycles of that issue and done after the command is taken, and the
+  // sweep then checks that it met every cycle of that window.
+  task automatic abandon_sweep(int log_rows, int log_cols, int num_tiles);
+    job_c   job;
+    tile_c  first;
+    longint read_span;
+    longint done_span;
+    int     window;
+    int     hits         [];
+    int     cut;
+    int     done_first;
+    int     two_in_lanes;
+    job = new_job(random_modulus(), log_rows, 1'b0);
+    repeat (num_tiles) add_tile(job, log_rows, log_cols, chance(50), 0);
+    run_job(job);
+    first = job.tiles[0];
+    if (!check(first.done_cycle >= 0, "abandon sweep reference tile not done")) begin
+      return;
+    end
+    read_span = first.last_read_cycle - first.accept_cycle;
+    done_span = first.done_cycle - first.accept_cycle;
+    window = int'(done_span - read_span) + 4;
+    hits = new[window];
+    cut = 0;
+    done_first = 0;
+    two_in_lanes = 0;
+    for (longint offset = read_span - 3; offset < read_span + window; offset++) begin
+      job_c   next;
+      int     k;
+      longint rise;
+      if (offset < 1) begin
+        continue;
+      end
+      k   = random_modulus();
+      job = new_job(k, log_rows, 1'b0);
+      repeat (num_tiles) add_tile(job, log_rows, log_cols, chance(50), 0);
+      first = job.tiles[0];
+      abandon_at(job, offset);
+      rise = abandon_cycle;
+      if (job.tiles.size() > 1 && job.tiles[1].accept_cycle >= 0 && job.tiles[1].accept_cycle < rise
+          && first.done_cycle < 0) begin
+        two_in_lanes++;
+      end
+
+      // No done once abandoned
+      if (first.done_cycle >= 0) begin
+        done_first++;
+      end
+      if (first.last_write_cycle < 0 || rise <= first.last_write_cycle + 1) begin
+        void'(check(
+            first.done_cycle < 0,
+            $sformatf(
+                "tile %0d abandoned in cycle %0d before its done, done in cycle %0d",
+                first.id,
+                rise,
+                first.done_cycle)
+        ));
+      end
+
+      // Rise against the last group's issue
+      if (first.last_read_cycle < 0) begin
+        cut++;
+      end else if (rise >= first.last_read_cycle && rise - first.last_read_cycle < window) begin
+        hits[rise-first.last_read_cycle]++;
+      end
+
+      next = new_job((k + 1) % moduli.size(), TileLog - $urandom_range(0, 1), 1'b0);
+      add_tile(next, next.log_order, TileLog - next.log_order, chance(50), 0);
+      run_job(next);
+    end
+
+    $display("abandon sweep: m %0d, log_cols %0d, %0d tiles, last group %0d and done %0d cycles %s",
+             log_rows, log_cols, num_tiles, read_span, done_span, "after the command");
+    $display(
+        "  %0d runs cut before the last group, %0d after the done, %0d with two tiles in lanes",
+        cut, done_first, two_in_lanes);
+    void'(check(cut > 0, "abandon sweep never cut a tile before its last group"));
+    foreach (hits[i]) begin
+      void'(check(
+          hits[i] > 0,
+          $sformatf(
+              "abandon sweep (m %0d, log_cols %0d) never rose %0d cycles after the last group",
+              log_rows,
+              log_cols,
+              i)
+      ));
+    end
+  endtask
+
+  task automatic scenario_abandon_end(shape_sample_t samples[$]);
+    foreach (samples[i]) begin
+      abandon_sweep(samples[i].rows, samples[i].cols, 1);
+      abandon_sweep(samples[i].rows, samples[i].cols, 2);
+    end
+  endtask
+
   // Full tiles alone, which must issue one group of butterflies per cycle without a stall
   task automatic scenario_rate(shape_sample_t samples[$]);
     foreach (samples[i]) begin
@@ -1448,6 +1625,18 @@ module tb_ksv_ntt_bfly;
         scenario_small(8);
       end
       "abandon": scenario_abandon(TileLog >= 12 ? 2 : 8);
+      "abandon_end": begin
+        samples = '{
+            '{rows: TileLog, cols: 0, shift: 0},
+            '{rows: TileLog - 1, cols: 0, shift: 0},
+            '{rows: TileLog / 2, cols: TileLog - TileLog / 2, shift: 0},
+            '{rows: 1, cols: TileLog - 1, shift: 0},
+            '{rows: 2, cols: 0, shift: 0},
+            '{rows: 1, cols: 0, shift: 0}
+        };
+        cmd_gap_pct = 0;
+        scenario_abandon_end(samples);
+      end
       "rate": begin
         samples = '{
             '{rows: 12, cols: 0, shift: 0},
