@@ -2,7 +2,8 @@
 module ksv_acc
   import ksv_pkg::*;
 #(
-    parameter ksv_cfg_t Cfg = KsvFullCfg
+    parameter ksv_cfg_t    Cfg            = KsvFullCfg,
+    parameter int unsigned RamFlopMaxBits = 4096         // largest RAM built from flops
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -84,8 +85,9 @@ module ksv_acc
       };
 
   ksv_acc_intake #(
-      .T    (product_t),
-      .Depth(SmallIntakeDepth)
+      .T          (product_t),
+      .Depth      (SmallIntakeDepth),
+      .FlopMaxBits(RamFlopMaxBits)
   ) u_small_intake (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -98,8 +100,9 @@ module ksv_acc
   );
 
   ksv_acc_intake #(
-      .T    (product_t),
-      .Depth(MontIntakeDepth)
+      .T          (product_t),
+      .Depth      (MontIntakeDepth),
+      .FlopMaxBits(RamFlopMaxBits)
   ) u_mont_intake (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -261,9 +264,10 @@ module ksv_acc
   logic                              loop_empty;
 
   ksv_acc_loop #(
-      .Slots(Slots),
-      .Lanes(Lanes),
-      .Width(Width)
+      .Slots      (Slots),
+      .Lanes      (Lanes),
+      .Width      (Width),
+      .FlopMaxBits(RamFlopMaxBits)
   ) u_loop (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),

@@ -1,9 +1,10 @@
 // RAM-backed intake FIFO of one multiplier path into the accumulator.
 module ksv_acc_intake #(
-    parameter  type         T         = logic,
-    parameter  int unsigned Depth     = 32,
-    localparam int unsigned CountBits = $clog2(Depth + 1),
-    localparam int unsigned PtrBits   = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  type         T           = logic,
+    parameter  int unsigned Depth       = 32,
+    parameter  int unsigned FlopMaxBits = 4096,
+    localparam int unsigned CountBits   = $clog2(Depth + 1),
+    localparam int unsigned PtrBits     = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -66,8 +67,9 @@ module ksv_acc_intake #(
 
   // STORAGE
   ksv_ram_1r1w #(
-      .Depth(Depth),
-      .Width(Width)
+      .Depth      (Depth),
+      .Width      (Width),
+      .FlopMaxBits(FlopMaxBits)
   ) u_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

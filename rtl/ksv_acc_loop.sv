@@ -5,6 +5,7 @@ module ksv_acc_loop
     parameter int unsigned Slots = 128,
     parameter int unsigned Lanes = 4,
     parameter int unsigned Width = 256,
+    parameter int unsigned FlopMaxBits = 4096,
     localparam int unsigned SlotBits = $clog2(Slots),
     localparam int unsigned LaneBits = $clog2(Lanes)
 ) (
@@ -98,8 +99,9 @@ module ksv_acc_loop
       assign wr_data = wb_wr[m][l] ? sum : prod_value_i;
 
       ksv_ram_1r1w #(
-          .Depth(Slots),
-          .Width(Width)
+          .Depth      (Slots),
+          .Width      (Width),
+          .FlopMaxBits(FlopMaxBits)
       ) u_bank (
           .clk_i    (clk_i),
           .rst_ni   (rst_ni),

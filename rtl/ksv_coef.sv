@@ -3,9 +3,11 @@ module ksv_coef
   import ksv_pkg::*;
   import ksv_coef_pkg::*;
 #(
-    parameter ksv_cfg_t Cfg       = KsvFullCfg,
-    parameter type      axi_req_t = ksv_pkg::axi_rd_req_t,
-    parameter type      axi_rsp_t = ksv_pkg::axi_rd_rsp_t
+    parameter ksv_cfg_t    Cfg            = KsvFullCfg,
+    parameter int unsigned RamFlopMaxBits = 4096,                   // largest RAM built from flops
+    parameter int unsigned NumFills       = NumCoefFills,           // fill registers, 1 to 16
+    parameter type         axi_req_t      = ksv_pkg::axi_rd_req_t,
+    parameter type         axi_rsp_t      = ksv_pkg::axi_rd_rsp_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -69,6 +71,11 @@ module ksv_coef
         MinSets,
         MaxSets
     );
+  end
+
+  // FILL REGISTERS
+  if (NumFills < 1 || NumFills > NumCoefFills) begin : gen_bad_fills
+    $fatal(1, "NumFills is %0d, legal values are 1 to %0d", NumFills, NumCoefFills);
   end
 
   // ELEMENT AND BEAT WIDTHS
@@ -135,7 +142,8 @@ module ksv_coef
   ksv_coef_lookup #(
       .OutCountBits(LookupCountBits),
       .Sets        (coef_sets(Cfg.CoefLines)),
-      .ElemWidth   (ElemWidth)
+      .ElemWidth   (ElemWidth),
+      .FlopMaxBits (RamFlopMaxBits)
   ) u_lookup (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -235,7 +243,8 @@ module ksv_coef
   ksv_coef_fill #(
       .HoldMax  (HoldMax),
       .ElemWidth(ElemWidth),
-      .BeatBits (BeatBits)
+      .BeatBits (BeatBits),
+      .NumFills (NumFills)
   ) u_fill (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -395,6 +404,10 @@ module ksv_coef
   initial
     assert (lines_legal(Cfg.CoefLines))
     else $fatal(1, "CoefLines is %0d, which is not legal", Cfg.CoefLines);
+
+  initial
+    assert (NumFills >= 1 && NumFills <= NumCoefFills)
+    else $fatal(1, "NumFills is %0d, which is not legal", NumFills);
 
   initial
     assert (elem_legal(ElemWidth, BeatBits))

@@ -3,10 +3,11 @@ module ksv_coef_fill
   import ksv_pkg::*;
   import ksv_coef_pkg::*;
 #(
-    parameter  int unsigned HoldMax   = 320,
-    parameter  int unsigned ElemWidth = ElemBits,
-    parameter  int unsigned BeatBits  = AxiDataBits,
-    localparam int unsigned HoldBits  = $clog2(HoldMax + 1)
+    parameter int unsigned HoldMax = 320,
+    parameter int unsigned ElemWidth = ElemBits,
+    parameter int unsigned BeatBits = AxiDataBits,
+    parameter int unsigned NumFills = NumCoefFills,  // fill registers in use, at most 16
+    localparam int unsigned HoldBits = $clog2(HoldMax + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -71,15 +72,15 @@ module ksv_coef_fill
   typedef logic [LaneWidth-1:0] lane_t;
 
   // FILL REGISTERS
-  fill_state_e                state_q        [NumCoefFills];
-  table_idx_t                 index_q        [NumCoefFills];
-  coef_t                      data_q         [NumCoefFills];
-  lane_t                      lane_q         [NumCoefFills];
-  logic                       gen_q          [NumCoefFills];
-  row_t                       min_row_q      [NumCoefFills];
-  logic        [HoldBits-1:0] count_q        [NumCoefFills];  // entries holding the number
-  logic                       write_pending_q[NumCoefFills];
-  logic                       decerr_q       [NumCoefFills];
+  fill_state_e                state_q        [NumFills];
+  table_idx_t                 index_q        [NumFills];
+  coef_t                      data_q         [NumFills];
+  lane_t                      lane_q         [NumFills];
+  logic                       gen_q          [NumFills];
+  row_t                       min_row_q      [NumFills];
+  logic        [HoldBits-1:0] count_q        [NumFills];  // entries holding the number
+  logic                       write_pending_q[NumFills];
+  logic                       decerr_q       [NumFills];
 
   // RETURN STAGE
   // The beat is registered first. Its data is written into the fill register at
@@ -118,25 +119,25 @@ module ksv_coef_fill
   end
 
   // LOOKUP MATCH
-  logic     [NumCoefFills-1:0] match;
-  logic                        matched;
-  fill_id_t                    match_id;
-  logic                        match_returning;
-  logic                        match_data;
-  logic                        match_failed;
-  logic                        match_pending;
-  logic     [NumCoefFills-1:0] idle;
-  logic                        have_idle;
-  fill_id_t                    alloc_id;
-  logic                        alloc;
-  logic                        join_fill;
+  logic     [NumFills-1:0] match;
+  logic                    matched;
+  fill_id_t                match_id;
+  logic                    match_returning;
+  logic                    match_data;
+  logic                    match_failed;
+  logic                    match_pending;
+  logic     [NumFills-1:0] idle;
+  logic                    have_idle;
+  fill_id_t                alloc_id;
+  logic                    alloc;
+  logic                    join_fill;
 
   // At most one register holds an index, so the match is encoded with OR trees
   always_comb begin
     match    = '0;
     match_id = '0;
     idle     = '0;
-    for (int fill = 0; fill < NumCoefFills; fill++) begin
+    for (int fill = 0; fill < NumFills; fill++) begin
       match[fill] = (state_q[fill] != FillIdle) && (index_q[fill] == miss_index_i);
       idle[fill]  = (state_q[fill] == FillIdle);
       match_id |= match[fill] ? FillBits'(fill) : '0;
@@ -144,14 +145,14 @@ module ksv_coef_fill
   end
 
   // Lowest idle register
-  logic [NumCoefFills-1:0] alloc_onehot;
+  logic [NumFills-1:0] alloc_onehot;
 
   assign alloc_onehot = idle & (~idle + 1'b1);
   assign have_idle    = (idle != '0);
 
   always_comb begin
     alloc_id = '0;
-    for (int fill = 0; fill < NumCoefFills; fill++) begin
+    for (int fill = 0; fill < NumFills; fill++) begin
       alloc_id |= alloc_onehot[fill] ? FillBits'(fill) : '0;
     end
   end
@@ -177,12 +178,12 @@ module ksv_coef_fill
   // HOLD COUNTS
   // One number is assigned per cycle. Two releases and one give-back from the
   // output head can land in the same cycle.
-  logic [NumCoefFills-1:0] count_up;
-  logic [             1:0] count_down[NumCoefFills];
-  logic [    HoldBits-1:0] count_next[NumCoefFills];
+  logic [NumFills-1:0] count_up;
+  logic [         1:0] count_down[NumFills];
+  logic [HoldBits-1:0] count_next[NumFills];
 
   always_comb begin
-    for (int fill = 0; fill < NumCoefFills; fill++) begin
+    for (int fill = 0; fill < NumFills; fill++) begin
       count_up[fill] = pending_o && (pending_id_o == FillBits'(fill));
       count_down[fill] = 2'(release_i[0] && (release_id_i[0] == FillBits'(fill)))
                        + 2'(release_i[1] && (release_id_i[1] == FillBits'(fill)))
@@ -210,7 +211,7 @@ module ksv_coef_fill
   // One entry per fill register, so the queue never refuses a push
   ksv_fifo #(
       .T    (axi_ar_t),
-      .Depth(NumCoefFills)
+      .Depth(NumFills)
   ) u_ar_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -241,13 +242,13 @@ module ksv_coef_fill
   );
 
   // CACHE WRITE
-  logic     [NumCoefFills-1:0] wr_pending;
-  logic     [NumCoefFills-1:0] wr_onehot;
-  logic                        wr_any;
-  fill_id_t                    wr_id;
+  logic     [NumFills-1:0] wr_pending;
+  logic     [NumFills-1:0] wr_onehot;
+  logic                    wr_any;
+  fill_id_t                wr_id;
 
   always_comb begin
-    for (int fill = 0; fill < NumCoefFills; fill++) begin
+    for (int fill = 0; fill < NumFills; fill++) begin
       wr_pending[fill] = (state_q[fill] == FillReady) && write_pending_q[fill];
     end
   end
@@ -257,7 +258,7 @@ module ksv_coef_fill
 
   always_comb begin
     wr_id = '0;
-    for (int fill = 0; fill < NumCoefFills; fill++) begin
+    for (int fill = 0; fill < NumFills; fill++) begin
       wr_id |= wr_onehot[fill] ? FillBits'(fill) : '0;
     end
   end
@@ -269,11 +270,11 @@ module ksv_coef_fill
   // FREE
   // A lookup in S1 or S2 may have read the cache before the line was written,
   // so a register also waits until no lookup in flight carries its index.
-  logic [NumCoefFills-1:0] lookup_holds;
-  logic [NumCoefFills-1:0] free_fill;
+  logic [NumFills-1:0] lookup_holds;
+  logic [NumFills-1:0] free_fill;
 
   always_comb begin
-    for (int fill = 0; fill < NumCoefFills; fill++) begin
+    for (int fill = 0; fill < NumFills; fill++) begin
       lookup_holds[fill] = (s1_table_i && (s1_index_i == index_q[fill]))
                         || (s2_table_i && (s2_index_i == index_q[fill]));
       free_fill[fill] = (((state_q[fill] == FillReady) && !write_pending_q[fill])
@@ -285,7 +286,7 @@ module ksv_coef_fill
   // STATE UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int fill = 0; fill < NumCoefFills; fill++) begin
+      for (int fill = 0; fill < NumFills; fill++) begin
         state_q[fill]         <= FillIdle;
         index_q[fill]         <= '0;
         lane_q[fill]          <= '0;
@@ -296,7 +297,7 @@ module ksv_coef_fill
         decerr_q[fill]        <= 1'b0;
       end
     end else begin
-      for (int fill = 0; fill < NumCoefFills; fill++) begin
+      for (int fill = 0; fill < NumFills; fill++) begin
         count_q[fill] <= count_next[fill];
 
         unique case (state_q[fill])
@@ -432,15 +433,15 @@ module ksv_coef_fill
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [NumCoefFills-1:0] in_flight_q;
-  logic [NumCoefFills-1:0] result_sent_q;
+  logic [NumFills-1:0] in_flight_q;
+  logic [NumFills-1:0] result_sent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_flight_q   <= '0;
       result_sent_q <= '0;
     end else begin
-      for (int fill = 0; fill < NumCoefFills; fill++) begin
+      for (int fill = 0; fill < NumFills; fill++) begin
         if (ar_valid_o && ar_ready_i && (ar_o.id[FillBits-1:0] == FillBits'(fill))) begin
           in_flight_q[fill] <= 1'b1;
         end
@@ -472,7 +473,7 @@ module ksv_coef_fill
   property p_ar_id_range;
     @(posedge clk_i) disable iff (!rst_ni)
       ar_valid_o |-> (ar_o.id >= AxiIdBits'(CoefIdBase))
-                  && (ar_o.id < AxiIdBits'(CoefIdBase + NumCoefFills));
+                  && (ar_o.id < AxiIdBits'(CoefIdBase + NumFills));
   endproperty
   assert property (p_ar_id_range);
 
@@ -480,7 +481,7 @@ module ksv_coef_fill
     @(posedge clk_i) disable iff (!rst_ni)
       r_valid_i |-> in_flight_q[r_fill] && (state_q[r_fill] == FillPending)
                  && (r_id_i >= AxiIdBits'(CoefIdBase))
-                 && (r_id_i < AxiIdBits'(CoefIdBase + NumCoefFills)) && r_last_i;
+                 && (r_id_i < AxiIdBits'(CoefIdBase + NumFills)) && r_last_i;
   endproperty
   assert property (p_r_expected);
 
@@ -516,7 +517,7 @@ module ksv_coef_fill
   endproperty
   assert property (p_one_result);
 
-  for (genvar fill = 0; fill < NumCoefFills; fill++) begin : gen_fill_checks
+  for (genvar fill = 0; fill < NumFills; fill++) begin : gen_fill_checks
     logic freeable;
     logic freeable_q;
 

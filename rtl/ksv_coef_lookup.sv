@@ -6,6 +6,7 @@ module ksv_coef_lookup
     parameter  int unsigned OutCountBits = 3,
     parameter  int unsigned Sets         = 256,
     parameter  int unsigned ElemWidth    = ElemBits,
+    parameter  int unsigned FlopMaxBits  = 4096,
     localparam int unsigned SetBits      = $clog2(Sets),
     localparam int unsigned CoefTagBits  = TableIdxBits - SetBits
 ) (
@@ -164,8 +165,9 @@ module ksv_coef_lookup
     assign ram_addr = lookup_go ? in_set : wr_set;
 
     ksv_ram_1rw #(
-        .Depth(Sets),
-        .Width(CoefTagBits)
+        .Depth      (Sets),
+        .Width      (CoefTagBits),
+        .FlopMaxBits(FlopMaxBits)
     ) u_tag_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -177,8 +179,9 @@ module ksv_coef_lookup
     );
 
     ksv_ram_1rw #(
-        .Depth(Sets),
-        .Width(ElemWidth)
+        .Depth      (Sets),
+        .Width      (ElemWidth),
+        .FlopMaxBits(FlopMaxBits)
     ) u_data_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),

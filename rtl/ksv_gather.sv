@@ -2,9 +2,10 @@
 module ksv_gather
   import ksv_pkg::*;
 #(
-    parameter ksv_cfg_t Cfg       = KsvFullCfg,
-    parameter type      axi_req_t = ksv_pkg::axi_rd_req_t,
-    parameter type      axi_rsp_t = ksv_pkg::axi_rd_rsp_t
+    parameter ksv_cfg_t    Cfg            = KsvFullCfg,
+    parameter int unsigned RamFlopMaxBits = 4096,                   // largest RAM built from flops
+    parameter type         axi_req_t      = ksv_pkg::axi_rd_req_t,
+    parameter type         axi_rsp_t      = ksv_pkg::axi_rd_rsp_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -159,6 +160,7 @@ module ksv_gather
       .NumLines   (NumLines),
       .ElemWidth  (ElemWidth),
       .ElemOffBits(ElemOffBits),
+      .FlopMaxBits(RamFlopMaxBits),
       .entry_t    (entry_t)
   ) u_lookup (
       .clk_i               (clk_i),
@@ -423,13 +425,14 @@ module ksv_gather
   fill_idx_t                 mont_release_fill;
 
   ksv_gather_dispatch #(
-      .Cache    (Cache),
-      .NumTags  (NumTags),
-      .ElemWidth(ElemWidth),
-      .CoefBits (SmallBits),
-      .Credits  (SmallIntakeDepth),
-      .Interval (1),
-      .entry_t  (entry_t)
+      .Cache      (Cache),
+      .NumTags    (NumTags),
+      .ElemWidth  (ElemWidth),
+      .CoefBits   (SmallBits),
+      .Credits    (SmallIntakeDepth),
+      .Interval   (1),
+      .FlopMaxBits(RamFlopMaxBits),
+      .entry_t    (entry_t)
   ) u_small_dispatch (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -483,14 +486,15 @@ module ksv_gather
   assign small_elem_o = elem_t'(small_elem);
 
   ksv_gather_dispatch #(
-      .Cache    (Cache),
-      .NumTags  (NumTags),
-      .ElemWidth(ElemWidth),
-      .CoefBits (ElemWidth),
-      .Credits  (MontIntakeDepth),
-      .Interval (2),
-      .Fills    (1'b1),
-      .entry_t  (entry_t)
+      .Cache      (Cache),
+      .NumTags    (NumTags),
+      .ElemWidth  (ElemWidth),
+      .CoefBits   (ElemWidth),
+      .Credits    (MontIntakeDepth),
+      .Interval   (2),
+      .Fills      (1'b1),
+      .FlopMaxBits(RamFlopMaxBits),
+      .entry_t    (entry_t)
   ) u_mont_dispatch (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

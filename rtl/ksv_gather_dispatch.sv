@@ -10,6 +10,7 @@ module ksv_gather_dispatch
     parameter int unsigned Interval = 1,  // cycles between dispatches
     parameter int unsigned HitDepth = 4,
     parameter bit Fills = 1'b0,  // takes pending coefficients
+    parameter int unsigned FlopMaxBits = 4096,
     parameter type entry_t = ksv_centry_t,
     localparam int unsigned TagIdxBits = $clog2(NumTags),
     localparam int unsigned WitBits = Cache ? 2 * ElemWidth : ElemWidth
@@ -309,8 +310,9 @@ module ksv_gather_dispatch
       };
 
   ksv_ram_1r1w #(
-      .Depth(NumTags),
-      .Width($bits(context_t))
+      .Depth      (NumTags),
+      .Width      ($bits(context_t)),
+      .FlopMaxBits(FlopMaxBits)
   ) u_context_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -323,8 +325,9 @@ module ksv_gather_dispatch
   );
 
   ksv_ram_1r1w #(
-      .Depth(NumTags),
-      .Width(WitBits)
+      .Depth      (NumTags),
+      .Width      (WitBits),
+      .FlopMaxBits(FlopMaxBits)
   ) u_witness_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

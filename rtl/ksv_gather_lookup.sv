@@ -7,6 +7,7 @@ module ksv_gather_lookup
     parameter  int unsigned NumLines    = 1024,
     parameter  int unsigned ElemWidth   = ElemBits,
     parameter  int unsigned ElemOffBits = 5,                       // log2 of the element's bytes
+    parameter  int unsigned FlopMaxBits = 4096,
     parameter  type         entry_t     = ksv_centry_t,
     localparam int unsigned TagIdxBits  = $clog2(NumTags),
     localparam int unsigned LineBits    = $clog2(NumLines),
@@ -265,8 +266,9 @@ module ksv_gather_lookup
     end
 
     ksv_ram_1r1w #(
-        .Depth(NumLines),
-        .Width($bits(line_info_t))
+        .Depth      (NumLines),
+        .Width      ($bits(line_info_t)),
+        .FlopMaxBits(FlopMaxBits)
     ) u_line_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
@@ -279,8 +281,9 @@ module ksv_gather_lookup
     );
 
     ksv_ram_1r1w #(
-        .Depth(NumLines),
-        .Width(LineWidth)
+        .Depth      (NumLines),
+        .Width      (LineWidth),
+        .FlopMaxBits(FlopMaxBits)
     ) u_data_ram (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),

@@ -11,9 +11,13 @@
 // each taken as its LEF outline plus the 2 um placement halo on every side, so that unused
 // bits and the macro count are both charged. Only the addressed tile row is enabled, and
 // the row of the last read is registered to select its held output.
+//
+// FlopMaxBits is 4,096 in the product, the largest memory that the flow builds from flops.
+// Layout runs lower it so that their reduced arrays stay on macros as in the full build.
 module ksv_ram_1r1w #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 64,
+    parameter int unsigned FlopMaxBits = 4096,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
@@ -29,7 +33,6 @@ module ksv_ram_1r1w #(
 );
 
   // MACRO SELECTION
-  localparam int unsigned FlopMaxBits = 4096;
   localparam int unsigned NumMacros = 3;
 
   // 0: fakeregfile_128x64, 1: fakeregfile_64x64, 2: fakeregfile_32x46
@@ -185,6 +188,10 @@ module ksv_ram_1r1w #(
   end
 
   // ASSERTIONS
+  if (FlopMaxBits > 4096) begin : gen_flop_limit
+    $error("FlopMaxBits is above the 4,096 bits that the flow builds from flops");
+  end
+
 `ifndef SYNTHESIS
   property p_wr_addr_range;
     @(posedge clk_i) disable iff (!rst_ni) wr_en_i |-> (32'(wr_addr_i) < Depth);

@@ -11,9 +11,13 @@
 // halo on every side, so that unused bits and the macro count are both charged. Only the
 // addressed tile row is enabled, and the row of the last read is registered to select its
 // held output.
+//
+// FlopMaxBits is 4,096 in the product, the largest memory that the flow builds from flops.
+// Layout runs lower it so that their reduced arrays stay on macros as in the full build.
 module ksv_ram_1rw #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 64,
+    parameter int unsigned FlopMaxBits = 4096,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
@@ -27,7 +31,6 @@ module ksv_ram_1rw #(
 );
 
   // MACRO SELECTION
-  localparam int unsigned FlopMaxBits = 4096;
   localparam int unsigned NumMacros = 15;
 
   // Candidates
@@ -330,6 +333,10 @@ module ksv_ram_1rw #(
   end
 
   // ASSERTIONS
+  if (FlopMaxBits > 4096) begin : gen_flop_limit
+    $error("FlopMaxBits is above the 4,096 bits that the flow builds from flops");
+  end
+
 `ifndef SYNTHESIS
   property p_addr_range;
     @(posedge clk_i) disable iff (!rst_ni) en_i |-> (32'(addr_i) < Depth);

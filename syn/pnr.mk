@@ -1,14 +1,9 @@
 # LAYOUT
 # make pnr UNIT=<unit> lays out one unit in build/pnr/<unit>/ and checks it, and make pnr
-# lays out every unit and the glue one after the other and prints their table. The
-# largest modules of ksv_coef and ksv_gather are laid out as runs of their own, next to
-# their units, because no module run holds the logic of either unit outside them.
+# lays out every unit and the glue one after the other and prints their table.
 PNR_CORES  ?= 2
-PNR_COEF   := ksv_coef ksv_coef_lookup ksv_coef_fill
-PNR_GATHER := ksv_gather ksv_gather_tags ksv_gather_small_dispatch ksv_gather_mont_dispatch
-PNR_ACC    := ksv_acc ksv_acc_loop ksv_acc_rows ksv_acc_lanes
-PNR_UNITS  := ksv_glue ksv_regs ksv_small ksv_mont ksv_struct $(PNR_COEF) $(PNR_GATHER) \
-              $(PNR_ACC) ksv_out
+PNR_UNITS  := ksv_glue ksv_regs ksv_small ksv_mont ksv_struct ksv_coef ksv_gather ksv_acc \
+              ksv_out
 PNR_DIR     = $(CURDIR)/build/pnr
 PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk UNIT=$(1) BUILD=full \

@@ -4,10 +4,7 @@ include $(KSV_LAYOUT)/../config.mk
 
 # REDUCED CONFIGURATION
 # A unit with a layout wrapper (ksv_<unit>_pnr.sv) is laid out through it, with the
-# configuration that the wrapper binds. Its own .mk file holds what else differs. A
-# module of a unit is laid out the same way, through a wrapper that binds the parameters
-# that the module gets in the unit's layout. The wrappers take the reduced configurations
-# from ksv_layout_pkg.
+# configuration that the wrapper binds. Its own .mk file holds what else differs.
 ifneq ($(wildcard $(KSV_LAYOUT)/$(UNIT)_pnr.sv),)
   KSV_FILES += $(KSV_LAYOUT)/ksv_layout_pkg.sv $(KSV_LAYOUT)/$(UNIT)_pnr.sv
   export DESIGN_NAME = $(UNIT)_pnr

@@ -1,4 +1,4 @@
-# The unit and module wrappers take their parameters from one package
+# The wrapper and the acc_layout testbench build take the configuration from one package
 KSV_FILES += $(KSV_LAYOUT)/ksv_acc_layout_pkg.sv
 
 # The 43 RAM tiles of the lane banks and intakes sit on the partial-sum buses. A lower

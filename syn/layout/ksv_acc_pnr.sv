@@ -34,7 +34,8 @@ module ksv_acc_pnr
   localparam ksv_cfg_t Cfg = ksv_acc_layout_pkg::acc_layout_cfg(Lite);
 
   ksv_acc #(
-      .Cfg(Cfg)
+      .Cfg(Cfg),
+      .RamFlopMaxBits(ksv_acc_layout_pkg::AccRamFlopMaxBits)
   ) u_unit (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

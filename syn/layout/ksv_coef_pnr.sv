@@ -32,6 +32,8 @@ module ksv_coef_pnr
 
   ksv_coef #(
       .Cfg(Cfg),
+      .RamFlopMaxBits(CoefRamFlopMaxBits),
+      .NumFills(CoefFills),
       .axi_req_t(axi_rd_req_t),
       .axi_rsp_t(axi_rd_rsp_t)
   ) u_unit (
@@ -57,25 +59,5 @@ module ksv_coef_pnr
       .perf_coef_lookup_o(perf_coef_lookup_o),
       .perf_coef_miss_o(perf_coef_miss_o)
   );
-
-  // MODULE RUNS
-  // ksv_coef_lookup_pnr and ksv_coef_fill_pnr bind the parameters that ksv_layout_pkg
-  // gives, so those must be what this unit passes to its modules.
-`ifndef SYNTHESIS
-  localparam int unsigned LookupSets = coef_lookup_sets(Lite);
-  localparam int unsigned FillHoldMax = coef_fill_hold_max(Lite);
-
-  initial begin
-    assert (u_unit.u_lookup.OutCountBits == CoefLookupCountBits
-         && u_unit.u_lookup.Sets == LookupSets
-         && u_unit.u_lookup.ElemWidth == Cfg.ElemWidth)
-    else $fatal(1, "ksv_coef_lookup_pnr does not bind the parameters of u_lookup");
-
-    assert (u_unit.u_fill.HoldMax == FillHoldMax
-         && u_unit.u_fill.ElemWidth == Cfg.ElemWidth
-         && u_unit.u_fill.BeatBits == CoefFillBeatBits)
-    else $fatal(1, "ksv_coef_fill_pnr does not bind the parameters of u_fill");
-  end
-`endif
 
 endmodule

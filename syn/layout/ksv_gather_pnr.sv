@@ -73,6 +73,7 @@ module ksv_gather_pnr
 
   ksv_gather #(
       .Cfg(Cfg),
+      .RamFlopMaxBits(GatherRamFlopMaxBits),
       .axi_req_t(axi_rd_req_t),
       .axi_rsp_t(beat_rsp_t)
   ) u_unit (
@@ -107,51 +108,5 @@ module ksv_gather_pnr
       .perf_cache_hit_o(perf_cache_hit_o),
       .perf_cache_merge_o(perf_cache_merge_o)
   );
-
-  // MODULE RUNS
-  // ksv_gather_tags_pnr and ksv_gather_dispatch_pnr bind the parameters that
-  // ksv_layout_pkg gives, so those must be what this unit passes to its modules.
-`ifndef SYNTHESIS
-  localparam int unsigned TagsLineBits = gather_line_bits(Lite);
-  localparam int unsigned TagsSlotBits = gather_slot_bits(Lite);
-  localparam int unsigned SmallCoefBits = gather_dispatch_coef_bits(Lite, 1'b0);
-  localparam int unsigned SmallCredits = gather_dispatch_credits(1'b0);
-  localparam int unsigned SmallInterval = gather_dispatch_interval(1'b0);
-  localparam int unsigned MontCoefBits = gather_dispatch_coef_bits(Lite, 1'b1);
-  localparam int unsigned MontCredits = gather_dispatch_credits(1'b1);
-  localparam int unsigned MontInterval = gather_dispatch_interval(1'b1);
-  localparam int unsigned EntryBits = $bits(gather_entry_t);
-
-  initial begin
-    assert (u_unit.u_tags.NumTags == Cfg.NumTags
-         && u_unit.u_tags.LineBits == TagsLineBits
-         && u_unit.u_tags.SlotBits == TagsSlotBits)
-    else $fatal(1, "ksv_gather_tags_pnr does not bind the parameters of u_tags");
-
-    assert (u_unit.u_small_dispatch.Cache == Cfg.WitnessCache
-         && u_unit.u_small_dispatch.NumTags == Cfg.NumTags
-         && u_unit.u_small_dispatch.ElemWidth == Cfg.ElemWidth
-         && u_unit.u_small_dispatch.CoefBits == SmallCoefBits
-         && u_unit.u_small_dispatch.Credits == SmallCredits
-         && u_unit.u_small_dispatch.Interval == SmallInterval
-         && !u_unit.u_small_dispatch.Fills)
-    else $fatal(1, "ksv_gather_dispatch_pnr does not bind the parameters of u_small_dispatch");
-
-    assert (u_unit.u_mont_dispatch.Cache == Cfg.WitnessCache
-         && u_unit.u_mont_dispatch.NumTags == Cfg.NumTags
-         && u_unit.u_mont_dispatch.ElemWidth == Cfg.ElemWidth
-         && u_unit.u_mont_dispatch.CoefBits == MontCoefBits
-         && u_unit.u_mont_dispatch.Credits == MontCredits
-         && u_unit.u_mont_dispatch.Interval == MontInterval
-         && u_unit.u_mont_dispatch.Fills)
-    else $fatal(1, "ksv_gather_dispatch_pnr does not bind the parameters of u_mont_dispatch");
-
-    assert ($bits(u_unit.u_small_dispatch.ctx_entry_i) == EntryBits)
-    else $fatal(1, "gather_entry_t differs from the entry of u_small_dispatch");
-
-    assert ($bits(u_unit.u_mont_dispatch.ctx_entry_i) == EntryBits)
-    else $fatal(1, "gather_entry_t differs from the entry of u_mont_dispatch");
-  end
-`endif
 
 endmodule

@@ -28,6 +28,12 @@ module tb_ksv_acc;
       SatChecker: 1'b1
   };
 
+`ifdef TB_LAYOUT
+  localparam int unsigned RamFlopMaxBits = ksv_acc_layout_pkg::AccRamFlopMaxBits;
+`else
+  localparam int unsigned RamFlopMaxBits = 4096;
+`endif
+
   localparam int unsigned SmallLatency = 15;
   localparam int unsigned MontLatency = 40;
   localparam int unsigned NumTags = 256;
@@ -39,6 +45,10 @@ module tb_ksv_acc;
 
   localparam value_t P255 = 256'h73eda753299d7d483339d80809a1d80553bda402fffe5bfeffffffff00000001;
   localparam value_t P64 = 256'hffffffff00000001;
+  localparam value_t P64Low = 256'hffffffffffffffc5;  // 2^64 - 59
+
+  // Scenarios run on P255 where the element holds it, and on a 64-bit prime otherwise
+  localparam value_t PMain = (ElemWidth > 255) ? P255 : P64Low;
 
   typedef struct {
     row_t    row;
@@ -88,7 +98,8 @@ module tb_ksv_acc;
   logic          idle;
 
   ksv_acc #(
-      .Cfg(Cfg)
+      .Cfg           (Cfg),
+      .RamFlopMaxBits(RamFlopMaxBits)
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -160,31 +171,15 @@ module tb_ksv_acc;
   endtask
 
 `ifdef TB_LAYOUT
-  // LAYOUT PARAMETERS
-  // The layout wrappers of ksv_acc and of its modules take their parameters from
-  // ksv_acc_layout_pkg, so Cfg must be the unit wrapper's configuration and every module
-  // instance here must have the parameters that its own wrapper binds.
-  import ksv_acc_layout_pkg::*;
-
-  localparam acc_module_params_t LayoutParams = acc_module_params(1'b0);
-
-  task automatic check_layout_params();
-    if (Cfg != acc_layout_cfg(1'b0)) begin
+  // LAYOUT CONFIGURATION
+  // The testbench places ksv_acc itself, so Cfg and RamFlopMaxBits must be what
+  // ksv_acc_pnr binds.
+  task automatic check_layout_config();
+    if (Cfg != ksv_acc_layout_pkg::acc_layout_cfg(1'b0)) begin
       fail("Cfg differs from the configuration of ksv_acc_pnr");
     end
-    if (dut.u_loop.Slots != LayoutParams.slots || dut.u_loop.Lanes != LayoutParams.lanes ||
-        dut.u_loop.Width != LayoutParams.width) begin
-      fail("ksv_acc_loop parameters differ from ksv_acc_loop_pnr");
-    end
-    if (dut.u_rows.Slots != LayoutParams.slots ||
-        dut.u_rows.PendingBits != LayoutParams.pending_bits) begin
-      fail("ksv_acc_rows parameters differ from ksv_acc_rows_pnr");
-    end
-    if (dut.u_lanes.Slots != LayoutParams.slots || dut.u_lanes.Lanes != LayoutParams.lanes) begin
-      fail("ksv_acc_lanes parameters differ from ksv_acc_lanes_pnr");
-    end
-    $display("layout parameters: %0d slots, %0d lanes, %0d bits, %0d pending bits",
-             LayoutParams.slots, LayoutParams.lanes, LayoutParams.width, LayoutParams.pending_bits);
+    $display("layout configuration: %0d slots, %0d bits, RAMs above %0d bits on macros",
+             Cfg.NumOpenRows, Cfg.ElemWidth, RamFlopMaxBits);
   endtask
 `endif
 
@@ -788,11 +783,11 @@ module tb_ksv_acc;
 
   // TESTS
   task automatic test_random_255();
-    run_job(600, P255);
+    run_job(600, PMain);
     report("random_255");
-    run_job(0, P255);
+    run_job(0, PMain);
     ready_pct = 70;
-    run_job(400, P255);
+    run_job(400, PMain);
     report("random_255 backpressure");
   endtask
 
@@ -827,7 +822,7 @@ module tb_ksv_acc;
       rows[0].total[m] = '0;
     end
     rows[0].outstanding = 0;
-    start_job(1, P255);
+    start_job(1, PMain);
     gate_dispatch = 1'b1;
     while (pool.size() < NumTags) begin
       tick();
@@ -867,7 +862,7 @@ module tb_ksv_acc;
     long_pct  = 0;
     count_pct = 100;
     mont_pct  = 40;
-    run_job(300, P255);
+    run_job(300, PMain);
     report("merge");
     $display("merges %0d, direct writes %0d", merges, direct_writes);
     if (merges == 0) begin
@@ -900,7 +895,7 @@ module tb_ksv_acc;
     lat_min   = 1;
     lat_max   = 2;
     mont_pct  = 34;
-    start_job(3000, P255);
+    start_job(3000, PMain);
     finish_job();
     measured = rate(releases, first_release, last_release);
     report("one-entry rows");
@@ -938,8 +933,8 @@ module tb_ksv_acc;
   endtask
 
   task automatic test_kill();
-    kill_job(900, P255, 300, 17);
-    kill_job(700, P255, 260, 0);
+    kill_job(900, PMain, 300, 17);
+    kill_job(700, PMain, 260, 0);
     ready_pct = 50;
     kill_job(900, P64, 150, OpenRows / 2);
     // The next job reuses every slot the killed ones left open.
@@ -951,7 +946,7 @@ module tb_ksv_acc;
   task automatic test_abort();
     // The unit has to stop on its own, so kill_row stays where it is.
     build_rows(1000);
-    start_job(1000, P255);
+    start_job(1000, PMain);
     abort_after   = 400;
     kill_on_abort = 1'b0;
     finish_job();
@@ -985,7 +980,7 @@ module tb_ksv_acc;
     report("abort at a held row");
     // Abort with the output blocked and complete rows queued behind it
     build_rows(500);
-    start_job(500, P255);
+    start_job(500, PMain);
     kill_on_abort = 1'b0;
     while (next_row_out < 50) begin
       tick();
@@ -1009,7 +1004,7 @@ module tb_ksv_acc;
     // output buffer behind it fills. The abort reports row 32 and drops the
     // rows that had left the ring after it.
     build_rows(400);
-    start_job(400, P255);
+    start_job(400, PMain);
     sink_limit = 32;
     while (!(next_row_out == 32 && 32'(head) == 36)) begin
       tick();
@@ -1045,7 +1040,7 @@ module tb_ksv_acc;
 
     // Abort after the last row was taken reports N, which ksv_regs ignores
     build_rows(60);
-    start_job(60, P255);
+    start_job(60, PMain);
     while (next_row_out != 60) begin
       tick();
     end
@@ -1067,22 +1062,22 @@ module tb_ksv_acc;
       fail($sformatf("abort at the start: %0d reports, row %0d, %0d rows out", err_count,
                      err_row, next_row_out));
     end
-    run_job(2 * OpenRows, P255);
+    run_job(2 * OpenRows, PMain);
     report("job after aborts");
   endtask
 
-  // A 255-bit job ends early with its slots full of partial sums, then a
+  // A job on the wide modulus ends early with its slots full of partial sums, then a
   // 64-bit job opens every slot again.
   task automatic test_kill_then_new_modulus();
     len_max   = 12;
     lat_min   = 0;
     lat_max   = 6;
     count_pct = 100;
-    kill_job(500, P255, 100, 0);
+    kill_job(500, PMain, 100, 0);
     default_settings();
     ready_pct = 80;
     run_job(4 * OpenRows + 17, P64);
-    report("64-bit job after killed 255-bit job");
+    report("64-bit job after a killed job");
   endtask
 
   // The ring is full and the next open is presented when the job stops at
@@ -1092,7 +1087,7 @@ module tb_ksv_acc;
     hold_open = 1'b1;
     build_rows(600);
     rows[200].entries[MatB] = (rows[200].entries[MatB] == 0) ? 1 : rows[200].entries[MatB];
-    start_job(600, P255);
+    start_job(600, PMain);
     hold_row    = 200;
     hold_active = 1'b1;
     while (!(32'(head) == 200 && open_ptr == 200 + OpenRows && row_open_valid)) begin
@@ -1119,7 +1114,7 @@ module tb_ksv_acc;
     end
     report("abort with the ring full");
 
-    kill_job(700, P255, 260, 0);
+    kill_job(700, PMain, 260, 0);
     if (open_ptr != 260 + OpenRows + 1) begin
       fail("the open presented at the kill was not taken");
     end
@@ -1132,7 +1127,7 @@ module tb_ksv_acc;
   task automatic test_ring_full();
     ready_pct = 3;
     lat_max   = 40;
-    run_job(5 * OpenRows, P255);
+    run_job(5 * OpenRows, PMain);
     report("ring full");
     $display("open stalls %0d, at most %0d rows open", open_stalls, ring_peak);
     if (open_stalls == 0 || ring_peak != OpenRows) begin
@@ -1166,7 +1161,7 @@ module tb_ksv_acc;
       rows[r].outstanding = 0;
     end
     merges_before = merges;
-    start_job(n, P255);
+    start_job(n, PMain);
     gate_dispatch = 1'b1;
     while (pool.size() < NumTags && count_row < OpenRows) begin
       tick();
@@ -1186,7 +1181,7 @@ module tb_ksv_acc;
 
   task automatic test_reset_traffic();
     build_rows(800);
-    start_job(800, P255);
+    start_job(800, PMain);
     repeat (3000) tick();
     if (next_row_out == 0) begin
       fail("no row out before the reset");
@@ -1229,7 +1224,7 @@ module tb_ksv_acc;
     mont_value     = '0;
     mont_meta      = '0;
 `ifdef TB_LAYOUT
-    check_layout_params();
+    check_layout_config();
 `endif
     default_settings();
     reset_dut();

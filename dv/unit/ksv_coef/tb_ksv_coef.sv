@@ -19,8 +19,8 @@ module tb_ksv_coef;
     cfg.ElemWidth = `TB_COEF_ELEM_WIDTH;
 `endif
 `ifdef TB_LAYOUT
-    cfg.CoefLines = 256;
-    cfg.ElemWidth = 72;
+    cfg.CoefLines = 128;
+    cfg.ElemWidth = 32;
 `endif
     return cfg;
   endfunction
@@ -44,6 +44,13 @@ module tb_ksv_coef;
   `define TB_COEF_UNIT dut.u_unit
 `else
   `define TB_COEF_UNIT dut
+`endif
+
+  // Fill registers of the unit
+`ifdef TB_LAYOUT
+  localparam int unsigned Fills = ksv_layout_pkg::CoefFills;
+`else
+  localparam int unsigned Fills = NumCoefFills;
 `endif
 
   function automatic int unsigned set_of(int unsigned index);
@@ -636,7 +643,7 @@ module tb_ksv_coef;
       if (`TB_COEF_UNIT.give_back && `TB_COEF_UNIT.head_killed) cov_head_kill_drop++;
       if (`TB_COEF_UNIT.u_lookup.write_force) cov_write_force++;
       if (entry_valid && !entry_ready) cov_input_stall++;
-      for (int fill = 0; fill < NumCoefFills; fill++) begin
+      for (int fill = 0; fill < Fills; fill++) begin
         if ((`TB_COEF_UNIT.u_fill.state_q[fill] == ksv_coef_pkg::FillReady)
             && !`TB_COEF_UNIT.u_fill.write_pending_q[fill] && (`TB_COEF_UNIT.u_fill.count_q[fill] == 0)
             && !`TB_COEF_UNIT.u_fill.free_fill[fill]) begin
@@ -1018,7 +1025,7 @@ module tb_ksv_coef;
   function automatic int unsigned free_fills();
     int unsigned count;
     count = 0;
-    for (int fill = 0; fill < NumCoefFills; fill++) begin
+    for (int fill = 0; fill < Fills; fill++) begin
       if (`TB_COEF_UNIT.u_fill.state_q[fill] == ksv_coef_pkg::FillIdle) begin
         count++;
       end
@@ -1026,43 +1033,45 @@ module tb_ksv_coef;
     return count;
   endfunction
 
-  // Held fills: 16 distinct misses take every register and the next miss stalls
+  // Held fills: one miss per register takes every register and the next miss stalls
   // the input. Held releases then keep the registers busy after their data returns.
   task automatic test_full_stall();
     int unsigned values[$];
     int unsigned stalls_before;
     int unsigned received_before;
     random_values(values, 40, table_len);
-    for (int unsigned i = 0; i < 24; i++) begin
+    for (int unsigned i = 0; i < Fills + 8; i++) begin
       u_mem.hold[values[i]] = 1'b1;
     end
     stalls_before = cov_input_stall;
     release_stop  = 1'b1;
-    // The misses past the 16th wait in S2, S1 and the input slice, and the rest at the input
-    for (int unsigned i = 0; i < 24; i++) begin
+    // The misses past the last register wait in S2, S1 and the input slice, the rest
+    // at the input
+    for (int unsigned i = 0; i < Fills + 8; i++) begin
       input_q.push_back(make_entry(row_t'(i), table_word(values[i])));
       queued++;
     end
     wait_cycles(200);
-    if ((free_fills() != 0) || (u_mem.outstanding() != 16) || (input_q.size() == 0)
-        || (pending_out != 16)) begin
+    if ((free_fills() != 0) || (u_mem.outstanding() != Fills) || (input_q.size() == 0)
+        || (pending_out != Fills)) begin
       fail($sformatf(
-           "%0d fill registers free, %0d reads and %0d pending entries out with 24 held misses",
+           "%0d fill registers free, %0d reads and %0d pending entries out with %0d held misses",
            free_fills(),
            u_mem.outstanding(),
-           pending_out
+           pending_out,
+           Fills + 8
            ));
     end
     if (cov_input_stall == stalls_before) begin
       fail("the input never stalled");
     end
-    for (int unsigned i = 0; i < 16; i++) begin
+    for (int unsigned i = 0; i < Fills; i++) begin
       u_mem.release_at(values[i], now() + 40 + 2 * i);
     end
     // Every fill has returned, but the registers stay busy until their entries are released
     received_before = received;
     wait_cycles(400);
-    if ((free_fills() != 0) || (received != received_before) || (fill_results != 16)) begin
+    if ((free_fills() != 0) || (received != received_before) || (fill_results != Fills)) begin
       fail($sformatf(
            "%0d registers free, %0d entries left and %0d results with every release held",
            free_fills(),
@@ -1072,7 +1081,7 @@ module tb_ksv_coef;
     end
     release_stop = 1'b0;
     wait_input();
-    for (int unsigned i = 16; i < 24; i++) begin
+    for (int unsigned i = Fills; i < Fills + 8; i++) begin
       u_mem.release_at(values[i], now() + 10 + i);
     end
     run_mix(2000, 80, values, 4);
@@ -1387,18 +1396,18 @@ module tb_ksv_coef;
     logic gen;
     random_values(values, 24, table_len);
     release_stop = 1'b1;
-    for (int unsigned i = 0; i < 16; i++) begin
+    for (int unsigned i = 0; i < Fills; i++) begin
       columns.push_back(next_column);
       send(make_entry(row_t'(i), table_word(values[i])));
     end
     wait_input();
-    while (fill_results != 16) begin
+    while (fill_results != Fills) begin
       @(posedge clk);
     end
     wait_cycles(20);
     // Every register is held by one entry, so the next miss waits
     late_column = next_column;
-    send(make_entry(30, table_word(values[16])));
+    send(make_entry(30, table_word(values[Fills])));
     send(make_entry(31, small_word()));
     wait_cycles(300);
     if (expected.exists(late_column) && expected[late_column].seen) begin
@@ -1436,7 +1445,7 @@ module tb_ksv_coef;
       end
     end
     reuse_column = next_column;
-    send(make_entry(32, table_word(values[16])));
+    send(make_entry(32, table_word(values[Fills])));
     wait_cycles(1000);
     // The other entries are released late, two at a time where they are due together
     release_only.delete();
@@ -1680,12 +1689,12 @@ module tb_ksv_coef;
     next_column      = 0;
     queued           = 0;
 `ifdef TB_LAYOUT
-    if (dut.Cfg != Cfg) begin
-      fail("the layout wrapper binds another configuration than Cfg");
+    if (dut.Cfg != Cfg || `TB_COEF_UNIT.NumFills != Fills) begin
+      fail("the layout wrapper binds another configuration than Cfg and Fills");
     end
 `endif
-    $display("CoefLines %0d, ElemWidth %0d, read size %0d bytes", Cfg.CoefLines, ElemWidth,
-             1 << ElemShift);
+    $display("CoefLines %0d, ElemWidth %0d, read size %0d bytes, %0d fill registers",
+             Cfg.CoefLines, ElemWidth, 1 << ElemShift, Fills);
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);

@@ -3,13 +3,13 @@ module ksv_gather_tb;
   import ksv_pkg::*;
 
   // GATHER_LAYOUT places the layout wrapper, and Cfg and BeatBits repeat what it
-  // reduces. GATHER_WIDE runs the same fields on the 512-bit beat, alone or with
-  // GATHER_LITE.
+  // reduces. GATHER_WIDE runs 64 tags, 512 elements and 33 bits on the 512-bit beat,
+  // alone or with GATHER_LITE.
   function automatic ksv_cfg_t tb_cfg(ksv_cfg_t build_cfg);
     ksv_cfg_t cfg = build_cfg;
 `ifdef GATHER_LAYOUT
-    cfg.NumTags = 64;
-    cfg.WitnessCacheLines = 512;
+    cfg.NumTags = 32;
+    cfg.WitnessCacheLines = 128;
     cfg.ElemWidth = 33;
 `elsif GATHER_WIDE
     cfg.NumTags = 64;

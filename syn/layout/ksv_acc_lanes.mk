@@ -1,1 +1,0 @@
-KSV_FILES += $(KSV_LAYOUT)/ksv_acc_layout_pkg.sv
