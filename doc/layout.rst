@@ -22,7 +22,7 @@ its structure.
 
 ``make pnr UNIT=<unit>`` clears ``build/pnr/<unit>/``, runs the flow to the
 end (``6_final.odb``), then ``syn/layout/corners.tcl`` on the final
-database, then ``syn/pnr_check.py``. ``make pnr`` does this for the 17
+database, then ``syn/pnr_check.py``. ``make pnr`` does this for the nine
 runs below one after the other and prints one table. ``PNR_CORES`` sets
 the flow's thread count (default 2). ``make pnr-resume UNIT=<unit>`` keeps
 the folder and continues the flow from its last finished step, for a run
@@ -39,12 +39,10 @@ layout needs:
   the build's ``ksv_cfg_t`` to the unit with the fields below reduced.
 - ``syn/layout/<unit>.mk``, where it exists, holds the other settings of
   that unit.
-- A module of ``ksv_coef`` or ``ksv_gather`` is laid out the same way,
-  through a module wrapper (``syn/layout/<module>_pnr.sv``) that binds the
-  parameters the module gets inside the unit's layout, and its ``.mk``
-  file includes the unit's. The unit wrapper and the module wrappers take
-  the reduced ``ksv_cfg_t`` and every parameter derived from it from one
-  package, ``syn/layout/ksv_layout_pkg.sv``.
+- The wrappers of ``ksv_coef`` and ``ksv_gather`` take their configuration
+  from ``syn/layout/ksv_layout_pkg.sv``, and that of ``ksv_acc`` from
+  ``syn/layout/ksv_acc_layout_pkg.sv``. The unit testbenches read the same
+  packages.
 
 Every run uses the full build (``BUILD=full``), so the witness cache and the
 checker are in. Core utilization is 40% and placement density 0.60 from
@@ -55,12 +53,22 @@ Reduced configurations
 
 The structure of a unit is kept when every pipeline stage, every arbiter and
 queue, and every RAM is still there and every RAM is built as in the full
-configuration, that is from the same kind of part (macros or flops). A RAM
-of ``ksv_ram_1r1w`` goes to flops at 4,096 bits or less, so each count below
-is the smallest that keeps the unit's macro RAMs above that size. We read
-the RAM mapping from Yosys (``read_slang``, ``hierarchy -check``, ``proc``,
-``flatten``, ``stat``, with the macro Liberty files read as ``-lib``), and
-every configuration below elaborates there with no latch.
+configuration, that is from the same kind of part (macros or flops). Both
+RAM wrappers build an array of ``FlopMaxBits`` bits or fewer from flops and
+tile a larger one onto macros. ``FlopMaxBits`` is 4,096 in the product,
+which is the largest memory the flow builds from flops. ``ksv_coef``,
+``ksv_gather`` and ``ksv_acc`` pass it down from a unit parameter
+(``RamFlopMaxBits``, 4,096 by default), and their layout wrappers lower it
+below the smallest array of the unit that is on macros in the full build,
+and above every array that is in flops there. The reduced arrays then stay
+on ``fakeram`` (one port) and ``fakeregfile`` (one read and one write port)
+macros as in the full build, at sizes where the logic around them is small.
+The other units keep 4,096, so each count in their rows is the smallest that
+keeps their macro RAMs above that size. We read the RAM mapping from the
+synthesis step of the layout flow (``synth_stat.txt``), and from Yosys
+(``read_slang``, ``hierarchy -check``, ``proc``, ``flatten``, ``stat``, with
+the macro Liberty files read as ``-lib``) for the units that were laid out
+before the threshold was a parameter.
 
 .. list-table::
    :header-rows: 1
@@ -102,54 +110,33 @@ every configuration below elaborates there with no latch.
        between pieces (four at 256 bits) is not in the layout.
    * - ``ksv_gather``
      - ``ksv_gather_pnr``
-     - ``NumTags`` 64 (256), ``WitnessCacheLines`` 512 (2,048),
-       ``ElemWidth`` 33 (256), a 128-bit read beat (512), core
-       utilization 30%, placement density 0.50, hold margin 20 ps
-     - 7 / 14 (7 / 118)
-     - Every RAM keeps its kind. At 64 tags the two witness copies
-       (64 x 66), the Montgomery context (64 x 68) and the small-path
-       context (64 x 66) stay above 4,096 bits, and 33 is the smallest
-       width at which the witness copies do. At 32 tags the Montgomery
-       context would need 94 bits and the small-path context would go to
-       flops. 512 elements (256 lines of two) keep the line RAM (256 x 29)
-       and the data RAM (256 x 66) in macros and every hit, miss and merge
-       path. An element takes an 8-byte slot, so slot bits above the
-       element stay in the beat, and the 128-bit beat holds one line, as
-       the 512-bit beat does at full size. The seven RAMs in flops are the
-       queues, in both.
-   * - ``ksv_gather_tags``
-     - ``ksv_gather_tags_pnr``
-     - the parameters of ``u_tags`` in the ``ksv_gather`` layout, with its
-       settings
-     - none
-     - The module as it sits in the unit (64 tags, 8-bit line index,
-       one slot bit).
-   * - ``ksv_gather_small_dispatch``
-     - ``ksv_gather_dispatch_pnr``
-     - the parameters of ``u_small_dispatch`` in the ``ksv_gather`` layout,
-       with its settings
-     - 4 macros
-     - The ``ksv_small`` path, with its woken-tag inputs tied to zero as in
-       the unit.
-   * - ``ksv_gather_mont_dispatch``
-     - ``ksv_gather_dispatch_pnr``
-     - the parameters of ``u_mont_dispatch`` in the ``ksv_gather`` layout,
-       with its settings
-     - 4 macros
-     - The ``ksv_mont`` path, which also takes pending coefficients from
-       the fill buffer.
-   * - ``ksv_acc``, and its modules ``ksv_acc_loop``, ``ksv_acc_rows``
-       and ``ksv_acc_lanes`` (below)
-     - ``ksv_acc_pnr``, and ``ksv_acc_<module>_pnr``
-     - ``NumOpenRows`` 32 (256), ``ElemWidth`` 130 (256), core
-       utilization 30%, placement density 0.50 (the unit and
-       ``ksv_acc_loop``)
-     - 1 / 43 (1 / 60)
-     - The four lanes and four loop stages stay. A lane bank (rows x width)
-       must stay above 4,096 bits, so 32 rows need more than 128 bits, and
-       130 is the smallest even width above. Each bank is three
-       ``fakeregfile_32x46`` instead of four at 144 bits. The adder keeps
-       five 32-bit pieces with the carry select between them.
+     - ``NumTags`` 32 (256), ``WitnessCacheLines`` 128 (2,048),
+       ``ElemWidth`` 33 (256), a 128-bit read beat (512), RAMs above 1,024
+       bits on macros (4,096), core utilization 30%, placement density
+       0.50, hold margin 20 ps
+     - 7 / 11 (7 / 118)
+     - Every RAM of the unit is on macros in both. The two witness copies
+       (32 x 66), the Montgomery context (32 x 68), the small-path context
+       (32 x 66), the line RAM (64 x 28) and the data RAM (64 x 66) are all
+       above 1,024 bits. 128 elements (64 lines of two) keep every hit, miss
+       and merge path of the witness cache. An element takes an 8-byte
+       slot, so slot bits above the element stay in the beat, and the
+       128-bit beat holds one line, as the 512-bit beat does at full size.
+       The seven queues are flops in both, and the 16-entry fill buffer
+       stays.
+   * - ``ksv_acc``
+     - ``ksv_acc_pnr``
+     - ``NumOpenRows`` 32 (256), ``ElemWidth`` 65 (256), RAMs above 1,024
+       bits on macros (4,096), core utilization 30%, placement density
+       0.50, hold margin 20 ps
+     - 1 / 29 (1 / 108)
+     - The four lanes and four loop stages stay. 65 bits is the narrowest
+       element that holds a 64-bit modulus, the smallest that the
+       specification allows, and the adder keeps three 32-bit pieces (the
+       top one 1 bit wide) with the carry select between them. Each of the
+       12 lane banks (32 x 65) tiles onto two ``fakeregfile_32x46``, the
+       small-path intake (32 x 99) onto three and the Montgomery intake
+       (48 x 99) onto two ``fakeregfile_64x64``.
    * - ``ksv_out``
      - ``ksv_out_pnr``
      - ``OutDepth`` 64 (32), ``ElemWidth`` 32 (256)
@@ -175,30 +162,58 @@ every configuration below elaborates there with no latch.
        port 0's R channel as flat ports at the narrow width.
    * - ``ksv_coef``
      - ``ksv_coef_pnr``
-     - ``CoefLines`` 256 (1,024), ``ElemWidth`` 72 (256)
-     - 4 / 12 (4 / 4)
-     - At 64 sets each data RAM (64 x 72) tiles onto three
-       ``fakeram7_64x25`` instead of one ``fakeram7_256x256``. It goes to
-       flops at 64 bits or less, and a data RAM above 4,096 bits needs
-       more than 128 bits at 32 sets. The tag RAMs are flops in both.
-       Every lookup stage, the 16 fill registers, both queues and the
-       four ways stay. ``syn/layout/ksv_coef.mk`` adds the macro to the
-       flow.
-   * - ``ksv_coef_lookup``
-     - ``ksv_coef_lookup_pnr``
-     - the parameters of ``u_lookup`` in the ``ksv_coef`` layout, with its
-       settings
-     - 4 / 12
-     - The module as it sits in the unit (64 sets of 72 bits, the count of
-       the four-entry lookup FIFO), with the tag RAMs in flops and the
-       data RAM tiles.
-   * - ``ksv_coef_fill``
-     - ``ksv_coef_fill_pnr``
-     - the parameters of ``u_fill`` in the ``ksv_coef`` layout, with its
-       settings
-     - none
-     - The 16 fill registers at 72 bits with their read queue, on the
-       512-bit beat of port 0.
+     - ``CoefLines`` 128 (1,024), ``ElemWidth`` 32 (256), 8 fill registers
+       (16), RAMs above 512 bits on macros (4,096)
+     - 4 / 4 (4 / 4)
+     - At 32 sets the four tag RAMs (32 x 15) stay in flops, as they are at
+       256 sets (256 x 12), and each data RAM (32 x 32) sits on one
+       ``fakeram_32x46``, where the full build has one
+       ``fakeram7_256x256``. 32 bits is the narrowest legal element (a small
+       coefficient and its sign), read as 4 bytes, so the fill registers
+       still pick the element from a 512-bit beat. Every lookup stage, both
+       queues, the four ways, the merge and bypass paths of the fill
+       registers and their read queue (as deep as the registers) stay.
+       ``syn/layout/ksv_coef.mk`` adds the macro to the flow.
+
+The fill count is a parameter of ``ksv_coef`` (``NumFills``, 1 to 16, 16 by
+default). The fill numbers and port 0 read IDs keep their width, and a
+layout with 8 registers uses fill numbers 0 to 7 and IDs 16 to 23.
+``ksv_gather`` keeps its 16-entry fill buffer, of which the entries 8 to 15
+are never written in the ``ksv_coef`` layout. The layout configurations of
+the three units were chosen from the synthesis step of the layout flow run
+alone (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/layout/config.mk
+UNIT=<unit> BUILD=full synth``, cells and macros from ``synth_stat.txt``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - configuration
+     - cells / macros
+   * - ``ksv_coef``
+     - ``CoefLines`` 128, ``ElemWidth`` 32, 16 fill registers, 512 bits
+     - 41,738 / 4
+   * - ``ksv_coef``
+     - the same with 8 fill registers (the layout configuration)
+     - 28,067 / 4
+   * - ``ksv_gather``
+     - ``NumTags`` 32, ``WitnessCacheLines`` 128, ``ElemWidth`` 33,
+       1,024 bits (the layout configuration)
+     - 28,727 / 11
+   * - ``ksv_acc``
+     - ``NumOpenRows`` 32, ``ElemWidth`` 64, 1,024 bits
+     - 31,905 / 17
+   * - ``ksv_acc``
+     - the same at ``ElemWidth`` 65 (the layout configuration)
+     - 32,103 / 29
+
+The earlier layout configurations, which kept the threshold at 4,096, gave
+51,119 cells for ``ksv_coef`` (``CoefLines`` 256, ``ElemWidth`` 72), 47,754
+for ``ksv_gather`` (``NumTags`` 64, ``WitnessCacheLines`` 512) and 43,777
+for ``ksv_acc`` (``ElemWidth`` 130), because every array had to stay above
+4,096 bits. At 64 bits ``ksv_acc`` cannot hold the 64-bit modulus, and its
+lane banks fit ``fakeregfile_64x64`` with half the depth unused, so the 65-bit
+configuration has more tiles.
 
 The synthesis step of the ``ksv_struct`` layout, run alone as
 ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/layout/config.mk
@@ -218,331 +233,47 @@ with its open queue (10,704), the emitter's ``ksv_struct_rowq`` 5,322
 (6,745), ``ksv_struct_emit`` 3,676 (5,499) and 699 in ``ksv_struct``
 itself (699). The fetch logic, whose 68-bit stream positions do not depend
 on any field, is now the largest part. This configuration passes
-``make pnr`` (see Results).
-
-``ksv_coef`` stays above 40,000 cells at every size that we synthesized
-with its data RAMs in macros. We measured the layout flow's synthesis step alone
-(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/layout/config.mk
-UNIT=ksv_coef BUILD=full synth``, cells and macros from ``synth_stat.txt``)
-at these sizes:
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``CoefLines``
-     - ``ElemWidth``
-     - cells / macros
-   * - 128
-     - 256 (before the width followed ``ElemWidth``)
-     - 72,745 / 24
-   * - 128
-     - 144
-     - 54,724 / 16
-   * - 256
-     - 80
-     - 52,255 / 12
-   * - 256
-     - 72 (the layout configuration)
-     - 51,119 / 12
-   * - 512
-     - 64
-     - 68,996 / 4
-
-The first row is of the RTL before the element width followed
-``ElemWidth``, and the rows at 144, 80 and 64 bits were run through a copy
-of the wrapper with the two fields as parameters. Each bit of ``ElemWidth``
-costs about 160 cells at 32 sets (the 16 fill registers, their two
-selects, the lookup FIFO and the slices). The data RAM stays in macros only
-above 4,096 bits, so a narrower element needs more sets, and the tag,
-valid and pseudo-LRU bits of every set are flops. Going from 32 to 64 sets
-still gains, because the element can shrink from at least 129 bits to 72,
-but 128 sets at 64 bits cost more than they save. The layout configuration
-is the smallest of these sizes, so the unit would have to be laid out by
-module. The hierarchical synthesis step (the same command with
-``KSV_HIERARCHICAL=1``) gives 55,326 cells in all, in these modules:
-
-.. list-table::
-   :header-rows: 1
-
-   * - module
-     - cells
-   * - ``ksv_coef_lookup`` (with the tag RAMs in flops)
-     - 21,347
-   * - ``ksv_coef_fill``, without its read queue
-     - 20,104
-   * - the read queue of ``ksv_coef_fill`` (``ksv_fifo``, 16 x 92 bits)
-     - 7,802
-   * - ``ksv_coef`` (input slice, lookup FIFO, output slice, errors)
-     - 6,057
-   * - four data RAM wrappers (three macros each)
-     - 16
-
-Each module is below 40,000 cells, and ``ksv_coef_fill`` with its queue
-comes to 27,906. The read queue keeps the
-constant bits of its 92-bit entries (the ID base, ``ARLEN``, ``ARSIZE``,
-``ARBURST``, ``ARCACHE`` and ``ARPROT``) behind the module boundary, which
-the flat run removes, so the hierarchical total is higher.
-
-The ``ksv_acc`` configuration stays above 40,000 cells. The synthesis step
-of the layout flow (the flow target ``synth`` of ``make pnr UNIT=ksv_acc``,
-run alone) gives 43,777 cells, of which 43 are macros (40
-``fakeregfile_32x46`` and 3 ``fakeregfile_64x64``). Yosys alone with the
-flow's speed script had estimated 43,858. We therefore also lay its three
-largest modules out one at a time, from the same configuration, config and
-SDC:
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``UNIT``
-     - top module
-     - contents
-     - cells / macros
-     - port bits
-   * - ``ksv_acc_loop``
-     - ``ksv_acc_loop_pnr``
-     - the lane banks, operand selects, write data and ``ksv_modadd``
-     - 16,362 / 36
-     - 702
-   * - ``ksv_acc_rows``
-     - ``ksv_acc_rows_pnr``
-     - the open-row ring, with 96 pending counters of 12 bits
-     - 10,236 / 0
-     - 331
-   * - ``ksv_acc_lanes``
-     - ``ksv_acc_lanes_pnr``
-     - the lane table and merge selection
-     - 7,763 / 0
-     - 123
-
-Each figure is from the synthesis step of the layout flow for that run
-alone (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/layout/config.mk
-UNIT=<run> BUILD=full synth``), read from ``synth_stat.txt``, whose cell
-count includes the macros. The three modules sum to 34,361 cells, so the
-rest of the unit is about 9,400 of the 43,777.
-
-A module wrapper binds the parameters that ``ksv_acc`` gives the module
-inside ``ksv_acc_pnr``. Both take them from
-``syn/layout/ksv_acc_layout_pkg.sv``, which holds the reduced ``ksv_cfg_t``
-and the module parameters derived from it, and each run's ``.mk`` file adds
-that package (``syn/layout/ksv_acc_<module>.mk``).
-
-The rest of the unit (the intakes, the intake arbiter, the product slice,
-the kill filter, the output buffer and the logic of ``ksv_acc`` itself) has
-no run of its own, so ``make pnr`` still runs the whole unit as well. We
-tried the unit wrapper with ``SYNTH_BLACKBOXES`` naming the three modules,
-which the slang frontend accepts because their parameters are integers
-(the intakes, the slice and the buffer take a type parameter and cannot be
-black boxes). Yosys then maps the rest to 11,699 cells, counting 7 macros
-(4 ``fakeregfile_32x46`` and 3 ``fakeregfile_64x64``) and the three black
-boxes. That is more than the 9,400 left by the module runs, which we have
-not examined. The synthesis step then fails when OpenSTA reads the
-netlist (STA-0171, a syntax error at the parameter list of the black-box
-instance of ``ksv_acc_lanes``). A floorplan of it would also need a LEF
-and a Liberty view of each black box, which the flow does not generate, and
-we did not try one. The logic of ``ksv_acc`` itself is in no submodule, so one run per remaining submodule would not
-cover it either.
-
-The loop run keeps the 30% utilization, 0.50 density and 20 ps hold margin
-of the unit, because the 36 bank macros are in it. The rows and lanes runs
-have no macros and use the 40% and 0.60 of ``syn/config.mk``.
-
-We ran the floorplan target of the same command on every run, then
-``syn/layout/pins.tcl`` on its ``2_floorplan.odb`` (the flow target
-``run RUN_SCRIPT=syn/layout/pins.tcl``). The flow's own pin placer runs
-only after global placement, and this script runs ``place_pins`` with the
-flow's layers on the floorplan, so that a die edge too short for the ports
-shows before a layout run. The results:
-
-- ``ksv_acc_loop``: the macro placer placed the 36 macros in 135 s on a
-  136.6 um die, and the pin placer assigned 702 pins to 5,632 slots.
-- ``ksv_acc_rows``: no macros, 61.1 um die, 331 pins in 2,480 slots (27 of
-  the inputs have no sink in the module).
-- ``ksv_acc_lanes``: no macros, 51.6 um die, 123 pins in 2,088 slots.
-
-None of the port counts needs a lower utilization for the pin placer, as
-the glue does. ``ksv_acc_rows`` and ``ksv_acc_lanes`` have since passed
-layout (see Results). A path between modules of ``ksv_acc`` is timed in these runs
-only as far as the module ports, with the 500 ps of input or output delay
-of the SDC, so only the whole-unit run times it end to end. The whole unit
-has not been laid out at this configuration either.
+``make pnr`` (see Results). Its RAMs keep the 4,096-bit threshold.
 
 Module runs
 -----------
 
-``ksv_coef`` and ``ksv_gather`` stay above 40,000 cells at their smallest
-layout configurations, so their largest modules are laid out one at a time
-as well, from the same config and SDC and with the settings of their unit's
-``.mk`` file. A module wrapper binds exactly the parameters that the module
-gets inside the unit's layout. Its ports are those of the module, so every
-signal that crosses the module boundary inside the unit is a port of the
-run and gets the SDC's 500 ps of input or output delay.
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - unit
-     - module
-   * - ``ksv_coef``
-     - ``ksv_coef``
-     - whole unit
-   * - ``ksv_coef_lookup``
-     - ``ksv_coef``
-     - ``ksv_coef_lookup`` (``u_lookup``)
-   * - ``ksv_coef_fill``
-     - ``ksv_coef``
-     - ``ksv_coef_fill`` with its read queue (``u_fill``)
-   * - ``ksv_gather``
-     - ``ksv_gather``
-     - whole unit
-   * - ``ksv_gather_tags``
-     - ``ksv_gather``
-     - ``ksv_gather_tags`` (``u_tags``)
-   * - ``ksv_gather_small_dispatch``
-     - ``ksv_gather``
-     - ``ksv_gather_dispatch`` of the ``ksv_small`` path
-       (``u_small_dispatch``)
-   * - ``ksv_gather_mont_dispatch``
-     - ``ksv_gather``
-     - ``ksv_gather_dispatch`` of the ``ksv_mont`` path (``u_mont_dispatch``)
-
-The module runs cover the largest modules only, so the whole-unit runs of
-``ksv_coef`` and ``ksv_gather`` stay in ``make pnr``. The logic of each unit
-outside its modules (input slice, lookup FIFO, output slice and error
-report of ``ksv_coef``, the input slice and glue of ``ksv_gather``) is in
-no module run. In ``ksv_gather`` the lookup, fill buffer, issue and return
-modules (about 10,000 cells together) have no run of their own either. We
-tried to lay out the rest of ``ksv_coef`` with its two large modules as
-black boxes, by the ``ksv_coef`` run with
-``SYNTH_BLACKBOXES="ksv_coef_lookup ksv_coef_fill"``. Yosys gives 5,999
-cells and the two black-box instances, but the flow then stops on reading
-its own netlist (``STA-0171``, a syntax error at the parameter list of the
-``ksv_coef_fill`` instance), so the run does not reach the floorplan. Even
-past that, the instances would have no LEF or Liberty view. A hierarchical
-run of the flow (``BLOCKS``) takes those views from finished module
-layouts, and none has been laid out. The slang frontend also cannot
-black-box ``ksv_gather_dispatch``, whose entry type is a type parameter.
-
-Both dispatchers are one module with different parameters, so one wrapper
-(``ksv_gather_dispatch_pnr``, with ``Mont`` choosing the path) serves both
-runs, and their ``.mk`` files set the wrapper and ``Mont``. The reduced
-``ksv_cfg_t`` of each unit, and every module parameter that the unit
-derives from it, is a function or constant of
-``syn/layout/ksv_layout_pkg.sv``, which both the unit wrapper and the module
-wrappers call. The entry type that ``ksv_gather`` gives its dispatchers is
-a local struct of the unit, so the package holds a copy of it
-(``gather_entry_t``) at the reduced width.
-
-We measured each module run with the synthesis step of the layout flow run
-alone (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/layout/config.mk
-UNIT=<run> BUILD=full synth``, cells, macros and port bits from
-``synth_stat.txt``), and then ran its floorplan step (the same command with
-``floorplan``), which includes the macro placer. In this version of the flow
-the pin placer runs in the placement step, after a global placement, so we
-ran it alone on the floorplan database with ``syn/layout/pins.tcl`` (the
-same command with ``run RUN_SCRIPT=$PWD/syn/layout/pins.tcl
-RUN_LOG_NAME_STEM=2_pins``), which writes nothing back. Of these runs
-``ksv_gather_small_dispatch`` has since passed layout, ``ksv_gather_tags``
-and ``ksv_gather_mont_dispatch`` reached global routing, and the two
-``ksv_coef`` runs have not been placed (see Results).
-
-.. list-table::
-   :header-rows: 1
-
-   * - run
-     - cells / macros
-     - port bits
-     - die (um2)
-     - pins / slots
-     - floorplan
-   * - ``ksv_coef_lookup``
-     - 21,621 / 12 (``fakeram7_64x25``)
-     - 579
-     - 10,807
-     - 579 / 4,268
-     - passed, macro placer 682 s
-   * - ``ksv_coef_fill``
-     - 25,414 / 0
-     - 1,276
-     - 8,841
-     - 1,276 / 3,856
-     - passed
-   * - ``ksv_gather_tags``
-     - 12,506 / 0
-     - 672
-     - 5,934
-     - 672 / 3,148
-     - passed
-   * - ``ksv_gather_small_dispatch``
-     - 11,082 / 4 (``fakeregfile_64x64``)
-     - 1,698
-     - 8,417
-     - 1,698 / 3,760
-     - passed, macro placer 49 s
-   * - ``ksv_gather_mont_dispatch``
-     - 12,477 / 4 (``fakeregfile_64x64``)
-     - 1,700
-     - 8,776
-     - 1,700 / 3,840
-     - passed, macro placer 63 s
-
-The die areas are from ``2_1_floorplan.json``, at 40% core utilization for
-the ``ksv_coef`` modules and 30% for the ``ksv_gather`` modules, from their
-units' settings. Every run has at least 2.2 pin slots per port, so none
-needed a lower utilization for the pin placer. Of the 1,698 ports of the
-``ksv_small`` dispatcher, 792 have no sink, because that path does not read
-every input of the module (the woken tags and the fill buffer, for
-example).
-
-The dispatcher runs count a little more than the hierarchical synthesis
-of ``ksv_gather`` gave for them (11,082 against 10,885 and 12,477 against
-12,223), and so does ``ksv_coef_lookup`` against that of ``ksv_coef``
-(21,621 against 21,347). We expect that inputs which the unit ties or
-leaves unread are kept as ports here, and have not checked it.
-``ksv_coef_fill`` counts 25,414 against 27,906 for the module and its
-queue, because the run is flat, so the constant bits of the queue entries
-are removed as in the flat unit run. ``ksv_gather_tags`` and
-``ksv_gather_fill`` have changed since the hierarchical synthesis of
-``ksv_gather`` (their free-tag and woken-tag picks now use
-``ksv_pick_first``), so its 12,274 for ``ksv_gather_tags`` cannot be
-compared with the 12,506 here.
-
-The unit wrappers now take their configuration from the package. The
-synthesis step of the whole ``ksv_gather`` layout gives the same
-``synth_stat.txt`` before and after that change, 47,754 cells with 6
-``fakeregfile_128x64`` and 8 ``fakeregfile_64x64``. That is 439 cells more
-than the 47,315 given for ``ksv_gather`` below, which was measured before
-the change to ``ksv_pick_first``. The whole ``ksv_coef`` layout gives
-51,119 cells with 12 ``fakeram7_64x25`` after the change, as before it.
+``make pnr`` no longer lays out modules on their own. It used to have eight
+module runs, because ``ksv_coef``, ``ksv_gather`` and ``ksv_acc`` stayed above
+40,000 cells at every configuration that kept their RAMs above 4,096 bits:
+``ksv_coef_lookup`` and ``ksv_coef_fill`` of ``ksv_coef``, ``ksv_gather_tags``
+and the two dispatchers (``ksv_gather_small_dispatch``,
+``ksv_gather_mont_dispatch``) of ``ksv_gather``, and ``ksv_acc_loop``,
+``ksv_acc_rows`` and ``ksv_acc_lanes`` of ``ksv_acc``. Each module wrapper
+bound exactly the parameters that the module had inside its unit's layout.
+A module run therefore held no path that the whole-unit run does not hold,
+and its ports were timed against 500 ps of input or output delay where the
+whole-unit run times the path through the neighbouring module. Now that
+every unit is below 40,000 cells, we dropped all eight, with their wrappers,
+``.mk`` files and the time-0 checks that tied their parameters to the
+units. Three of them (``ksv_gather_small_dispatch``, ``ksv_acc_lanes`` and
+``ksv_acc_rows``) had passed ``make pnr`` at the earlier configurations, and
+none of those results applies to the present ones.
 
 Simulated configurations
 ------------------------
 
 A configuration that is laid out must also be one that works, so each
 layout configuration has unit tests in ``make test``. The ``ksv_out``,
-``ksv_regs``, ``ksv_struct`` and ``ksv_coef`` testbenches are built with ``TB_LAYOUT``, and the
-``ksv_gather`` testbench with ``GATHER_LAYOUT``, and then place the
-layout wrapper itself, and at the start they check that the wrapper binds
-the configuration the testbench expects. The ``ksv_coef`` and ``ksv_gather``
-unit wrappers also check at time 0 that every parameter their module runs
-bind (the functions and constants of ``ksv_layout_pkg``) equals the one the
-unit passes to that module instance, and that the package's entry type has
-the width of the one ``ksv_gather`` gives its dispatchers. The check runs in
-every ``coef_layout_`` and ``gather_layout_`` test and stops the test with
-``$fatal`` on a difference. With a copy of the package whose lookup count
-or dispatch interval was changed, ``coef_layout_smoke`` and
-``gather_layout_random`` stopped at time 0, as they should. The module runs
-therefore need no tests of their own. The modules are simulated only
-inside their units, and a module wrapper's port connections are not
-simulated. ``ksv_mont`` and ``ksv_small`` are
-laid out without a wrapper, so their testbenches are built at the layout
-width. Expected values come from each testbench's own wide-integer model,
-and for the galois tests also from vectors that galois computes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 18 22 46
+``ksv_regs``, ``ksv_struct`` and ``ksv_coef`` testbenches are built with
+``TB_LAYOUT``, and the ``ksv_gather`` testbench with ``GATHER_LAYOUT``, and
+then place the layout wrapper itself, and at the start they check that the
+wrapper binds the configuration the testbench expects (for ``ksv_coef`` also
+the fill count). The ``acc_layout`` build of the ``ksv_acc`` testbench
+places ``ksv_acc`` with the configuration and RAM threshold of
+``ksv_acc_layout_pkg`` and checks at time 0 that the configuration equals
+the one ``ksv_acc_pnr`` binds. Because every one of these builds also takes
+the RAM threshold of the layout, the reduced arrays are simulated on the
+macro models of ``rtl/macros/``, as they are laid out. ``ksv_mont`` and
+``ksv_small`` are laid out without a wrapper, so their testbenches are
+built at the layout width. Expected values come from each testbench's own
+wide-integer model, and for the galois tests also from vectors that galois
+computes.
 
    * - unit
      - configuration
@@ -593,53 +324,53 @@ and for the galois tests also from vectors that galois computes.
        read checks and the error beats at 16 bytes. The rate cases are not
        run, because at this size the unit streams well below their limits
        (``ksv_struct.rst``)
-   * - ``ksv_regs``
-     - ``NumContexts`` 2, full build
-     - ``regs_layout_sweep``, ``_access``, ``_push_full``, ``_context``,
-       ``_flush``, ``_flush_edge``, ``_abort``, ``_irq``, ``_kill``,
-       ``_perf``, ``_random_queue``, ``_reset``
-     - the cases of the full build, with jobs and context writes on
-       contexts 0 and 1. The sweep expects ``CAPS.NUM_CONTEXTS`` to read 2
-       and the registers of contexts 2 and 3 to answer as holes
    * - ``ksv_gather``
-     - ``NumTags`` 64, ``WitnessCacheLines`` 512, ``ElemWidth`` 33,
-       128-bit beat, full build
+     - ``NumTags`` 32, ``WitnessCacheLines`` 128, ``ElemWidth`` 33,
+       128-bit beat, RAMs above 1,024 bits on macros, full build
      - ``gather_layout_random``, ``_errors``, ``_duplicate``,
        ``_merge_half``, ``_window``, ``_fill_random``, ``_fill_errors``,
-       ``_fill_cache``
+       ``_fill_cache``, ``_latency``, ``_credits``, ``_long_row``,
+       ``_dr2``, ``_starve``, ``_fill_reuse``, ``_fill_fail``
      - the cases of the full build against a memory model of 8-byte element
        slots, with noise in the slot bits above 33, in the beat bits above
-       128 and in the coefficient and fill value bits above 33
+       128 and in the coefficient and fill value bits above 33. The long
+       rows hold many times the 32 tags
    * - ``ksv_gather``
-     - the same fields on the 512-bit beat, with and without the cache,
-       not laid out
+     - ``NumTags`` 64, ``WitnessCacheLines`` 512 and ``ElemWidth`` 33 on
+       the 512-bit beat, with and without the cache, not laid out
      - ``gather_wide_random``, ``_errors``, ``_merge_half``,
        ``_fill_random``, ``_fill_cache``, ``gather_wide_lite_random``,
        ``_errors``, ``_fill_random``
      - eight slots per beat, so the line and element selects that the
        layout's one-line beat does not have
-
    * - ``ksv_coef``
-     - ``CoefLines`` 256, ``ElemWidth`` 72, full build
+     - ``CoefLines`` 128, ``ElemWidth`` 32, 8 fill registers, RAMs above
+       512 bits on macros, full build
      - ``coef_layout_smoke``, ``_random_mix``, ``_set_thrash``,
        ``_replacement``, ``_second_job``, ``_table_range``,
        ``_fill_errors``, ``_fill_race``, ``_bypass_sweep``,
-       ``_dr13_slverr``, ``_kill_drain``, ``_full_stall``,
-       ``_reset_traffic``
-     - the functional cases of the full build at 64 sets, with 16-byte
-       fills whose slot bits above 72 hold other image bits that must not
-       reach the entry or the fill result
+       ``_dr13_slverr``, ``_dr13_decerr``, ``_kill_drain``, ``_full_stall``,
+       ``_reset_traffic``, ``_backpressure``, ``_pass_miss``,
+       ``_errors_kill``, ``_drain_first``, ``_reuse_late``
+     - the functional cases of the full build at 32 sets, with 4-byte
+       reads, so each 512-bit beat holds 16 table elements and the unit
+       must take its own. ``_full_stall`` and ``_reuse_late`` take all 8
+       fill registers
+   * - ``ksv_acc``
+     - ``NumOpenRows`` 32, ``ElemWidth`` 65, RAMs above 1,024 bits on
+       macros, full build
+     - ``acc_layout_random_64``, ``_random_moduli``, ``_merge``, ``_kill``,
+       ``_abort``, ``_kill_then_new_modulus``, ``_killed_open``,
+       ``_ring_full``, ``_merge_ring``, ``_reset_traffic``
+     - the cases of the full build on 64-bit moduli (the random moduli
+       have 64 bits, the others use 2^64 - 59 where the full build uses
+       the BLS12-381 scalar field), so a sum reaches bit 64 of the
+       adder before it is reduced
 
-The ``acc_layout`` build of its own testbench simulates the ``ksv_acc``
-layout configuration (``NumOpenRows`` 32, ``ElemWidth`` 130), and the three
-module runs are those modules inside it. The build defines ``TB_LAYOUT``,
-and at time 0 the testbench fails unless its configuration equals the one
-``ksv_acc_pnr`` binds and the parameters of ``u_loop``, ``u_rows`` and
-``u_lanes`` equal the ones their wrappers bind (both from
-``ksv_acc_layout_pkg``). A copy of the tree with 13 pending bits in the
-package failed ``acc_layout_random_64`` at this check. The earlier ``ksv_coef`` layout size is still run by
-``ksv_coef_lines128`` (``CoefLines`` 128), and ``ksv_coef_w64`` runs
-``ElemWidth`` 64 with eight elements to a beat.
+``ksv_coef_lines128`` runs ``CoefLines`` 128 at full width, and
+``ksv_coef_w64`` runs ``ElemWidth`` 64 with eight elements to a beat, both
+with 16 fill registers. ``coef_layout_kill_drain`` fails in the layout
+configuration (see below).
 
 Not simulated:
 
@@ -650,6 +381,16 @@ Not simulated:
   the index to one bit, so such a job runs on context 0 or 1 without an
   error. The specification names four contexts and gives no outcome for a
   build with fewer.
+
+``coef_layout_kill_drain`` holds the output and expects a pending entry of
+a killed row to be dropped at the head of the lookup FIFO. Its stimulus
+keeps about eight misses in flight, which with 8 fill registers take every
+register, so the four misses of rows 60 to 63 get no fill number before the
+kill and the test stops with "no pending entry of a killed row was dropped
+in the lookup FIFO". It passes with 16 registers (``coef_kill_drain``). The
+test stays in the suite and is a known issue. The drop of a pending killed
+head in the layout configuration is then left to the random tests, which
+do not check that it happens.
 
 Checks
 ------
@@ -743,27 +484,27 @@ simulation or other layout runs.
      - +1355.25 / +19.33
      - 153 min / 14.6 GB
      - pass
-   * - ``ksv_gather_small_dispatch`` (module)
-     - 13,226 / 4
-     - 0 / 0
-     - +572.66 / +81.01
-     - +1548.82 / +21.87
-     - 34 min / 6.8 GB
-     - pass
-   * - ``ksv_acc_lanes`` (module)
-     - 9,038 / 0
-     - 0 / 0
-     - +240.64 / +103.21
-     - +931.50 / +46.58
-     - 89 min / 5.5 GB
-     - pass
-   * - ``ksv_acc_rows`` (module)
-     - 12,300 / 0
-     - 0 / 0
-     - +899.68 / +103.12
-     - +1231.63 / +46.84
-     - 63 min / 5.0 GB
-     - pass
+   * - ``ksv_gather``
+     - 28,727 / 11 after synthesis
+     - not routed yet
+     - +740.78 / +25.25 over both corners after global routing
+     -
+     -
+     - in detailed routing
+   * - ``ksv_acc``
+     - 32,103 / 29 after synthesis
+     - not routed yet
+     - +364.18 / +24.07 over both corners after global routing
+     -
+     -
+     - waits for the router
+   * - ``ksv_coef``
+     - 28,067 / 4 after synthesis
+     - not routed yet
+     - +484.97 / +23.28 over both corners after the clock tree
+     -
+     -
+     - in global routing
 
 The glue and ``ksv_mont`` rows ran with ``PNR_CORES=2``. The ``ksv_small``
 row is from ``make pnr-resume UNIT=ksv_small PNR_CORES=6`` on an otherwise
@@ -782,123 +523,34 @@ layout wrapper (``OutDepth`` 64, ``ElemWidth`` 32). Its die is 108.5 um on a
 side at 40%. Detailed routing took 80 minutes at up to 6.4 GB, in five
 passes (3,514 violations after the first, then 341, 177, 2 and none).
 
-The module runs and the ``ksv_struct`` run were made on a copy of the tree
-with the flow steps of ``make pnr UNIT=<run>`` called one after the other:
-the flow to global routing (the flow target ``grt``), then the rest of the
-flow, then ``make pnr-corners pnr-check UNIT=<run>``. Several runs went
-through the steps before detailed routing side by side, and a lock let one
-detailed router run at a time, with ``NUM_CORES`` 6 for the router and 2
-for the other steps. The machine was shared with the two whole-block
-syntheses and several simulations. The first detailed routing of
-``ksv_acc_lanes`` ran on two threads and was stopped after ten minutes and
-started again from its global route on six. Its router took 64 minutes
-at 5.7 GB in seven passes (4,026 violations after the first, then 1,106,
-917, 49, 1, 1 and none), on a loaded machine. That of ``ksv_acc_rows``
-took 12 minutes at 5.2 GB in four passes (2,470, 168, 41, none). The
-first detailed routing of ``ksv_gather_small_dispatch`` was stopped after
-eleven minutes to let ``ksv_struct`` route first, and started again from
-its global route. Its router then took 20 minutes at 7.2 GB in six passes
-(2,416, 254, 88, 3, 3, none), so its run time above leaves out the stopped
-attempt.
-
-``ksv_struct`` took 153 minutes in all, of which the macro placer took 6,
-global placement 15, the clock tree 13, global routing 41 and detailed
+The ``ksv_struct`` run was made with the flow steps of
+``make pnr UNIT=ksv_struct`` called one after the other: the flow to global
+routing (the flow target ``grt``), then the rest of the flow, then
+``make pnr-corners pnr-check UNIT=ksv_struct``, next to other layouts and
+with one detailed router at a time (``NUM_CORES`` 6 for the router and 2 for
+the other steps). It took 153 minutes in all, of which the macro placer took
+6, global placement 15, the clock tree 13, global routing 41 and detailed
 routing 60. The router peaked at 15.3 GB (14.6 GiB) on six threads, and
 cleared 8,618 violations after its first pass in six more (710, 339, 2, 1,
 1 and none). Its die is at 40% utilization with the 7
-``fakeregfile_128x64`` macros placed by the macro placer. The hold repair after the clock tree started from -26.3 ps
-at macro write data pins and ended with +55.57 ps at WC and +19.33 ps at BC
-after routing. The router's memory is about 0.36 MB per instance here,
-against 0.3 for ``ksv_out``.
-
-The other units have not reached the end of the flow. The figures below are
-the flow's worst slack over both corners at the last finished step (from
-``logs/asap7/<unit>/base/<step>.json``), before detailed routing and before
-the reset pins are timed. They are not sign-off figures.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``UNIT``
-     - instances / macros
-     - last finished step
-     - setup / hold
-     - state
-   * - ``ksv_out``, earlier configuration
-     - 42,183 / 27
-     - global routing (``5_1_grt``)
-     - +508.43 / +10.07
-     - stopped in detailed routing, 8,406 violations after the first pass
-   * - ``ksv_gather``
-     - 71,050 / 49
-     - clock tree (``4_1_cts``)
-     - +568.19 / +20.03
-     - stopped in global routing, at the earlier configuration (16 tags
-       at full element width)
-   * - ``ksv_acc``
-     - 56,439 / 43
-     - global routing (``5_1_grt``)
-     - +154.73 / -41.19
-     - stopped before detailed routing, at the present configuration,
-       with hold failing at BC (below)
-   * - ``ksv_struct``, ``StructBursts`` 8 only
-     - 70,234 / 26
-     - floorplan (``2_1_floorplan``)
-     - +1042.91 / -1.98
-     - stopped in global placement
-   * - ``ksv_coef``, earlier size
-     - 90,795 / 26
-     - floorplan (``2_1_floorplan``)
-     - +699.97 / -1.93
-     - stopped in global placement
-
-All six ran together from the start, next to the whole-block synthesis,
-with ``PNR_CORES`` of 2 or 3. The detailed router's memory follows the
-instance count (4.5 GB for ``ksv_mont``, 9.1 to 9.5 GB for ``ksv_small``
-and ``ksv_regs``, 13.6 GB for ``ksv_out`` in its second pass), so at most
-two routers fit the machine's 24 GB at a time. We therefore stopped
-``ksv_struct`` and ``ksv_coef`` in global placement and ``ksv_acc`` and
-``ksv_gather`` in global routing, where both were removing overflow (9 and
-6 of 30 extra iterations), to leave memory for the two routers and the
-whole-block synthesis. At about 0.3 MB per instance, ``ksv_acc``,
-``ksv_gather`` and ``ksv_struct`` (in its earlier configuration) need 18 to
-22 GB each, so each needs the
-machine to itself, and ``ksv_coef`` about 27 GB, more than the machine has. ``make pnr-resume UNIT=<unit>`` continues a stopped run
-from its last finished step.
-
-The ``ksv_coef`` row is of the earlier layout configuration (``CoefLines``
-128 at ``ElemWidth`` 256). The present one (51,119 cells after synthesis)
-has not been laid out. At the same 0.3 MB per instance its router would
-need about 16 GB, which is an estimate and not a measurement.
+``fakeregfile_128x64`` macros placed by the macro placer. The hold repair
+after the clock tree started from -26.3 ps at macro write data pins and
+ended with +55.57 ps at WC and +19.33 ps at BC after routing. The router's
+memory is about 0.36 MB per instance here, against 0.3 for ``ksv_out``.
 
 The ``ksv_out`` run repaired hold to the 10 ps margin of
-``syn/layout/ksv_out.mk``. Without it, global routing ended at -0.44 ps at 15
-endpoints, and the run was taken back to the clock tree with the margin.
-``ksv_gather`` and ``ksv_acc`` use a 20 ps margin, and both held it after the
-clock tree. The ``ksv_acc`` row above is of the present configuration,
-run to global routing with the hooks of ``syn/layout/ksv_acc.mk``. It
-stopped first in the clock tree (DPL-0036, two clock buffers in the halo
-gaps between the packed bank tiles) and then in global routing (5 gcells
-of overflow at a layer adjustment of 0.25). With the hooks, global routing
-ends with no overflow at +154.73 / +64.02 ps (WC setup / hold) and
-+1007.86 / -41.19 ps (BC), with 56,439 instances. The BC hold failure is
-on bank write data and the flow's repair stopped at -38.4 ps
-(``doc/ksv_acc.rst``). The earlier configuration had +39.28 ps setup after
-the clock tree, on a path through a 64-bit adder piece that is now 32 bits
-wide.
+``syn/layout/ksv_out.mk``. Without it, global routing ended at -0.44 ps at
+15 endpoints, and the run was taken back to the clock tree with the margin.
+An earlier ``ksv_gather`` run without a margin had reached +0.18 ps before
+global routing, and the reroute of its 295 hold buffers took hold back to
+-8.85 ps at 8 endpoints, so ``ksv_gather`` and ``ksv_acc`` repair to 20 ps.
 
-An earlier ``ksv_gather`` run without the hold margin took 1 h 36 min to
-the end of global routing, 49 minutes of it in global routing, and peaked
-at 2.2 GB there. The kernel stopped its detailed router at 13.7 GB when
-memory ran out, at 10% of the first pass. Its hold repair had reached
-+0.18 ps before global routing, and the reroute of its 295 buffers took
-hold back to -8.85 ps at 8 endpoints, which led to the 20 ps margin.
-
-The ``ksv_out`` row above is the earlier layout configuration (``OutDepth``
-16, ``ElemWidth`` 32), whose stream buffers and checker input RAM kept
-256-bit elements. Its synthesis step gave 38,814 cells with 27
-``fakeregfile_32x46`` macros. Its logs do not show congestion from the
-configuration:
+An earlier ``ksv_out`` layout configuration (``OutDepth`` 16,
+``ElemWidth`` 32), whose stream buffers and checker input RAM kept 256-bit
+elements, reached detailed routing with 42,183 instances and was stopped
+there with 8,406 violations after the first pass. Its synthesis step gave
+38,814 cells with 27 ``fakeregfile_32x46`` macros. Its logs do not show
+congestion from the configuration:
 
 - Global routing (``5_1_grt.log``) ended with no overflow after 9 of its 30
   extra iterations, at 29.5% of the M2 tracks, 27.7% of M3, 7 to 14% of M4
@@ -926,26 +578,88 @@ in the synthesis step of the layout flow (``make -f $FLOW_HOME/Makefile
 DESIGN_CONFIG=syn/layout/config.mk UNIT=ksv_out BUILD=full synth``), and
 ``make pnr UNIT=ksv_out`` laid it out (the results table above).
 
-The ``ksv_gather`` layout configuration stays above 40,000 cells. Its
-synthesis step (the flow target ``synth`` of ``make pnr UNIT=ksv_gather``,
-run alone) gives 47,315 cells with 6 ``fakeregfile_128x64`` and 8
-``fakeregfile_64x64`` macros, against 76,534 cells and 49 macros for the
-earlier configuration of 16 tags at full element width on the same step.
-Other sizes do no better. At 64 tags ``ElemWidth`` 34 gives 47,237 cells
-(the 78 fewer are within the spread of the mapping) and 48 gives 50,586.
-32 tags at ``ElemWidth`` 96, just above the 94 bits that the Montgomery
-context needs there to stay in macros, gives 56,303 cells, because the
-small-path context (32 x 66) goes to flops. The per-tag state, the 64-deep
-ready and merge queues and the 16-entry fill buffer remain, and no field
-makes them smaller. The same step with the
-hierarchy kept (``KSV_HIERARCHICAL=1``) gives 49,985 cells, of which
-``ksv_gather_tags`` has 12,274, the ``ksv_mont`` dispatcher 12,223, the
-``ksv_small`` dispatcher 10,885, ``ksv_gather_lookup`` 6,248 with its two
-RAMs, the logic of ``ksv_gather`` itself 4,345 and ``ksv_gather_fill``
-3,756. Each is below 40,000 cells. The three largest have module runs of
-their own (see Module runs). The present configuration has not been laid
-out, whole or by module, and its timing after placement has not been
-measured.
+Whole-unit runs of ksv_gather, ksv_acc and ksv_coef
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three units were laid out at the present configurations with
+``make pnr UNIT=<unit>`` for ``ksv_gather`` (``PNR_CORES=4``), and by steps
+for ``ksv_acc`` and ``ksv_coef``: the flow to global routing (the flow target
+``grt``, ``NUM_CORES`` 2) side by side with the ``ksv_gather`` run, then
+``make pnr-resume UNIT=<unit>`` for the rest of the flow and the checks, so
+that only one detailed router ran at a time. The machine was shared with
+other simulations and a whole-block timing run, at a load average of 16 to
+20 on 8 cores, so the step times below are mostly waiting for a core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - die (um2) / utilization
+     - clock tree: instances, hold buffers, setup / hold
+     - global routing: instances, setup / hold
+     - state
+   * - ``ksv_gather``
+     - 18,602 / 30%
+     - 33,589, 143, +801.79 / +20.10
+     - 33,589, +740.78 / +25.25
+     - in detailed routing
+   * - ``ksv_acc``
+     - 24,956 / 30%
+     - 39,472, 366, +442.54 / +20.11
+     - 39,474, +364.18 / +24.07
+     - waits for the router
+   * - ``ksv_coef``
+     - 11,047 / 40%
+     - 30,042, 0, +484.97 / +23.28
+     - in progress
+     - in global routing
+
+The slacks of this table are the flow's worst over both corners
+(``logs/asap7/<unit>/base/4_1_cts.json`` and ``5_1_grt.json``), before the
+reset pins are timed, so they are not sign-off figures. Global routing of
+``ksv_gather`` took 49 minutes, 30 of them in pin access, at 1.2 GB.
+
+
+``ksv_acc`` and its hold slack
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The earlier ``ksv_acc`` configuration (``ElemWidth`` 130, 43 tiles) ended
+global routing at -41.19 ps of hold at ``BC`` on the write data of two bank
+tiles, from the adder's sum register through the write-data select. On
+that path the clock reached the tile 163 ps after the sum register (432
+against 269 ps), so the data had to arrive 213 ps after the register's own
+clock edge with the 50 ps library hold of the macro. The repair had
+already placed six hold buffers on it and stopped at -38.4 ps (RSZ-0064).
+That database is no longer in the tree, so we compared the same path in the
+present run instead.
+
+The write-data path is unchanged in the RTL: the sum register, a 2:1
+select with the direct product (an AND and an AO21 cell) and the macro pin.
+In the present run (``5_1_grt.odb`` read with the Liberty files of both
+corners, propagated clocks and global-route parasitics) every bank write
+data pin has at least +47.01 ps of hold slack at ``BC``, without a hold
+buffer on any of the worst paths. The clock tree synthesis builds one tree
+for the macros and a second for the registers, behind a delay buffer that
+matches the two. At ``BC`` the register tree reaches the sum register at
+221 ps and the macro tree reaches the bank tile at 243 ps, 22 ps apart
+against 163 ps before. The cause of the earlier failure was therefore the
+skew between the two trees at the bank tiles, which needed more hold delay
+than the repair could give, and not the 20 ps margin or the RTL path. We
+did not trace why the earlier macro tree was so much later, beyond the
+notes of that run, in which the legalizer moved the leaf buffers of the
+packed bottom row up to 53 um. The present configuration has 29 tiles
+instead of 43, its hold repair after global routing found no endpoint
+below the 20 ps margin, and the flow's worst hold after global routing is
++24.07 ps. The clock is 2.5 ns, as before.
+
+The bank tiles are still packed with only their halos between them, and
+the clock tree step still legalizes over the whole die
+(``syn/layout/ksv_acc_cts.tcl``, largest move 40.2 um). A trial run to the
+clock tree with a 4 um halo (``MACRO_PLACE_HALO=4 4`` on the command line,
+so that standard-cell rows stay between the tiles) kept the largest move at
+6.4 um but ended with 129 ps of hold skew against 107 ps, 752 hold buffers
+against 366 and +377.25 ps of setup against +442.54 ps, so we kept the
+2 um halo.
 
 The ``ksv_regs`` hold slack at the BC corner is the smallest margin of the
 passing units. Its worst hold path ends at a job RAM macro (50 ps of library

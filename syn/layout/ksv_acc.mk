@@ -1,7 +1,7 @@
 # The wrapper and the acc_layout testbench build take the configuration from one package
 KSV_FILES += $(KSV_LAYOUT)/ksv_acc_layout_pkg.sv
 
-# The 43 RAM tiles of the lane banks and intakes sit on the partial-sum buses. A lower
+# The 29 RAM tiles of the lane banks and intakes sit on the partial-sum buses. A lower
 # utilization and density leave the router room around them, as for ksv_gather.
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.50

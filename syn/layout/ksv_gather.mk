@@ -1,6 +1,6 @@
 # A lower utilization and density leave the router room around the RAM tiles, to keep
 # detailed routing short. They were set when 512-bit buses ran between 49 tiles, at the
-# earlier configuration of 16 tags and full element width, and are kept for the present 14.
+# earlier configuration of 16 tags and full element width, and are kept for the present 11.
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.50
 
