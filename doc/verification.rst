@@ -410,6 +410,25 @@ for each test.
        table) placed 0 or 32 bytes below 2^64, with the other arrays at their
        usual place and odd witness and table lengths
 
+The sweeps of ``iface_irq_race`` and ``iface_flush_edge`` place their write
+from a timing calibrated in one run at fixed latency. They therefore check
+the order of the outcomes and one kept cause, not the cycle at which the
+outcome changes.
+
+Not covered at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some cases are tested only in a unit testbench, or not at all:
+
+- the ``_LO``/``_HI`` counter shadow across a carry, only in the
+  ``ksv_regs`` unit testbench, which forces a counter value;
+- structure arrays across 2^64 and entry indices of 2^61 or more, only in
+  the ``ksv_struct`` unit testbench (``struct_wrap``);
+- every layout configuration, only in its unit testbench and only at the
+  sizes it uses (``doc/layout.rst``);
+- the elaboration and time-0 checks of an illegal unit size or width, which
+  never fire in a test, because every build has a legal size.
+
 Performance counters
 --------------------
 
@@ -432,7 +451,11 @@ that end on an error are checked only on ``WIT_READS``, ``OUT_STALLS`` and
        ``CACHE_LOOKUPS - CACHE_HITS`` (full) or the entries (lite).
    * - ``COEF_MISSES``
      - between the table reads accepted on port 0 and ``COEF_LOOKUPS``. The
-       table reads are at least the distinct table indices.
+       table reads are at least the distinct table indices. With the knob
+       ``coef_miss_reads`` (the ``coef_bypass`` cases), also at most
+       ``WIT_READS`` and, in the full build, at most the lookups that were
+       neither hits nor merges, because every entry counted as a miss reads
+       its own element.
    * - ``CACHE_LOOKUPS``, ``CACHE_HITS``, ``CACHE_MERGES``
      - full build: lookups equal the entries, hits and merges together at
        most the lookups. Lite build: 0.
@@ -443,6 +466,9 @@ that end on an error are checked only on ``WIT_READS``, ``OUT_STALLS`` and
      - at least the cycles from the first read on port 0 to the last stream
        transfer, at most the cycles from the push to the rise of ``irq_o``
        plus 2
+
+``CYCLES`` is checked only within these bounds, because the start and the
+record cycles that bound it are not seen at the ports.
 
 After a job of no rows every counter but ``CYCLES`` must read 0, and every
 counter must read the same 100 cycles after its record is popped.
@@ -747,6 +773,24 @@ rule above. A run before that, with lighter load on the machine, took
 28 min 21 s and about 180 minutes of CPU time.
 In that run the two top-level builds, whose testbench still had its tasks
 inlined into one C++ function, set the wall time of ``test``.
+
+Lint
+----
+
+``make lint`` runs four checks, and ``make format`` formats every file of
+``rtl/`` in place with the same Verible flags, outside CI:
+
+- every file of ``rtl/`` is formatted by Verible with the flags in
+  ``.verible-format``;
+- Verilator ``-Wall`` on ``ksv_top_syn`` of both builds, with the waivers
+  of ``rtl/ksv_lint.vlt``;
+- slang on both builds;
+- the generated register files match the register table.
+
+The formatter leaves 15 lines of ``rtl/`` over 100 columns (up to 108),
+which its line wrapping does not fix, and its ``--verify`` exits 0 on a
+syntax error. The format check therefore runs it file by file and fails on
+any message.
 
 Gate-level test
 ---------------
@@ -1324,6 +1368,8 @@ without a reset, which loads RAM data while it is empty.
 
 Not checked by ``make gl``:
 
+- a flop without a reset whose input does not depend on unknown state,
+  because the reset test holds every input idle
 - any top-level test of ``make test``, unless ``GL_ARGS=--verilator`` is
   given, and that check has not passed on a whole-block netlist
 - timing, because the netlist runs with zero delay and both simulators
@@ -1340,3 +1386,67 @@ Not checked by ``make gl``:
   states and starts from random values. The Icarus case test checks it for
   its one case only
 - every top-level test but one
+
+NTT engine
+----------
+
+The NTT engine has its own reference model and testbenches, written from
+``doc/ntt_interface.rst`` and the unit contracts of
+``doc/ntt_microarchitecture.rst`` without the RTL. Its tests are in the same
+manifests and runner as the SpMV engine's, with builds named ``ntt_*``,
+``ksv_ntt_*`` and ``ksv_modsub_*``.
+
+Unit testbenches:
+
+- ``dv/unit/ksv_modsub`` checks the modular subtractor at 64 and 256 bits
+  (edges, random, reset, galois vectors).
+- ``dv/unit/ksv_ntt_tile`` checks the bank map exhaustively at TileLog 6 and
+  12 over every tile shape, for bijection and for every access group of the
+  contract with one and two lanes, and writes and reads every buffer through
+  every port group.
+- ``dv/unit/ksv_ntt_bfly`` runs the lanes with the tile buffers on whole
+  tiles of every shape at TileLog 6 and of a sample at TileLog 12, at 64 and
+  256 bits, one and two lanes, both domains, moduli of 64 to 255 bits,
+  padding columns, abandon and back-to-back tiles. Each column is checked
+  against the DFT computed by ``dv/tb/ksv_ntt_model_pkg.sv``, which is itself
+  checked against galois. It also checks the write pattern against the
+  read pattern of the lane latency earlier, its own hazard scoreboard and
+  the issue rate of a full tile.
+- ``dv/unit/ksv_ntt_twiddle`` reads the whole table of each lane and checks
+  every factor of every stream kind against the formula at the element's
+  place in the load or store order, for k from 1 to 16 at TileLog 6 and a
+  sample at TileLog 12, with random backpressure, restarts, abandon and a
+  following job on another modulus. One stream alone must give at least
+  0.95 factors per cycle over a tile.
+- ``dv/unit/ksv_ntt_scale``, ``dv/unit/ksv_ntt_load``,
+  ``dv/unit/ksv_ntt_store`` and ``dv/unit/ksv_ntt_seq`` are the designers'
+  own unit tests, with stand-ins for the units around them. The
+  sequencer's test types in the expected command of every tile from the
+  specification's tables, for every k of the test configuration and most
+  of the shipped one.
+
+The top-level testbench (``dv/ntt``) drives ``ksv_ntt_top`` through the APB
+host of the SpMV testbench and an AXI memory with a read and a write port
+(``dv/tb/ksv_tb_ntt_mem.sv``). The memory has 50 to 300 cycles of latency,
+random gaps on all five channels and injected SLVERR and DECERR on chosen R
+beats and B responses. It computes the burst plan of every job from the
+specification's tables and fails any AR or AW out of that order, any burst
+against the burst rules or outside its vector's regions, any request that
+rises from the third cycle after an ending event, and any write to a job's
+regions after its record. The reference model (``dv/ntt/ksv_ntt_model.sv``)
+computes the formula directly up to 64 points and by a plain radix-2
+transform above, and the Walsh-Hadamard form for a root of one.
+``dv/gen/build_ntt_case.py`` builds the inputs and checks the model against
+galois on every job small enough. Every job's record and its
+``BUTTERFLIES``, ``READ_BEATS`` and ``WRITE_BEATS`` are checked exactly.
+
+The top-level tests cover every k of the test configuration (one to four
+passes), k = 1, 11, 12, 13 and 16 in the shipped configuration, both scales
+and round trips, batches up to 65,535 vectors, moduli of 64 to 255 bits in
+both domains, the source equal to the destination and to the scratch, read
+and write errors, DR16, aborts around the last AW and the last response,
+three events in one cycle, an abort at the pass barrier, reset under
+traffic, the register sweep and the refusal rules, and the rate targets.
+
+Not run for the NTT engine: formal proofs, mutants, gate-level tests and
+layout. These are listed in the README's known issues.
