@@ -275,6 +275,10 @@ built at the layout width. Expected values come from each testbench's own
 wide-integer model, and for the galois tests also from vectors that galois
 computes.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 22 46
+
    * - unit
      - configuration
      - tests
@@ -324,6 +328,16 @@ computes.
        read checks and the error beats at 16 bytes. The rate cases are not
        run, because at this size the unit streams well below their limits
        (``ksv_struct.rst``)
+   * - ``ksv_regs``
+     - ``NumContexts`` 2, full build
+     - ``regs_layout_sweep``, ``_access``, ``_push_full``, ``_context``,
+       ``_context_range``, ``_flush``, ``_flush_edge``, ``_abort``,
+       ``_irq``, ``_kill``, ``_perf``, ``_random_queue``, ``_reset``
+     - the cases of the full build, with jobs and context writes on
+       contexts 0 and 1. The sweep expects ``CAPS.NUM_CONTEXTS`` to read 2
+       and the registers of contexts 2 and 3 to answer as holes, and
+       ``_context_range`` expects a push that names context 2 or 3 to be
+       refused
    * - ``ksv_gather``
      - ``NumTags`` 32, ``WitnessCacheLines`` 128, ``ElemWidth`` 33,
        128-bit beat, RAMs above 1,024 bits on macros, full build
@@ -376,11 +390,7 @@ Not simulated:
 
 - any layout configuration in a top-level test, because the layouts are
   of single units;
-- the ``ksv_regs`` layout in the lite build, which is not laid out;
-- a descriptor that names context 2 or 3 at ``NumContexts`` 2. The RTL cuts
-  the index to one bit, so such a job runs on context 0 or 1 without an
-  error. The specification names four contexts and gives no outcome for a
-  build with fewer.
+- the ``ksv_regs`` layout in the lite build, which is not laid out.
 
 ``coef_layout_kill_drain`` holds the output and expects a pending entry of
 a killed row to be dropped at the head of the lookup FIFO. Its stimulus
