@@ -260,10 +260,11 @@ not examined. ``ksv_modadd`` now uses 32-bit pieces, so the first stage adds
 Layout timing
 -------------
 
-We took the present layout configuration (``NumOpenRows`` 32,
-``ElemWidth`` 130) through the layout flow to global routing, without
-detailed routing, on a machine shared with two whole-block syntheses and
-other layouts:
+We took an earlier layout configuration (``NumOpenRows`` 32,
+``ElemWidth`` 130, every RAM threshold at 4,096 bits) through the layout
+flow to global routing, without detailed routing, on a machine shared with
+two whole-block syntheses and other layouts. The present configuration
+(``ElemWidth`` 65, 29 tiles) and its hold slack are in ``doc/layout.rst``.
 
 .. code-block:: text
 

@@ -503,8 +503,8 @@ Limits
   boxes) proved all 39,732 matched signals of the two versions equal. It
   was run once by hand and is not part of any make target. The unit has
   not been laid out.
-- The layout configuration (``CoefLines`` 256, ``ElemWidth`` 72)
-  synthesizes to 51,119 cells with 12 macros, above the 40,000 up to which
-  a unit is laid out whole. No other size that we synthesized with the data
-  RAMs in macros came out smaller (``doc/layout.rst``).
+- The layout configuration (``CoefLines`` 128, ``ElemWidth`` 32, 8 fill
+  registers, RAMs above 512 bits on macros) synthesizes to 28,661 cells
+  with 4 macros in the synthesis step of the layout flow, and it has not
+  been routed (``doc/layout.rst``).
 - The top-level testbench runs the unit at 256 bits only.

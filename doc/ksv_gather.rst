@@ -727,5 +727,6 @@ Known limits
   bits. No top-level test runs them, and the formal tag harness runs at 256
   bits. The unit ignores the bits of its inputs above W and does not check
   that they are zero.
-- The layout configuration synthesizes to about 47,000 cells, above the
-  40,000 up to which a block is laid out whole (``doc/layout.rst``).
+- The layout configuration synthesizes to 28,727 cells with 11 macros in
+  the synthesis step of the layout flow, and it has not been routed
+  (``doc/layout.rst``).

@@ -706,16 +706,12 @@ Layout notes
 The layout runs are described in ``doc/layout.rst``. These figures of the
 unfinished runs are kept here:
 
-- ``ksv_coef``, ``ksv_gather`` and ``ksv_acc`` stay above 40,000 cells at
-  every size that keeps their RAMs in the same kind of part as in the full
-  build (51,119, 47,754 and 43,777 cells after synthesis). Their present
-  layout configurations are the second attempt at reducing them.
-- At the 0.36 MB per instance measured on ``ksv_struct``, the detailed
-  routers of ``ksv_gather`` and ``ksv_coef`` at their present
-  configurations would need 17 to 19 GB, and that of ``ksv_acc`` about
-  17 GB. These are estimates, not measurements.
-- The module runs ``ksv_gather_mont_dispatch``, ``ksv_gather_tags`` and
-  ``ksv_acc_loop`` reached global routing, with one detailed router at a
-  time, and had not finished detailed routing when this note was written.
-  ``ksv_coef_lookup`` and ``ksv_coef_fill`` have passed synthesis, the
-  floorplan and a pin placement check only.
+- At every size that kept their RAMs above 4,096 bits, ``ksv_coef``,
+  ``ksv_gather`` and ``ksv_acc`` stayed above 40,000 cells (51,119, 47,754
+  and 43,777 after synthesis). Their present layout configurations lower
+  the RAM wrappers' macro threshold instead, and the synthesis step of the
+  layout flow gives 28,661, 28,727 and 32,103 cells.
+- At the 0.3 to 0.36 MB per instance measured on the ``ksv_out`` and
+  ``ksv_struct`` routers, the detailed routers of the three units would
+  need 9 to 14 GB. These are estimates, not measurements.
+- The eight module runs of these units were dropped from ``make pnr``.
