@@ -5,7 +5,9 @@ multiplies the sparse matrices A, B and C of one constraint system by a
 witness z and emits Az, Bz and Cz, over a run-time odd modulus of 64 to 255
 bits (the BLS12-381 scalar field in practice). The matrices are read in CSR
 form over two AXI4 read ports and the results leave on three AXI4-Stream
-ports, one row of each per transfer, on one 400 MHz clock.
+ports, one row of each per transfer, on one 400 MHz clock. The repository
+also holds a second block, the NTT engine (`ksv_ntt_top`), which shares the
+field arithmetic but no signal with it (see "NTT engine" below).
 
 ```
  APB4 --> ksv_regs -- job, kill_row --> every unit             irq_o <-- ksv_regs
@@ -61,13 +63,13 @@ of either build, and the gaps that remain are listed there.
 
 | folder | contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, file lists `ksv_full.f` and `ksv_lite.f`, simulation models of the RAM macros in `rtl/macros/` |
+| `rtl/` | SystemVerilog RTL, file lists `ksv_full.f`, `ksv_lite.f` and `ksv_ntt.f` (NTT engine), simulation models of the RAM macros in `rtl/macros/` |
 | `dv/` | testbenches, reference model, test manifests, test inputs, cover-point binds (`dv/cover/`), mutant table (`dv/mutants/`) |
 | `formal/` | SymbiYosys harnesses and the checkers bound into the top-level testbench |
 | `model/` | Murphi models of the gather and fill protocols |
 | `doc/` | specification and design notes |
-| `regs/` | register table and its generator |
-| `sw/` | generated C register header |
+| `regs/` | register tables of both engines and their generator |
+| `sw/` | generated C register headers |
 | `syn/` | OpenROAD flow configuration, SDC, synthesis and layout wrappers, report checks |
 
 ## Running
@@ -79,13 +81,13 @@ The other targets run outside CI.
 | target | what it does |
 |---|---|
 | `make lint`, `make format` | Verible format check, Verilator `-Wall`, slang and the generated register files (`doc/verification.rst`) |
-| `make elab` | Yosys with `read_slang` on both builds, failing on a latch, combinational loop, undriven or multiply driven net |
+| `make elab` | Yosys with `read_slang` on both SpMV builds and the NTT engine's shipped and test configurations, failing on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | every testbench of a `dv/**/tests.txt` manifest, with coverage (`doc/verification.rst`) |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` against 90% (`doc/verification.rst`) |
 | `make formal` | the SymbiYosys proofs at 4 tags and 4 open rows (`doc/formal.rst`) |
 | `make mutants` | 30 one-line RTL faults, each on a copy of the tree (`doc/mutants.rst`) |
 | `make model` | the Murphi models (`doc/models.rst`) |
-| `make synth` | synthesis and timing of the whole block or of one unit (`doc/synthesis.rst`) |
+| `make synth` | synthesis and timing of the whole block or of one unit, `BUILD=full`, `lite` or `ntt` (`doc/synthesis.rst`) |
 | `make pnr` | layout of the units and of the largest modules of `ksv_coef`, `ksv_gather` and `ksv_acc` (`doc/layout.rst`) |
 | `make gl` | reset test and one top-level case on the whole-block netlist in Icarus (`doc/verification.rst`) |
 
@@ -166,6 +168,84 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 layout configurations, so their largest modules are laid out alone as well,
 and the whole-unit runs stay in `make pnr`.
 
+## NTT engine
+
+`ksv_ntt_top` is a second block, usable alone beside the SpMV engine. It
+computes forward, inverse and coset number-theoretic transforms of 2^1 to
+2^32 elements over the same run-time odd modulus, on batches of up to 65,535
+vectors, with one AXI4 read port, one AXI4 write port (512-bit data, 64-bit
+address), its own APB4 registers and interrupt, and no signal shared with the
+SpMV engine. Every twiddle is made on chip from the one root of the job.
+
+```
+ APB4 --> ksv_ntt_regs -- job, abort --> ksv_ntt_seq -- commands, buffer phases --> every unit
+               ^ record                    ^ events, done, idle                  irq_o <-- ksv_ntt_regs
+ read port <--> ksv_ntt_load --> ksv_ntt_tile (3 buffers x 4 banks) <--> ksv_ntt_bfly (2 lanes)
+                      |               |                                       |
+                      v               v                                       v
+                ksv_ntt_scale <--> ksv_ntt_store --> write port        ksv_ntt_twiddle
+                      ^                                           (roots, table, factors)
+                      +---------------------- factors ---------------------+
+```
+
+- X[j] = c h^j sum of a g^i x[i] w^(ij) in natural order, with the pre-scale
+  (a, g) and the post-scale (c, h) each switched by a descriptor bit. Data in
+  either domain keeps its domain, and a root of one gives the Walsh-Hadamard
+  form.
+- Tiles of 2^12 elements in three rotating buffers (load, compute, store).
+  A vector of up to 2^12 elements is one pass, and several small vectors
+  share a tile. A larger one takes two or three passes through a scratch
+  region, with the inter-pass factors applied as a tile is stored.
+- Two radix-2 lanes, each a butterfly per cycle, with a scoreboard assertion
+  on the stage order. Four 1R1W banks per buffer serve four lane reads, four
+  lane writes and two elements a cycle to each memory side without conflict.
+- Roots by squaring, a twiddle table built at job start, and factor streams
+  of one product per cycle split into interleaved chains.
+- Bursts of at most 16 beats cut at 1 KiB boundaries, 64 reads in flight and
+  64 writes awaiting their response, one ID on each port.
+- Eight-deep job and completion queues, four modulus contexts, sticky
+  interrupt causes and six per-job counters. A bad descriptor, an address
+  past 2^64, a read or write error or an abort ends the job with a status,
+  a pass and a vector. The next job starts only when the engine is empty.
+
+The specification is `doc/ntt_interface.rst`, with its generated register
+map `doc/ntt_registers.rst`, and `doc/ntt_microarchitecture.rst` gives the
+unit contracts. `doc/design_review.rst` lists the faults found in the plan
+and in the specification (DR15 to DR28) with their tests. A test
+configuration (`TileLog` 6, `ElemWidth` 64, `MaxLog` 16) runs three- and
+four-pass transforms in simulation time.
+
+The NTT engine came after release 1.0 and is not part of it. Its RTL runs
+in `make lint`, `make elab`, `make test` and `make coverage`, and
+`make synth BUILD=ntt` synthesizes it. `make formal`, `make mutants`,
+`make gl` and `make pnr` do not cover it yet (see known issues).
+
+The rates count butterflies without padding, V (N / 2) k, over `CYCLES`,
+from the job's start to its record, with 200 cycles of fixed latency and
+always-ready ports in the shipped configuration.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| butterflies per cycle, one vector of 2^16 | at least 1.8 (0.9 x 2 lanes) | 1.915 | `make test` (`ntt_ship_perf_one`) |
+| the same, 8 vectors of 2^12 with the pre-scale (coset) | at least 1.7 (0.85 x 2) | 1.832 | `make test` (`ntt_ship_perf_coset`) |
+| the same, 32 vectors of 2^10 with the post-scale (inverse) | at least 1.7 (0.85 x 2) | 1.843 | `make test` (`ntt_ship_perf_inverse`) |
+| the same, one two-pass coset transform of 2^16 with the pre-scale | reported only | 1.886 | `make test` (`ntt_ship_perf_coset_two_pass`) |
+| NTT tests | all pass | 266 of 266 pass | `make test` |
+| worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +440.8 ps for the whole engine (4,733,958 cells, 493 macros), and the unit rows below | `make synth BUILD=ntt`, `make synth UNIT=<unit> BUILD=ntt` |
+
+Synthesis figures are from the timing step after synthesis, with ideal
+clocks, on the present RTL. The whole engine is timed in OpenSTA on its
+hierarchical netlist (`doc/synthesis.rst`).
+
+| unit | cells | macros | worst setup slack | make target |
+|---|---|---|---|---|
+| whole engine | 4,733,958 | 493 | +440.8 ps | `make synth BUILD=ntt` |
+| `ksv_ntt_regs` | 39,839 | 35 | +687.7 ps | `make synth UNIT=ksv_ntt_regs BUILD=ntt` |
+| `ksv_ntt_seq` | 24,594 | 0 | +1,332.6 ps | `make synth UNIT=ksv_ntt_seq BUILD=ntt` |
+| `ksv_ntt_load` | 26,632 | 0 | +1,174.6 ps | `make synth UNIT=ksv_ntt_load BUILD=ntt` |
+| `ksv_ntt_store` | 32,691 | 8 | +1,260.8 ps | `make synth UNIT=ksv_ntt_store BUILD=ntt` |
+| `ksv_ntt_tile` | 104,003 | 384 | +20.8 ps | `make synth UNIT=ksv_ntt_tile BUILD=ntt` |
+
 ## Known issues
 
 The test runner reads the test names in this list. A listed test that fails
@@ -211,3 +291,11 @@ is reported and does not fail `make test`.
 - With several slots waiting to merge, `ksv_acc` merges only every other cycle, because the next candidate is chosen before the lane bits of the last merge are updated (`doc/ksv_acc.rst`).
 - The top-level testbench keeps its tasks out of line with Verilator's IMPURE warning off, and that this simulates correctly rests on unchanged suite results, not on the tool's documentation (`doc/verification.rst`).
 - Verible's formatter leaves 15 lines of `rtl/` over 100 columns and its `--verify` exits 0 on a syntax error, so `make lint` runs it file by file and fails on any message (`doc/verification.rst`).
+- The NTT engine has no formal proofs, mutants, cover points, gate-level test or layout, because only its simulation tests and synthesis have been built so far (`doc/verification.rst`).
+- The unit tests of `ksv_ntt_scale`, `ksv_ntt_load`, `ksv_ntt_store` and `ksv_ntt_seq` were written by the units' designers, so of the NTT tests only the lane, tile, twiddle and top-level ones are independent of the RTL (`doc/verification.rst`).
+- The NTT top-level tests check `CYCLES` only within bounds and `TILE_WAITS` exactly only for a bad descriptor, because the start and record cycles are not seen at the ports (`doc/verification.rst`).
+- No top-level test runs a three- or four-pass transform in the shipped configuration, because one job of 2^23 elements takes about 50 million cycles, so those splits run only in the sequencer and twiddle unit tests (`doc/verification.rst`).
+- The shipped-size sequencer test skips k = 27 and 29 to 31 and runs k = 28 and 32 only up to an abort, and the lane and twiddle tests at `TileLog` 12 run a sample of tiles and shapes, to keep CI inside its time (`doc/verification.rst`).
+- The elaboration stop for a split of more than four passes never fires in a test, because every build is of a legal size (`doc/design_review.rst`, DR28).
+- Passes whose segments are two or four elements long (k = 19 to 22 and 28 to 32 in the shipped configuration) read and write below the compute rate at high latency, because the port keeps at most 64 one- or two-beat bursts in flight (`doc/ntt_microarchitecture.rst`).
+- Each factor tile of the twiddle unit starts after a gap of about 310 cycles at 256 bits, and the root derivation at a job's start takes the multiplier for up to about 1,500 cycles (k = 32), also for a single pass (`doc/ntt_microarchitecture.rst`).
