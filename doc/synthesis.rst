@@ -700,6 +700,93 @@ Yosys took 55 minutes for ``ksv_coef`` with the miss buffer (43 without), 75 for
 ``ksv_coef``, ``ksv_small``, ``ksv_mont`` and ``ksv_acc`` elaborate to the
 same logic in both builds.
 
+NTT engine
+----------
+
+``BUILD=ntt`` synthesizes the NTT engine at its shipped configuration,
+whole (``make synth BUILD=ntt``, the same as
+``make synth UNIT=ksv_ntt_top_syn BUILD=ntt``) or one unit through its
+wrapper in ``syn/wrappers/``. The runs that hold ``ksv_mont`` (the whole
+engine, ``ksv_ntt_bfly``, ``ksv_ntt_twiddle`` and ``ksv_ntt_scale``) keep
+their hierarchy as in the SpMV builds, and the others are flat.
+
+The whole engine has 4.7 million cells, and OpenROAD's flat database of it
+did not fit the machine in the timing step: it reached 21.3 GB and was
+killed, on two runs. ``make synth-timing`` therefore times the whole
+engine in OpenSTA alone (``syn/timing_sta.tcl``), on the hierarchical
+netlist from yosys and the SDC of the synthesis step, with the Liberty
+files of the ``WC`` corner only. It writes the sections of the OpenROAD
+report, so the summary and its checks are the same, except that hold is
+reported at ``WC`` rather than ``BC``. ``SYN_TIMING=openroad`` or ``sta``
+overrides the choice for any run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - make target
+     - cells
+     - area (um2)
+     - macros
+     - worst setup slack (ps)
+     - worst setup path
+     - worst hold slack (ps)
+   * - whole engine
+     - ``make synth BUILD=ntt``
+     - 4,733,958
+     - 754,431
+     - 493
+     - +440.8
+     - ``u_top.u_load/done_buffer_o[0]`` to the address of a tile buffer
+       macro
+     - +59.6 (``WC``)
+   * - ``ksv_ntt_regs``
+     - ``make synth UNIT=ksv_ntt_regs BUILD=ntt``
+     - 39,839
+     - 8,375
+     - 35
+     - +687.7
+     - ``apb_req_i`` to the job queue's write pointer
+     - +4.7
+   * - ``ksv_ntt_seq``
+     - ``make synth UNIT=ksv_ntt_seq BUILD=ntt``
+     - 24,594
+     - 3,436
+     - 0
+     - +1,332.6
+     - ``ld_event_i`` to the record register
+     - +35.4
+   * - ``ksv_ntt_load``
+     - ``make synth UNIT=ksv_ntt_load BUILD=ntt``
+     - 26,632
+     - 3,774
+     - 0
+     - +1,174.6
+     - ``axi_rsp_i`` to the burst address
+     - +44.0
+   * - ``ksv_ntt_store``
+     - ``make synth UNIT=ksv_ntt_store BUILD=ntt``
+     - 32,691
+     - 6,356
+     - 8
+     - +1,260.8
+     - ``abandon_i`` to the segment register
+     - +19.7
+   * - ``ksv_ntt_tile``
+     - ``make synth UNIT=ksv_ntt_tile BUILD=ntt``
+     - 104,003
+     - 115,605
+     - 384
+     - +20.8
+     - ``buf_log_cols_i`` through the bank map to a macro address
+     - +51.6
+NTT_UNIT_RST
+The unit runs give every port 500 ps of delay, and the thin margin of
+``ksv_ntt_tile`` is on such an input. In the whole engine no path has less
+than +440.8 ps. The whole engine took 31 minutes of
+synthesis with a peak of 10.6 GB (the database step) and 11 minutes of
+timing with a peak of 15.4 GB.
+
 Layout notes
 ------------
 

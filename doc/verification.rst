@@ -659,7 +659,13 @@ that block into one C++ function with every task inlined (150,000 lines in
 the ``ksv_acc`` one). gcc needs most of a build's time for that one
 function, and no Verilator option splits it. The unit testbenches are
 therefore compiled at ``-O0``, which cuts the ``ksv_acc`` build from
-1,194 s to 116 s of CPU time and costs its tests a few seconds.
+1,194 s to 116 s of CPU time and costs its tests a few seconds. The NTT
+testbenches whose tests run longest (the twiddle and lane testbenches at
+``TileLog`` 12 and 256 bits, the twiddle ones at ``TileLog`` 6 and the
+sequencer's at the shipped size) are the exception and use the settings of
+the top-level builds, because their tests run about ten times faster for
+one to two minutes more of build (the lane moduli test at ``TileLog`` 12
+took 14 s of CPU time instead of 107).
 
 The top-level testbench keeps its tasks out of line (see Top-level
 testbench above). Its builds compile the code that runs every cycle and the
@@ -756,8 +762,15 @@ total CPU time over two cores.
      - the chain above on 8 cores, and all CPU time over two cores on 2,
        against limits of 30 min and 2 hours
 
-The table is the estimate made before the targets were complete. The
-README gives the latest clean ``.ci/run``. On the released tree, run with
+The table is the estimate made before the targets were complete, and
+before the NTT engine's 266 tests. The README gives the latest clean
+``.ci/run``. On the present tree, from an empty compiler cache on 8 cores
+beside two unit syntheses and a layout router (load about 15 to 29), it
+took 31 min 5 s of wall time and 187 minutes of CPU time, with ``test``
+1,643 s (4,889 s of build and 4,387 s of test CPU time), ``formal``
+1,029 s and ``mutants`` 435 s beside it, ``elab`` 150 s, ``lint`` 40 s and
+``coverage`` 22 s. No 2-core run was
+made on this tree, and its CPU time over two cores gives about 94 minutes. On the released tree, run with
 two CPUs (``taskset``, so ``make ci`` ran two jobs) beside a six-thread
 layout router, it took 58 min 31 s of wall time and 114 minutes of CPU
 time, with ``test`` 3,360 s, ``formal`` 2,412 s and ``mutants`` 1,216 s

@@ -99,13 +99,14 @@ out, and `--rerun NAME [--seed N]` reruns one test on its own seed.
 
 ## Measured results
 
-Each figure is from one run of the make target named beside it, on the
-release 1.0 tree. The whole-block syntheses, the gate-level runs and the
+Each figure is from one run of the make target named beside it. The
+coverage, formal, mutant and `.ci/run` figures are of the present tree, and
+the others of the release 1.0 tree. The whole-block syntheses, the gate-level runs and the
 layout runs of `ksv_struct` and the module runs were made on the RTL just
 before it was formatted with Verible, which changed only white space and
-line breaks (every file has the same tokens, comments included). Two RTL
-changes came after the release, and the figures were not measured again for
-them (see known issues). The rate figures count nonzeros from the job's push
+line breaks (every file has the same tokens, comments included). Three RTL
+changes came after the release, and the other figures were not measured
+again for them (see known issues). The rate figures count nonzeros from the job's push
 to its completion interrupt, with fixed memory latency and always-ready
 sinks.
 
@@ -123,16 +124,16 @@ sinks.
 | nonzeros per cycle, one entry per row in A, B and C, 300 cycles | at least 0.75 | 0.758 (full), 0.757 (lite) | `make test` (`top_full_rate_one_entry`, `top_lite_rate_one_entry`) |
 | the same at 200 cycles | at least 0.85 | 0.933 (full and lite) | `make test` (`top_full_rate_one_entry_200`, `top_lite_rate_one_entry_200`) |
 | nonzeros per cycle, 2^16 rows of one entry in A only, 200 cycles | at least 0.85 | 0.912 (full and lite) | `make test` (`top_full_rate_one_a_200`, `top_lite_rate_one_a_200`) |
-| line coverage of `rtl/`, unit and top-level tests of both builds | at least 90% | 99.0% (2,022 of 2,043) | `make coverage` |
-| branch coverage of `rtl/` | at least 90% | 98.8% (660 of 668) | `make coverage` |
-| cover points of the test plan hit | all | 117 of 118, one excluded as unreachable with its reason | `make coverage` |
+| line coverage of `rtl/`, both engines, unit and top-level tests of every build | at least 90% | 99.2% (3,723 of 3,752), on the present tree | `make coverage` |
+| branch coverage of `rtl/` | at least 90% | 98.7% (1,042 of 1,056), on the present tree | `make coverage` |
+| cover points of the test plan hit (SpMV engine) | all | 117 of 118, one excluded as unreachable with its reason | `make coverage` |
 | formal proofs | all pass | 15 of 15 runs pass: 7 proofs unbounded, 3 bounded (depth 12, 12 and 14), 5 cover runs | `make formal` |
 | Murphi models of the gather and fill protocols | no error or deadlock | none in any: 983,816 states (gather messages), 513,601 (lookup pipeline), 1,699,848 (fill messages) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out` and `ksv_struct` pass, and of the module runs `ksv_gather_small_dispatch`, `ksv_acc_lanes` and `ksv_acc_rows`. `ksv_coef`, `ksv_gather` and `ksv_acc` have not passed as whole units, nor the other five module runs (see the layout table and known issues) | `make pnr UNIT=<unit>` |
 | gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles. Full: 13 of 13 known, and `tiny_check_standard` (a table coefficient and the checker) matches in 523 cycles. Both in Icarus, with compile peaks of 10,085 and 14,950 MiB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
-| `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On the release 1.0 tree, with `.ci/run` held to two CPUs (`taskset`, so `make ci` ran 2 jobs) beside a six-thread layout router: 58 min 31 s, 114 CPU minutes (6,422 s user and 418 s system, from `/usr/bin/time`), 474 tests passed and the 2 listed known issues failed. No 8-core run was made on that tree. An earlier tree with 19 fewer tests took 17 min 52 s on 8 cores at low priority beside other runs | `.ci/run` |
+| `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On the present tree, on 8 cores beside two unit syntheses and a layout router (load about 15 to 29): 31 min 5 s of wall time and 187 minutes of CPU time from an empty compiler cache, where the one test not yet listed in the known issues failed (`coef_layout_kill_drain`), and after it was listed, 20 min 53 s and 115 CPU minutes with the cache of that run, 763 tests passed and the 2 listed failed. No 2-core run was made. The 187 CPU minutes over two cores give about 94 minutes | `.ci/run` |
 
 Synthesis figures are from the timing step after synthesis, with ideal
 clocks. The units left out of this table were last synthesized on earlier
@@ -253,7 +254,7 @@ is reported and does not fail `make test`.
 
 - `struct_ring_one_a`: the unit testbench's ring model holds a row 280 cycles past its last entry, which caps one-entry rows at 0.905 entries per cycle against a threshold of 0.951 that assumes one per cycle (`doc/ksv_struct.rst`).
 - `coef_layout_kill_drain`: at the `ksv_coef` layout configuration (8 fill registers, 128 lines) the case, written for the full configuration, gets no pending entry of a killed row into the lookup FIFO at the kill, so its stimulus check fails, and the fault it looks for is checked only in the full configuration (`coef_kill_drain`).
-- The synthesis, gate-level, layout, coverage, mutant and `.ci/run` figures predate the `JOB_PUSH` context check of `ksv_regs` and the coefficient miss event that leaves out the fill bypass, because those targets were not rerun on this tree, and the `ksv_regs` layout at `NumContexts` 2 lacks the check (`doc/synthesis.rst`).
+- The SpMV synthesis, gate-level and layout figures predate the `JOB_PUSH` context check of `ksv_regs`, the coefficient miss event that leaves out the fill bypass and the macro threshold parameter of the RAM wrappers, because those targets were not rerun on this tree, and the `ksv_regs` layout at `NumContexts` 2 lacks the check (`doc/synthesis.rst`).
 - `make pnr` fails for the whole-unit runs of `ksv_coef`, `ksv_gather` and `ksv_acc` and for five module runs, because `ksv_acc` ends global routing with -41 ps of hold at BC and the others have not been run to the end on the shared 24 GB machine (`doc/layout.rst`, `doc/synthesis.rst`).
 - The synthesis table has no unit rows for `ksv_acc`, `ksv_gather`, `ksv_struct` and `ksv_out`, because their runs were of earlier RTL and were not rerun while the machine was taken by layouts (`doc/synthesis.rst`).
 - A speed-mapped 256-row `ksv_acc` has no synthesis figure, because its run was still in ABC mapping after 90 minutes and was lost when the disk filled (`doc/synthesis.rst`).
