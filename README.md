@@ -51,10 +51,10 @@ by the design review and by the tests, with the tests that cover them, and
 This is release 1.0 of the block, in both builds and with every feature
 above. On its tree `make ci` passes, `make synth` meets 2.5 ns at the slow
 corner in both builds, `make gl` passes on both whole-block netlists and
-`make model` finds no error or deadlock. `make pnr` passes for the runs in
-the layout table but not for the whole-unit runs of `ksv_coef`,
-`ksv_gather` and `ksv_acc` or five of the module runs, which is the one
-release check not met. None of the known issues is a wrong output or a hang
+`make model` finds no error or deadlock. `make pnr` passes for six of the
+nine runs in the layout table but has not been run to the end for
+`ksv_coef`, `ksv_gather` and `ksv_acc`, which is the one release check not
+met. None of the known issues is a wrong output or a hang
 of either build, and the gaps that remain are listed there.
 
 ## Layout
@@ -86,7 +86,7 @@ The other targets run outside CI.
 | `make mutants` | 30 one-line RTL faults, each on a copy of the tree (`doc/mutants.rst`) |
 | `make model` | the Murphi models (`doc/models.rst`) |
 | `make synth` | synthesis and timing of the whole block or of one unit (`doc/synthesis.rst`) |
-| `make pnr` | layout of the units and of the largest modules of `ksv_coef`, `ksv_gather` and `ksv_acc` (`doc/layout.rst`) |
+| `make pnr` | layout of every unit and the glue, each at the configuration of the layout table (`doc/layout.rst`) |
 | `make gl` | reset test and one top-level case on the whole-block netlist in Icarus (`doc/verification.rst`) |
 
 `.ci/run` installs ccache and the Python packages, checks that every tool
@@ -99,7 +99,7 @@ out, and `--rerun NAME [--seed N]` reruns one test on its own seed.
 
 Each figure is from one run of the make target named beside it, on the
 release 1.0 tree. The whole-block syntheses, the gate-level runs and the
-layout runs of `ksv_struct` and the module runs were made on the RTL just
+layout run of `ksv_struct` were made on the RTL just
 before it was formatted with Verible, which changed only white space and
 line breaks (every file has the same tokens, comments included). Two RTL
 changes came after the release, and the figures were not measured again for
@@ -128,7 +128,7 @@ sinks.
 | Murphi models of the gather and fill protocols | no error or deadlock | none in any: 983,816 states (gather messages), 513,601 (lookup pipeline), 1,699,848 (fill messages) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out` and `ksv_struct` pass, and of the module runs `ksv_gather_small_dispatch`, `ksv_acc_lanes` and `ksv_acc_rows`. `ksv_coef`, `ksv_gather` and `ksv_acc` have not passed as whole units, nor the other five module runs (see the layout table and known issues) | `make pnr UNIT=<unit>` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out` and `ksv_struct` pass. `ksv_acc` was run to global routing, `ksv_coef` into the first pass of detailed routing, where it was stopped, and `ksv_gather` to synthesis (see the layout table and known issues) | `make pnr UNIT=<unit>` |
 | gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles. Full: 13 of 13 known, and `tiny_check_standard` (a table coefficient and the checker) matches in 523 cycles. Both in Icarus, with compile peaks of 10,085 and 14,950 MiB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
 | `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On the release 1.0 tree, with `.ci/run` held to two CPUs (`taskset`, so `make ci` ran 2 jobs) beside a six-thread layout router: 58 min 31 s, 114 CPU minutes (6,422 s user and 418 s system, from `/usr/bin/time`), 474 tests passed and the 2 listed known issues failed. No 8-core run was made on that tree. An earlier tree with 19 fewer tests took 17 min 52 s on 8 cores at low priority beside other runs | `.ci/run` |
 
@@ -158,13 +158,16 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 | `ksv_small` | `ElemWidth` 48 | 26,490 / 0 | 0 / 0 | +635 / +37 | +1,646 / +13 | `make pnr-resume UNIT=ksv_small` (a full rerun, see `doc/layout.rst`) |
 | `ksv_out` | `OutDepth` 64, `ElemWidth` 32 | 20,920 / 9 | 0 / 0 | +415 / +88 | +1,382 / +8 | `make pnr UNIT=ksv_out` |
 | `ksv_struct` | `StructBursts` 8, `NumOpenRows` 64, 128-bit beat | 42,501 / 7 | 0 / 0 | +759 / +56 | +1,355 / +19 | `make pnr UNIT=ksv_struct` (by steps) |
-| `ksv_gather_small_dispatch` (module of `ksv_gather`) | as in the `ksv_gather` layout | 13,226 / 4 | 0 / 0 | +573 / +81 | +1,549 / +22 | `make pnr UNIT=ksv_gather_small_dispatch` (by steps) |
-| `ksv_acc_lanes` (module of `ksv_acc`) | as in the `ksv_acc` layout | 9,038 / 0 | 0 / 0 | +241 / +103 | +932 / +47 | `make pnr UNIT=ksv_acc_lanes` (by steps, see `doc/layout.rst`) |
-| `ksv_acc_rows` (module of `ksv_acc`) | as in the `ksv_acc` layout | 12,300 / 0 | 0 / 0 | +900 / +103 | +1,232 / +47 | `make pnr UNIT=ksv_acc_rows` (by steps) |
+| `ksv_acc` | `NumOpenRows` 32, `ElemWidth` 65, RAMs above 1,024 bits on macros | 32,103 / 29 after synthesis | not routed | not measured (+364 setup and +24 hold over both corners after global routing) | not measured | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_acc` (not run) |
+| `ksv_coef` | `CoefLines` 128, `ElemWidth` 32, 8 fill registers, RAMs above 512 bits on macros | 28,661 / 4 after synthesis | not routed | not measured (+313 setup and +34 hold over both corners after global routing) | not measured | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_coef PNR_CORES=6`, stopped in the first pass of detailed routing |
+| `ksv_gather` | `NumTags` 32, `WitnessCacheLines` 128, `ElemWidth` 33, 128-bit beat, RAMs above 1,024 bits on macros | 28,727 / 11 after synthesis | not routed | not measured | not measured | flow target `synth` with the `make pnr` variables (the rest not run) |
 
-`ksv_coef`, `ksv_gather` and `ksv_acc` stay above 40,000 cells at their
-layout configurations, so their largest modules are laid out alone as well,
-and the whole-unit runs stay in `make pnr`.
+The layout configurations of `ksv_coef`, `ksv_gather` and `ksv_acc` lower
+the macro threshold of the RAM wrappers (`RamFlopMaxBits`, 4,096 bits in
+the product), so that their reduced arrays stay on `fakeram` and
+`fakeregfile` macros as in the full build, and each synthesizes below
+40,000 cells. The eight module runs of these units were dropped, because
+each held only paths that its whole-unit run holds (`doc/layout.rst`).
 
 ## Known issues
 
@@ -173,7 +176,8 @@ is reported and does not fail `make test`.
 
 - `struct_ring_one_a`: the unit testbench's ring model holds a row 280 cycles past its last entry, which caps one-entry rows at 0.905 entries per cycle against a threshold of 0.951 that assumes one per cycle (`doc/ksv_struct.rst`).
 - The synthesis, gate-level, layout, coverage, mutant and `.ci/run` figures predate the `JOB_PUSH` context check of `ksv_regs` and the coefficient miss event that leaves out the fill bypass, because those targets were not rerun on this tree, and the `ksv_regs` layout at `NumContexts` 2 lacks the check (`doc/synthesis.rst`).
-- `make pnr` fails for the whole-unit runs of `ksv_coef`, `ksv_gather` and `ksv_acc` and for five module runs, because `ksv_acc` ends global routing with -41 ps of hold at BC and the others have not been run to the end on the shared 24 GB machine (`doc/layout.rst`, `doc/synthesis.rst`).
+- `make pnr` has not passed for `ksv_coef`, `ksv_gather` and `ksv_acc`, because their detailed routers, which need 9 to 14 GB, could not run beside the whole-block syntheses on the shared 24 GB machine, so only the `ksv_coef` router ran, and it was stopped in its first pass (`doc/layout.rst`).
+- `coef_layout_kill_drain`: with 8 fill registers its misses take every register, so no pending entry of a killed row reaches the head of the lookup FIFO to be dropped, which the test expects (`doc/layout.rst`).
 - The synthesis table has no unit rows for `ksv_acc`, `ksv_gather`, `ksv_struct` and `ksv_out`, because their runs were of earlier RTL and were not rerun while the machine was taken by layouts (`doc/synthesis.rst`).
 - A speed-mapped 256-row `ksv_acc` has no synthesis figure, because its run was still in ABC mapping after 90 minutes and was lost when the disk filled (`doc/synthesis.rst`).
 - The hierarchical syntheses share one module among the stages of a multiplier through the slang frontend's instance caching, which the frontend marks experimental (`doc/synthesis.rst`).
