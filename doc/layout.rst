@@ -195,7 +195,7 @@ UNIT=<unit> BUILD=full synth``, cells and macros from ``synth_stat.txt``):
      - 41,738 / 4
    * - ``ksv_coef``
      - the same with 8 fill registers (the layout configuration)
-     - 28,067 / 4
+     - 28,067 / 4, and 28,661 / 4 on the present RTL
    * - ``ksv_gather``
      - ``NumTags`` 32, ``WitnessCacheLines`` 128, ``ElemWidth`` 33,
        1,024 bits (the layout configuration)
@@ -213,7 +213,10 @@ for ``ksv_gather`` (``NumTags`` 64, ``WitnessCacheLines`` 512) and 43,777
 for ``ksv_acc`` (``ElemWidth`` 130), because every array had to stay above
 4,096 bits. At 64 bits ``ksv_acc`` cannot hold the 64-bit modulus, and its
 lane banks fit ``fakeregfile_64x64`` with half the depth unused, so the 65-bit
-configuration has more tiles.
+configuration has more tiles. The present RTL of ``ksv_coef`` differs in
+its coefficient miss event and fill register match. The ``ksv_gather`` and
+``ksv_acc`` figures are for the present RTL, and each synthesis step of the
+runs in Results gave the same count again.
 
 The synthesis step of the ``ksv_struct`` layout, run alone as
 ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/layout/config.mk
@@ -494,27 +497,27 @@ simulation or other layout runs.
      - +1355.25 / +19.33
      - 153 min / 14.6 GB
      - pass
-   * - ``ksv_gather``
-     - 28,727 / 11 after synthesis
-     - not routed yet
-     - +740.78 / +25.25 over both corners after global routing
-     -
-     -
-     - in detailed routing
    * - ``ksv_acc``
      - 32,103 / 29 after synthesis
-     - not routed yet
-     - +364.18 / +24.07 over both corners after global routing
-     -
-     -
-     - waits for the router
+     - not routed
+     - not measured
+     - not measured
+     - 82 min / 1.3 GB to global routing
+     - global routing done, detailed routing not run
    * - ``ksv_coef``
-     - 28,067 / 4 after synthesis
-     - not routed yet
-     - +484.97 / +23.28 over both corners after the clock tree
-     -
-     -
-     - in global routing
+     - 28,661 / 4 after synthesis
+     - not routed
+     - not measured
+     - not measured
+     - 39 min / 1.1 GB to global routing
+     - stopped in the first pass of detailed routing
+   * - ``ksv_gather``
+     - 28,727 / 11 after synthesis
+     - not routed
+     - not measured
+     - not measured
+     - 3 min / 0.35 GB to synthesis
+     - synthesis done, the rest of the flow not run
 
 The glue and ``ksv_mont`` rows ran with ``PNR_CORES=2``. The ``ksv_small``
 row is from ``make pnr-resume UNIT=ksv_small PNR_CORES=6`` on an otherwise
@@ -588,17 +591,25 @@ in the synthesis step of the layout flow (``make -f $FLOW_HOME/Makefile
 DESIGN_CONFIG=syn/layout/config.mk UNIT=ksv_out BUILD=full synth``), and
 ``make pnr UNIT=ksv_out`` laid it out (the results table above).
 
-Whole-unit runs of ksv_gather, ksv_acc and ksv_coef
+Whole-unit runs of ksv_acc, ksv_coef and ksv_gather
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The three units were laid out at the present configurations with
-``make pnr UNIT=<unit>`` for ``ksv_gather`` (``PNR_CORES=4``), and by steps
-for ``ksv_acc`` and ``ksv_coef``: the flow to global routing (the flow target
-``grt``, ``NUM_CORES`` 2) side by side with the ``ksv_gather`` run, then
-``make pnr-resume UNIT=<unit>`` for the rest of the flow and the checks, so
-that only one detailed router ran at a time. The machine was shared with
-other simulations and a whole-block timing run, at a load average of 16 to
-20 on 8 cores, so the step times below are mostly waiting for a core.
+The three units were run at the present configurations by steps, so that
+detailed routing could wait for memory. ``ksv_acc`` and then ``ksv_coef``
+were run to the end of global routing (the flow target ``grt``,
+``NUM_CORES`` 2), and ``ksv_gather`` to the end of synthesis (the flow
+target ``synth``), in ``build/pnr/<unit>/`` with the variables of
+``make pnr``. The rest of each run is ``make pnr-resume UNIT=<unit>``.
+Two whole-block syntheses of the NTT engine held the machine in turn
+until the ``ksv_coef`` global route was done, and their timing steps alone
+took up to 21 GB of the 24 GB. By the 0.3 to 0.36 MB per instance of the
+``ksv_regs`` and ``ksv_struct`` routers, the routers of these units need 9
+to 14 GB, so no detailed router ran beside them. Once the machine was free,
+``make pnr-resume UNIT=ksv_coef PNR_CORES=6`` was started on the smallest
+of the three. Its pin access took 24 minutes, and the first pass of the
+router reached 60% with 2,857 violations (1,364 at 30% to 50%) when the
+run was stopped after 53 minutes, at 8,523 MB. None of the three has passed
+``make pnr``.
 
 .. list-table::
    :header-rows: 1
@@ -608,27 +619,36 @@ other simulations and a whole-block timing run, at a load average of 16 to
      - clock tree: instances, hold buffers, setup / hold
      - global routing: instances, setup / hold
      - state
-   * - ``ksv_gather``
-     - 18,602 / 30%
-     - 33,589, 143, +801.79 / +20.10
-     - 33,589, +740.78 / +25.25
-     - in detailed routing
    * - ``ksv_acc``
      - 24,956 / 30%
      - 39,472, 366, +442.54 / +20.11
      - 39,474, +364.18 / +24.07
-     - waits for the router
+     - detailed routing not run
    * - ``ksv_coef``
-     - 11,047 / 40%
-     - 30,042, 0, +484.97 / +23.28
-     - in progress
-     - in global routing
+     - 11,217 / 40%
+     - 30,114, 0, +402.14 / +35.38
+     - 30,114, +313.18 / +34.42
+     - stopped in the first pass of detailed routing
+   * - ``ksv_gather``
+     - not run
+     - not run
+     - not run
+     - synthesis only
 
 The slacks of this table are the flow's worst over both corners
 (``logs/asap7/<unit>/base/4_1_cts.json`` and ``5_1_grt.json``), before the
-reset pins are timed, so they are not sign-off figures. Global routing of
-``ksv_gather`` took 49 minutes, 30 of them in pin access, at 1.2 GB.
+reset pins are timed, so they are not sign-off figures. The ``ksv_acc``
+figures equal those of an earlier run of the same RTL and configuration.
+Its global routing took 31 minutes at 1.3 GB. The ``ksv_coef`` RTL has
+since changed in its coefficient miss event and in the fill register match
+behind it (``doc/synthesis.rst``), and its synthesis step now gives 28,661
+cells against 28,067 before.
 
+An earlier run of the ``ksv_gather`` configuration, on the same RTL, reached
++801.79 / +20.10 after the clock tree (33,589 instances, 143 hold buffers,
+a die of 18,602 um2 at 30%) and +740.78 / +25.25 after global routing. It
+was stopped in detailed routing with about 2,800 violations at 60% of the
+router's progress, and its folder is gone.
 
 ``ksv_acc`` and its hold slack
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -639,28 +659,44 @@ tiles, from the adder's sum register through the write-data select. On
 that path the clock reached the tile 163 ps after the sum register (432
 against 269 ps), so the data had to arrive 213 ps after the register's own
 clock edge with the 50 ps library hold of the macro. The repair had
-already placed six hold buffers on it and stopped at -38.4 ps (RSZ-0064).
-That database is no longer in the tree, so we compared the same path in the
-present run instead.
+already placed six hold buffers on it and stopped at -38.4 ps with
+RSZ-0064 ("Unable to repair all hold checks within margin"). That database
+is gone, so the cause was traced on the present run.
 
-The write-data path is unchanged in the RTL: the sum register, a 2:1
-select with the direct product (an AND and an AO21 cell) and the macro pin.
-In the present run (``5_1_grt.odb`` read with the Liberty files of both
-corners, propagated clocks and global-route parasitics) every bank write
-data pin has at least +47.01 ps of hold slack at ``BC``, without a hold
-buffer on any of the worst paths. The clock tree synthesis builds one tree
-for the macros and a second for the registers, behind a delay buffer that
-matches the two. At ``BC`` the register tree reaches the sum register at
-221 ps and the macro tree reaches the bank tile at 243 ps, 22 ps apart
-against 163 ps before. The cause of the earlier failure was therefore the
-skew between the two trees at the bank tiles, which needed more hold delay
-than the repair could give, and not the 20 ps margin or the RTL path. We
-did not trace why the earlier macro tree was so much later, beyond the
-notes of that run, in which the legalizer moved the leaf buffers of the
-packed bottom row up to 53 um. The present configuration has 29 tiles
-instead of 43, its hold repair after global routing found no endpoint
-below the 20 ps margin, and the flow's worst hold after global routing is
-+24.07 ps. The clock is 2.5 ns, as before.
+The write-data path is unchanged in the RTL: the sum register or the
+direct product register, the 2:1 select of ``ksv_acc_loop`` (one AO21
+cell) and the macro pin. We read ``5_1_grt.odb`` with the Liberty files of
+both corners, the SDC with the reset pins timed, propagated clocks and
+global-route parasitics. Every one of the 1,104 bank write data pins then
+has at least +47.01 ps of hold slack at ``BC``. The worst runs from
+``u_product_slice.out_o[22]`` through the select and a placement buffer
+to ``wdata_in[22]`` of a ``fakeregfile_32x46`` tile, and has no hold
+buffer. The clock tree synthesis builds one tree for the macros and one
+for the registers, behind a delay buffer that matches the two. At ``BC``
+the register tree reaches the product register at 215.66 ps and the macro
+tree reaches the tile at 237.58 ps, 22 ps apart against 163 ps before. The
+data takes 118.9 ps from the register's clock pin to the macro pin (59.6 ps
+of it the register's clock-to-output), against the 22 ps of skew and the
+50 ps library hold.
+
+The cause of the earlier failure was therefore the skew between the two
+trees at the bank tiles, and not the 20 ps margin or the RTL path. In the
+OpenROAD source of the hold repair (``RepairHold.cc``) a hold buffer is
+added only where the endpoint's setup slack covers both the hold shortfall
+and the buffer's own delay, it is taken back when it slows the driver's
+transition by more than 20%, and the repair stops after a pass that adds
+none. A repair that ends 38.4 ps short with six buffers
+on the net fits those rules, although the old log that would show which
+rule stopped it is gone. We did not trace why the earlier macro tree
+was so much later, beyond the notes of that run, in which the legalizer
+moved the leaf buffers of the packed bottom row up to 53 um. At the
+present configuration of 29 tiles the hold repair after the clock tree
+added 366 buffers against 383 endpoints below the 20 ps margin and ended
+at +20.11 ps. The repair after global routing found no endpoint below the
+margin, and the worst hold after global routing is +24.07 ps at ``BC``,
+on a register to register path inside ``ksv_modadd``. The clock is 2.5 ns, as
+before. The hold slack after detailed routing is not known, because the
+detailed router has not run on this configuration.
 
 The bank tiles are still packed with only their halos between them, and
 the clock tree step still legalizes over the whole die
