@@ -780,6 +780,14 @@ overrides the choice for any run.
      - +20.8
      - ``buf_log_cols_i`` through the bank map to a macro address
      - +51.6
+   * - ``ksv_ntt_twiddle``
+     - ``make synth UNIT=ksv_ntt_twiddle BUILD=ntt``
+     - 1,146,324
+     - 194,361
+     - 56
+     - +614.5
+     - inside the ``ksv_mont`` of the multiply stream
+     - +35.1
 NTT_UNIT_RST
 The unit runs give every port 500 ps of delay, and the thin margin of
 ``ksv_ntt_tile`` is on such an input. In the whole engine no path has less

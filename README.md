@@ -249,6 +249,7 @@ hierarchical netlist (`doc/synthesis.rst`).
 | `ksv_ntt_load` | 26,632 | 0 | +1,174.6 ps | `make synth UNIT=ksv_ntt_load BUILD=ntt` |
 | `ksv_ntt_store` | 32,691 | 8 | +1,260.8 ps | `make synth UNIT=ksv_ntt_store BUILD=ntt` |
 | `ksv_ntt_tile` | 104,003 | 384 | +20.8 ps | `make synth UNIT=ksv_ntt_tile BUILD=ntt` |
+| `ksv_ntt_twiddle` | 1,146,324 | 56 | +614.5 ps | `make synth UNIT=ksv_ntt_twiddle BUILD=ntt` |
 
 ## Known issues
 
