@@ -708,7 +708,10 @@ whole (``make synth BUILD=ntt``, the same as
 ``make synth UNIT=ksv_ntt_top_syn BUILD=ntt``) or one unit through its
 wrapper in ``syn/wrappers/``. The runs that hold ``ksv_mont`` (the whole
 engine, ``ksv_ntt_bfly``, ``ksv_ntt_twiddle`` and ``ksv_ntt_scale``) keep
-their hierarchy as in the SpMV builds, and the others are flat.
+their hierarchy as in the SpMV builds, and the others are flat. The runs
+below are of the present NTT RTL. They were made just before the RAM
+wrappers gained their macro threshold parameter, whose default of 4,096
+bits keeps the mapping they had.
 
 The whole engine has 4.7 million cells, and OpenROAD's flat database of it
 did not fit the machine in the timing step: it reached 21.3 GB and was
@@ -788,7 +791,22 @@ overrides the choice for any run.
      - +614.5
      - inside the ``ksv_mont`` of the multiply stream
      - +35.1
-NTT_UNIT_RST
+   * - ``ksv_ntt_bfly``
+     - ``make synth UNIT=ksv_ntt_bfly BUILD=ntt``
+     - 2,267,161
+     - 284,679
+     - 0
+     - +789.3
+     - inside the ``ksv_mont`` of lane 0
+     - +30.8
+   * - ``ksv_ntt_scale``
+     - ``make synth UNIT=ksv_ntt_scale BUILD=ntt``
+     - 1,142,140
+     - 142,653
+     - 10
+     - +814.8
+     - inside the ``ksv_mont`` of the multiply stream
+     - +18.6
 The unit runs give every port 500 ps of delay, and the thin margin of
 ``ksv_ntt_tile`` is on such an input. In the whole engine no path has less
 than +440.8 ps. The whole engine took 31 minutes of

@@ -238,8 +238,8 @@ always-ready ports in the shipped configuration.
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +440.8 ps for the whole engine (4,733,958 cells, 493 macros), and the unit rows below | `make synth BUILD=ntt`, `make synth UNIT=<unit> BUILD=ntt` |
 
 Synthesis figures are from the timing step after synthesis, with ideal
-clocks, on the present RTL. The whole engine is timed in OpenSTA on its
-hierarchical netlist (`doc/synthesis.rst`).
+clocks, on the present NTT RTL. The whole engine is timed in OpenSTA on
+its hierarchical netlist (`doc/synthesis.rst`).
 
 | unit | cells | macros | worst setup slack | make target |
 |---|---|---|---|---|
@@ -250,6 +250,8 @@ hierarchical netlist (`doc/synthesis.rst`).
 | `ksv_ntt_store` | 32,691 | 8 | +1,260.8 ps | `make synth UNIT=ksv_ntt_store BUILD=ntt` |
 | `ksv_ntt_tile` | 104,003 | 384 | +20.8 ps | `make synth UNIT=ksv_ntt_tile BUILD=ntt` |
 | `ksv_ntt_twiddle` | 1,146,324 | 56 | +614.5 ps | `make synth UNIT=ksv_ntt_twiddle BUILD=ntt` |
+| `ksv_ntt_bfly` | 2,267,161 | 0 | +789.3 ps | `make synth UNIT=ksv_ntt_bfly BUILD=ntt` |
+| `ksv_ntt_scale` | 1,142,140 | 10 | +814.8 ps | `make synth UNIT=ksv_ntt_scale BUILD=ntt` |
 
 ## Known issues
 
