@@ -67,7 +67,7 @@ record.
 The sequencer's record (``ksv_ntt_record_t``, one-cycle ``record_valid``)
 goes to the completion queue in ``ksv_ntt_regs``.
 
-Tile order and the plan
+Tile order and commands
 -----------------------
 
 The sequencer walks tiles in the order pass, then vector, then tile. For
