@@ -253,6 +253,15 @@ def build_command(name, opts, coverage):
     return cmd
 
 
+def trim_build(obj):
+    """Delete what only the C++ compile needed: the precompiled headers (about 200 MB a build),
+    object files and archives. The binary, the generated sources and the dependency list stay,
+    and a rebuild makes the rest again."""
+    for pattern in ("*.gch", "*.o", "*.a"):
+        for f in obj.glob(pattern):
+            f.unlink()
+
+
 def compile_build(name, opts, jobs, coverage):
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
@@ -278,6 +287,7 @@ def compile_build(name, opts, jobs, coverage):
     ok = code == 0 and binary.exists()
     if ok:
         stamp.write_text(" ".join(cmd))
+        trim_build(out / "obj")
     wall = time.time() - start
     return {"ok": ok, "note": f"{wall:.0f} s, cpu {cpu:.0f} s", "wall": wall, "cpu": cpu, "fresh": True,
             "coverage": coverage}
