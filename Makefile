@@ -6,7 +6,7 @@ BUILDS      := full lite
 JOBS        ?= $(shell nproc)
 export TMPDIR := /tmp
 
-.PHONY: all ci lint lint-format lint-verilator lint-slang format test coverage elab regs regs-check model synth gl clean
+.PHONY: all ci lint lint-format lint-verilator lint-slang format test coverage elab elab-stops regs regs-check model synth gl clean
 
 all: lint test elab
 
@@ -124,6 +124,12 @@ elab:
 	    opt_clean; \
 	    check -assert"; \
 	done
+	@$(MAKE) --no-print-directory elab-stops
+
+# Each size stop of rtl/ must fire at an illegal size and stay quiet at the
+# nearest legal one.
+elab-stops:
+	python3 dv/elab/elab_stops.py
 
 # REGISTER TABLE
 regs:

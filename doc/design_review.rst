@@ -688,6 +688,9 @@ and the documents were fixed before the units were finished.
      - The budget says so (``ntt_microarchitecture.rst``), and the
        sequencer stops elaboration when the split needs more passes than
        ``MaxPasses``.
-     - ``make lint`` and ``make elab`` on both configurations.
-     - ``make lint`` and ``make elab`` pass. The stop itself never fires
-       in a run (see known issues).
+     - ``make elab-stops``, which elaborates the sequencer of the shipped
+       configuration at MaxLog 45 (five passes) and 44 (four), and
+       ``make lint`` and ``make elab`` on both configurations.
+     - ``make elab-stops`` passes. slang stops at MaxLog 45 with
+       "MaxLog 45 needs more than 4 passes" and elaborates at 44.
+       ``make lint`` and ``make elab`` pass.

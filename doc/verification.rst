@@ -427,7 +427,19 @@ Some cases are tested only in a unit testbench, or not at all:
 - every layout configuration, only in its unit testbench and only at the
   sizes it uses (``doc/layout.rst``);
 - the elaboration and time-0 checks of an illegal unit size or width, which
-  never fire in a test, because every build has a legal size.
+  fire only in ``make elab-stops`` (part of ``make elab``). It builds a
+  wrapper of the unit from ``dv/elab/`` for every size stop in ``rtl/``,
+  at one illegal size and at the nearest legal one. slang elaborates the
+  wrappers of the generate-block stops, and the checks in initial blocks
+  are run to time 0 in one Verilator model built with ``-Wno-fatal``, as
+  the test builds are. The target passes when every illegal size stops
+  with its own message at its own line and no legal size stops. It fails
+  on a stop in ``rtl/`` that is neither a case nor one of the per-cycle
+  assertions it lists. The latency check of ``ksv_ntt_bfly`` compares
+  package constants, so its illegal build reads a copy of ``ksv_ntt_pkg``
+  with a twiddle read latency of 3. The log_n check of ``ksv_ntt_seq``
+  never fires alone, because at a legal TileLog every MaxLog of 64 or more
+  also needs more than four passes.
 
 Performance counters
 --------------------

@@ -1,0 +1,13 @@
+// ksv_modsub built with operands of Width bits.
+module stop_modsub_width #(
+    parameter int unsigned Width = 1
+);
+
+  ksv_modsub #(
+      .Width(Width)
+  ) dut (
+      .clk_i (1'b0),
+      .rst_ni(1'b0)
+  );
+
+endmodule
