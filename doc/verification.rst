@@ -439,7 +439,9 @@ Some cases are tested only in a unit testbench, or not at all:
   package constants, so its illegal build reads a copy of ``ksv_ntt_pkg``
   with a twiddle read latency of 3. The log_n check of ``ksv_ntt_seq``
   never fires alone, because at a legal TileLog every MaxLog of 64 or more
-  also needs more than four passes.
+  also needs more than four passes. The latency half of the ``ksv_small``
+  check cannot fire, because the latency is the constant 15, so only its
+  width half is run.
 
 Performance counters
 --------------------
