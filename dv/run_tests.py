@@ -32,7 +32,8 @@ RESULTS = BUILD / "results.json"
 COVER_BINDS = sorted((ROOT / "dv" / "cover").glob("*.sv"))
 
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--binary", "--timing", "--assert", "-Wno-fatal", "-Werror-USERERROR", "-Werror-USERFATAL",
+    "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "-O2", "--output-split", "20000",
 ]
 

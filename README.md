@@ -81,7 +81,7 @@ The other targets run outside CI.
 | target | what it does |
 |---|---|
 | `make lint`, `make format` | Verible format check, Verilator `-Wall`, slang and the generated register files (`doc/verification.rst`) |
-| `make elab` | Yosys with `read_slang` on both SpMV builds and the NTT engine's shipped and test configurations, failing on a latch, combinational loop, undriven or multiply driven net |
+| `make elab` | Yosys with `read_slang` on both SpMV builds and the NTT engine's shipped and test configurations, failing on a latch, combinational loop, undriven or multiply driven net, then `make elab-stops`, which builds every size stop of `rtl/` at an illegal size and at its legal neighbour |
 | `make test` | every testbench of a `dv/**/tests.txt` manifest, with coverage (`doc/verification.rst`) |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` against 90% (`doc/verification.rst`) |
 | `make formal` | the SymbiYosys proofs at 4 tags and 4 open rows (`doc/formal.rst`) |
@@ -271,8 +271,8 @@ is reported and does not fail `make test`.
 - The RAM macro models hold read data between reads and return old data on a read of the address being written, which the fake macros' Liberty files do not state (`doc/synthesis.rst`).
 - The `ksv_mont` layout at 32 bits has one piece in its final add, so no layout holds the carry select between pieces, which is simulated at 96 bits (`doc/ksv_mont.rst`).
 - The layout configurations run only in unit testbenches and only at the sizes they use, because the layouts are of single units (`doc/layout.rst`).
-- The elaboration and time-0 checks of an illegal unit size never fire in a test, because every build is of a legal size (`doc/verification.rst`).
 - The gate-level reset test holds every input idle, so it finds a flop without reset only where the flop's input depends on unknown state (`doc/verification.rst`).
+- Three size stops cannot fire from a parameter alone: the latency check of `ksv_ntt_bfly` compares package constants and is fired on a copy of `ksv_ntt_pkg`, the log_n check of `ksv_ntt_seq` fires only beside the pass-count check, and the latency half of the `ksv_small` check compares two constants (`doc/verification.rst`).
 - The Verilator top-level test of `make gl` has never run on a whole-block netlist, because it ran out of the machine's 24 GB on an earlier netlist, so `make gl` runs it only with `GL_ARGS=--verilator`.
 - The two-state cell models that `make gl` writes for Verilator have run only on a stand-in netlist, and the clock-gate cells have none, because the Verilator check has not run on a whole-block netlist (`doc/verification.rst`).
 - The cell rewrite of the Icarus checks was proven equal to the netlist only once, on a unit netlist, because every run compares the cell types but not the wiring (`doc/verification.rst`).
@@ -304,6 +304,5 @@ is reported and does not fail `make test`.
 - The NTT top-level tests check `CYCLES` only within bounds and `TILE_WAITS` exactly only for a bad descriptor, because the start and record cycles are not seen at the ports (`doc/verification.rst`).
 - No top-level test runs a three- or four-pass transform in the shipped configuration, because one job of 2^23 elements takes about 50 million cycles, so those splits run only in the sequencer and twiddle unit tests (`doc/verification.rst`).
 - The shipped-size sequencer test skips k = 27 and 29 to 31 and runs k = 28 and 32 only up to an abort, and the lane and twiddle tests at `TileLog` 12 run a sample of tiles and shapes, to keep CI inside its time (`doc/verification.rst`).
-- The elaboration stop for a split of more than four passes never fires in a test, because every build is of a legal size (`doc/design_review.rst`, DR28).
 - Passes whose segments are two or four elements long (k = 19 to 22 and 28 to 32 in the shipped configuration) read and write below the compute rate at high latency, because the port keeps at most 64 one- or two-beat bursts in flight (`doc/ntt_microarchitecture.rst`).
 - Each factor tile of the twiddle unit starts after a gap of about 310 cycles at 256 bits, and the root derivation at a job's start takes the multiplier for up to about 1,500 cycles (k = 32), also for a single pass (`doc/ntt_microarchitecture.rst`).
