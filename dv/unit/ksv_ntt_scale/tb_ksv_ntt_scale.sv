@@ -1,4 +1,4 @@
-// Unit testbench of the shared factor multiplier against a wide-integer model.
+// Unit testbench of the scale unit against a model of its contract.
 module tb_ksv_ntt_scale;
   import ksv_ntt_pkg::*;
 
@@ -10,21 +10,12 @@ module tb_ksv_ntt_scale;
   localparam ksv_ntt_cfg_t Cfg = (W == 64) ? KsvNttTestCfg : KsvNttCfg;
   localparam int unsigned Latency = mont_latency(W);
   localparam int unsigned MaxErrors = 10;
+  localparam int Load = 0;
+  localparam int Store = 1;
 
   typedef logic [W-1:0] elem_w_t;
   typedef logic [2*W+8:0] wide_t;
-
-  typedef struct {
-    elem_w_t          a;
-    elem_w_t          b;
-    ksv_ntt_ld_meta_t meta;
-  } ld_item_t;
-
-  typedef struct {
-    elem_w_t          a;
-    elem_w_t          b;
-    ksv_ntt_st_meta_t meta;
-  } st_item_t;
+  typedef logic [$bits(ksv_ntt_ld_meta_t)-1:0] meta_bits_t;
 
   // CLOCK, RESET AND WATCHDOG
   logic            clk = 1'b0;
@@ -47,30 +38,35 @@ module tb_ksv_ntt_scale;
   // DUT
   elem_w_t                 modulus = '0;
   logic             [63:0] ninv = '0;
-  elem_w_t                 ld_elem = '0;
-  ksv_ntt_ld_meta_t        ld_meta = '0;
-  logic                    ld_elem_valid = 1'b0;
+  elem_w_t                 elem            [2];
+  meta_bits_t              meta            [2];
+  logic                    elem_valid      [2];
+  elem_w_t                 factor          [2];
+  logic                    factor_valid    [2];
+  logic                    result_ready    [2];
   logic                    ld_elem_ready;
-  elem_w_t                 ld_factor = '0;
-  logic                    ld_factor_valid = 1'b0;
   logic                    ld_factor_ready;
   elem_w_t                 ld_result;
   ksv_ntt_ld_meta_t        ld_result_meta;
   logic                    ld_result_valid;
-  logic                    ld_result_ready = 1'b0;
-  elem_w_t                 st_elem = '0;
-  ksv_ntt_st_meta_t        st_meta = '0;
-  logic                    st_elem_valid = 1'b0;
   logic                    st_elem_ready;
-  elem_w_t                 st_factor = '0;
-  logic                    st_factor_valid = 1'b0;
   logic                    st_factor_ready;
   elem_w_t                 st_result;
   ksv_ntt_st_meta_t        st_result_meta;
   logic                    st_result_valid;
-  logic                    st_result_ready = 1'b0;
   logic                    abandon = 1'b0;
   logic                    idle;
+
+  initial begin
+    for (int s = 0; s < 2; s++) begin
+      elem[s]         = '0;
+      meta[s]         = '0;
+      elem_valid[s]   = 1'b0;
+      factor[s]       = '0;
+      factor_valid[s] = 1'b0;
+      result_ready[s] = 1'b0;
+    end
+  end
 
   ksv_ntt_scale #(
       .Cfg      (Cfg),
@@ -81,51 +77,96 @@ module tb_ksv_ntt_scale;
       .rst_ni           (rst_n),
       .modulus_i        (modulus),
       .ninv_i           (ninv),
-      .ld_elem_i        (ld_elem),
-      .ld_meta_i        (ld_meta),
-      .ld_elem_valid_i  (ld_elem_valid),
+      .ld_elem_i        (elem[Load]),
+      .ld_meta_i        (ksv_ntt_ld_meta_t'(meta[Load])),
+      .ld_elem_valid_i  (elem_valid[Load]),
       .ld_elem_ready_o  (ld_elem_ready),
-      .ld_factor_i      (ld_factor),
-      .ld_factor_valid_i(ld_factor_valid),
+      .ld_factor_i      (factor[Load]),
+      .ld_factor_valid_i(factor_valid[Load]),
       .ld_factor_ready_o(ld_factor_ready),
       .ld_result_o      (ld_result),
       .ld_result_meta_o (ld_result_meta),
       .ld_result_valid_o(ld_result_valid),
-      .ld_result_ready_i(ld_result_ready),
-      .st_elem_i        (st_elem),
-      .st_meta_i        (st_meta),
-      .st_elem_valid_i  (st_elem_valid),
+      .ld_result_ready_i(result_ready[Load]),
+      .st_elem_i        (elem[Store]),
+      .st_meta_i        (ksv_ntt_st_meta_t'(meta[Store][$bits(ksv_ntt_st_meta_t)-1:0])),
+      .st_elem_valid_i  (elem_valid[Store]),
       .st_elem_ready_o  (st_elem_ready),
-      .st_factor_i      (st_factor),
-      .st_factor_valid_i(st_factor_valid),
+      .st_factor_i      (factor[Store]),
+      .st_factor_valid_i(factor_valid[Store]),
       .st_factor_ready_o(st_factor_ready),
       .st_result_o      (st_result),
       .st_result_meta_o (st_result_meta),
       .st_result_valid_o(st_result_valid),
-      .st_result_ready_i(st_result_ready),
+      .st_result_ready_i(result_ready[Store]),
       .abandon_i        (abandon),
       .idle_o           (idle)
   );
 
-  // REFERENCE MODEL
-  // The result r of a * b must satisfy r * R = a * b mod p with r below p, which fixes it.
-  int unsigned error_count = 0;
+  // Both sides as arrays, so one model serves them
+  logic       elem_ready  [2];
+  logic       factor_ready[2];
+  logic       result_valid[2];
+  elem_w_t    result      [2];
+  meta_bits_t result_meta [2];
 
-  task automatic fail(string what);
+  always_comb begin
+    elem_ready[Load]    = ld_elem_ready;
+    elem_ready[Store]   = st_elem_ready;
+    factor_ready[Load]  = ld_factor_ready;
+    factor_ready[Store] = st_factor_ready;
+    result_valid[Load]  = ld_result_valid;
+    result_valid[Store] = st_result_valid;
+    result[Load]        = ld_result;
+    result[Store]       = st_result;
+    result_meta[Load]   = meta_bits_t'(ld_result_meta);
+    result_meta[Store]  = meta_bits_t'(st_result_meta);
+  end
+
+  // ERRORS
+  int unsigned error_count = 0;
+  int unsigned check_count = 0;
+
+  function automatic void fail(string what);
     error_count++;
     $display("ERROR at cycle %0d: %s", cycle, what);
     if (error_count >= MaxErrors) begin
       $display("TEST FAILED: %0d errors", error_count);
       $fatal(1, "too many errors");
     end
-  endtask
+  endfunction
 
-  function automatic logic product_ok(elem_w_t a, elem_w_t b, elem_w_t r);
-    wide_t lhs;
-    wide_t rhs;
-    lhs = (wide_t'(r) << W) % wide_t'(modulus);
-    rhs = (wide_t'(a) * wide_t'(b)) % wide_t'(modulus);
-    return (lhs == rhs) && (r < modulus);
+  function automatic void expect_true(bit ok, string what);
+    check_count++;
+    if (!ok) fail(what);
+  endfunction
+
+  function automatic string side_name(int side);
+    return (side == Load) ? "load" : "store";
+  endfunction
+
+  // MONTGOMERY REFERENCE
+  // The product of a and b is a * b * R^-1 mod p, with R = 2^W. R^-1 is (1 + p * p') / R, where
+  // p' = -p^-1 mod R, because p * p' = -1 mod R.
+  elem_w_t mont_r_inverse;
+
+  function automatic elem_w_t mont_product(elem_w_t a, elem_w_t b);
+    wide_t p;
+    p = wide_t'(modulus);
+    return elem_w_t'((((wide_t'(a) * wide_t'(b)) % p) * wide_t'(mont_r_inverse)) % p);
+  endfunction
+
+  function automatic elem_w_t inverse_of_r(elem_w_t p);
+    elem_w_t x;
+    elem_w_t p_dash;
+    wide_t   sum;
+    x = p;
+    for (int k = 0; k < 9; k++) begin
+      x = x * (elem_w_t'(2) - p * x);
+    end
+    p_dash = -x;
+    sum    = wide_t'(1) + wide_t'(p) * wide_t'(p_dash);
+    return elem_w_t'((sum >> W) % wide_t'(p));
   endfunction
 
   function automatic logic [63:0] neg_inverse_64(elem_w_t p);
@@ -137,7 +178,7 @@ module tb_ksv_ntt_scale;
     return -x;
   endfunction
 
-  // STIMULUS HELPERS
+  // STIMULUS VALUES
   function automatic elem_w_t random_bits(int unsigned bits);
     elem_w_t value;
     for (int unsigned k = 0; k < W; k += 16) begin
@@ -170,214 +211,253 @@ module tb_ksv_ntt_scale;
     endcase
   endfunction
 
-  // TRAFFIC
-  // Each side presents its element and its factor on independent valids, and the DUT takes
-  // them together. Inputs hold until taken. Everything is driven with nonblocking
-  // assignments on the rising edge, after the handshakes of that edge are sampled.
-  int unsigned ld_target = 0;
-  int unsigned st_target = 0;
-  int unsigned ld_sent = 0;
-  int unsigned st_sent = 0;
-  int unsigned ld_elems_made = 0;
-  int unsigned ld_factors_made = 0;
-  int unsigned st_elems_made = 0;
-  int unsigned st_factors_made = 0;
-  int unsigned ld_checked = 0;
-  int unsigned st_checked = 0;
-  int unsigned valid_pct = 50;
-  int unsigned ready_pct = 50;
-  ld_item_t    ld_expected          [$];
-  st_item_t    st_expected          [$];
-
-  // Take cycles for the rate checks
-  longint      ld_first_take = -1;
-  longint      ld_last_take = -1;
-  longint      st_first_take = -1;
-  longint      st_last_take = -1;
-  longint      ld_first_result = -1;
-  longint      ld_last_result = -1;
-  int unsigned same_side_runs = 0;
-  int          last_side = -1;
+  function automatic meta_bits_t meta_mask(int side);
+    return (side == Load) ? '1 : meta_bits_t'({$bits(ksv_ntt_st_meta_t) {1'b1}});
+  endfunction
 
   function automatic logic chance(int unsigned pct);
     return $urandom_range(99) < pct;
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && !abandon) begin
-      // Handshakes of this edge
-      if (ld_elem_ready !== ld_factor_ready) fail("load element and factor readies differ");
-      if (st_elem_ready !== st_factor_ready) fail("store element and factor readies differ");
-      if (ld_elem_ready && !(ld_elem_valid && ld_factor_valid)) fail("load taken without a pair");
-      if (st_elem_ready && !(st_elem_valid && st_factor_valid)) fail("store taken without a pair");
-      if (ld_elem_ready && st_elem_ready) fail("both sides taken in one cycle");
+  // CONTRACT MODEL
+  // Each side is a queue of the pairs it has taken. A pair is an element and the head factor of
+  // its side, taken in one cycle. Results leave per side in pair order, with the element's meta.
+  typedef struct {
+    elem_w_t    product;
+    meta_bits_t meta;
+    longint     taken;
+  } pair_t;
 
-      if (ld_elem_ready && ld_elem_valid && ld_factor_valid) begin
-        ld_expected.push_back('{a: ld_elem, b: ld_factor, meta: ld_meta});
-        ld_sent++;
-        if (ld_first_take < 0) ld_first_take = longint'(cycle);
-        ld_last_take = longint'(cycle);
-        if (last_side == 0 && st_elem_valid && st_factor_valid) same_side_runs++;
-        last_side = 0;
-      end
-      if (st_elem_ready && st_elem_valid && st_factor_valid) begin
-        st_expected.push_back('{a: st_elem, b: st_factor, meta: st_meta});
-        st_sent++;
-        if (st_first_take < 0) st_first_take = longint'(cycle);
-        st_last_take = longint'(cycle);
-        if (last_side == 1 && ld_elem_valid && ld_factor_valid) same_side_runs++;
-        last_side = 1;
-      end
+  pair_t outstanding[2][$];
+  int unsigned target[2];
+  int unsigned elems_made[2];
+  int unsigned factors_made[2];
+  int unsigned taken_count[2];
+  int unsigned checked[2];
+  int unsigned valid_pct = 50;
+  int unsigned ready_pct[2];
+  longint first_take[2];
+  longint last_take[2];
+  longint first_result[2];
+  longint last_result[2];
 
-      if (ld_result_valid && ld_result_ready) begin
-        if (ld_expected.size() == 0) begin
-          fail("load result with no pair outstanding");
-        end else begin
-          ld_item_t item;
-          item = ld_expected.pop_front();
-          if (!product_ok(item.a, item.b, ld_result)) begin
-            fail($sformatf(
-                 "load %0d: %h * %h gave %h (p=%h)", ld_checked, item.a, item.b, ld_result, modulus
-                 ));
-          end
-          if (ld_result_meta != item.meta) begin
-            fail($sformatf("load %0d: meta %h, expected %h", ld_checked, ld_result_meta, item.meta
-                 ));
-          end
-          ld_checked++;
-          if (ld_first_result < 0) ld_first_result = longint'(cycle);
-          ld_last_result = longint'(cycle);
-        end
-      end
-      if (st_result_valid && st_result_ready) begin
-        if (st_expected.size() == 0) begin
-          fail("store result with no pair outstanding");
-        end else begin
-          st_item_t item;
-          item = st_expected.pop_front();
-          if (!product_ok(item.a, item.b, st_result)) begin
-            fail($sformatf(
-                 "store %0d: %h * %h gave %h (p=%h)", st_checked, item.a, item.b, st_result, modulus
-                 ));
-          end
-          if (st_result_meta != item.meta) begin
-            fail($sformatf("store %0d: meta %h, expected %h", st_checked, st_result_meta, item.meta
-                 ));
-          end
-          st_checked++;
-        end
-      end
+  // Arbitration and stall bookkeeping
+  bit check_turns = 1'b0;  // both outputs always ready, so both sides can always take
+  bit check_flow[2];  // side must take a pair in every cycle it offers one
+  int last_grant = -1;
+  int unsigned turn_checks = 0;
+  int unsigned flow_checks = 0;
+  longint last_busy = -1;  // last cycle with a pair outstanding
 
-      // Next inputs
-      if (!ld_elem_valid || ld_elem_ready) begin
-        if (ld_elems_made < ld_target && chance(valid_pct)) begin
-          ld_elem       <= random_below(modulus);
-          ld_meta       <= ksv_ntt_ld_meta_t'($urandom());
-          ld_elem_valid <= 1'b1;
-          ld_elems_made++;
-        end else begin
-          ld_elem       <= random_bits(W);
-          ld_elem_valid <= 1'b0;
-        end
-      end
-      if (!ld_factor_valid || ld_factor_ready) begin
-        if (ld_factors_made < ld_target && chance(valid_pct)) begin
-          ld_factor       <= random_below(modulus);
-          ld_factor_valid <= 1'b1;
-          ld_factors_made++;
-        end else begin
-          ld_factor       <= random_bits(W);
-          ld_factor_valid <= 1'b0;
-        end
-      end
-      if (!st_elem_valid || st_elem_ready) begin
-        if (st_elems_made < st_target && chance(valid_pct)) begin
-          st_elem       <= random_below(modulus);
-          st_meta       <= ksv_ntt_st_meta_t'($urandom());
-          st_elem_valid <= 1'b1;
-          st_elems_made++;
-        end else begin
-          st_elem       <= random_bits(W);
-          st_elem_valid <= 1'b0;
-        end
-      end
-      if (!st_factor_valid || st_factor_ready) begin
-        if (st_factors_made < st_target && chance(valid_pct)) begin
-          st_factor       <= random_below(modulus);
-          st_factor_valid <= 1'b1;
-          st_factors_made++;
-        end else begin
-          st_factor       <= random_bits(W);
-          st_factor_valid <= 1'b0;
-        end
-      end
-      ld_result_ready <= chance(ready_pct);
-      st_result_ready <= chance(ready_pct);
+  initial begin
+    for (int s = 0; s < 2; s++) begin
+      ready_pct[s]  = 50;
+      check_flow[s] = 1'b0;
     end
   end
 
-  // While abandoned, no result leaves and every offered element and factor is taken and
-  // dropped. The inputs are offered at random, each held until taken.
+  function automatic void clear_counts();
+    for (int s = 0; s < 2; s++) begin
+      target[s]       = 0;
+      elems_made[s]   = 0;
+      factors_made[s] = 0;
+      taken_count[s]  = 0;
+      checked[s]      = 0;
+      first_take[s]   = -1;
+      last_take[s]    = -1;
+      first_result[s] = -1;
+      last_result[s]  = -1;
+    end
+    last_grant = -1;
+  endfunction
+
+  // MONITOR
+  always @(posedge clk) begin
+    bit offered[2];
+    bit took   [2];
+    bit busy;
+    if (rst_n) begin
+      busy = (outstanding[Load].size() + outstanding[Store].size()) > 0;
+
+      // Idle is low from the cycle after a pair is taken until its result has left
+      if (busy) begin
+        expect_true(!idle, "idle while a pair is outstanding");
+        last_busy = longint'(cycle);
+      end else if (!abandon && last_busy >= 0 && longint'(cycle) > last_busy + 2) begin
+        expect_true(idle, "not idle two cycles after the last result");
+      end
+
+      for (int s = 0; s < 2; s++) begin
+        offered[s] = elem_valid[s] && factor_valid[s];
+        took[s]    = elem_valid[s] && elem_ready[s];
+        if (!abandon) begin
+          // An element is taken only with its factor
+          expect_true((elem_valid[s] && elem_ready[s]) == (factor_valid[s] && factor_ready[s]),
+                      $sformatf("%s element and factor taken apart", side_name(s)));
+        end
+      end
+
+      if (!abandon) begin
+        expect_true(!(took[Load] && took[Store]), "both sides took a pair in one cycle");
+
+        // In turn when both sides have a pair
+        if (check_turns && offered[Load] && offered[Store]) begin
+          turn_checks++;
+          expect_true(took[Load] || took[Store], "neither side taken with a pair on each");
+          if (last_grant >= 0) begin
+            expect_true(
+                !took[last_grant], $sformatf(
+                "%s side taken twice in a row while the other had a pair", side_name(last_grant)));
+          end
+        end
+        for (int s = 0; s < 2; s++) begin
+          if (check_flow[s] && offered[s]) begin
+            flow_checks++;
+            expect_true(took[s] || took[1-s], $sformatf(
+                        "%s pair waited with the multiplier free", side_name(s)));
+          end
+        end
+
+        // Pairs entering
+        for (int s = 0; s < 2; s++) begin
+          if (took[s] && factor_valid[s]) begin
+            pair_t pair;
+            pair.product = mont_product(elem[s], factor[s]);
+            pair.meta    = meta[s];
+            pair.taken   = longint'(cycle);
+            outstanding[s].push_back(pair);
+            taken_count[s]++;
+            if (first_take[s] < 0) first_take[s] = longint'(cycle);
+            last_take[s] = longint'(cycle);
+            last_grant   = s;
+          end
+        end
+
+        // Results leaving
+        for (int s = 0; s < 2; s++) begin
+          if (result_valid[s] && result_ready[s]) begin
+            if (outstanding[s].size() == 0) begin
+              fail($sformatf("%s result with no pair outstanding", side_name(s)));
+            end else begin
+              pair_t pair;
+              pair = outstanding[s].pop_front();
+              expect_true(result[s] == pair.product, $sformatf(
+                          "%s result %0d is %h, expected %h (p=%h)",
+                          side_name(
+                              s
+                          ),
+                          checked[s],
+                          result[s],
+                          pair.product,
+                          modulus
+                          ));
+              expect_true(result[s] < modulus, $sformatf(
+                          "%s result %0d not below p", side_name(s), checked[s]));
+              expect_true(result_meta[s] == pair.meta, $sformatf(
+                          "%s result %0d meta %h, expected %h",
+                          side_name(
+                              s
+                          ),
+                          checked[s],
+                          result_meta[s],
+                          pair.meta
+                          ));
+              checked[s]++;
+              if (first_result[s] < 0) first_result[s] = longint'(cycle);
+              last_result[s] = longint'(cycle);
+            end
+          end
+        end
+      end else begin
+        // Abandoned: results are dropped and nothing is handed out
+        expect_true(!result_valid[Load] && !result_valid[Store], "result valid while abandoned");
+        for (int s = 0; s < 2; s++) begin
+          // An input waiting for its partner is dropped
+          if (elem_valid[s] && !factor_valid[s]) begin
+            expect_true(elem_ready[s], $sformatf(
+                        "lone %s element kept while abandoned", side_name(s)));
+          end
+          if (factor_valid[s] && !elem_valid[s]) begin
+            expect_true(factor_ready[s], $sformatf(
+                        "lone %s factor kept while abandoned", side_name(s)));
+          end
+        end
+      end
+    end
+  end
+
+  // DRIVERS
+  // Elements and factors are offered on independent valids and held until taken. Everything is
+  // driven on the rising edge after the monitor has sampled it.
+  always @(posedge clk) begin
+    if (rst_n && !abandon) begin
+      for (int s = 0; s < 2; s++) begin
+        if (!elem_valid[s] || elem_ready[s]) begin
+          if (elems_made[s] < target[s] && chance(valid_pct)) begin
+            elem[s]       <= random_below(modulus);
+            meta[s]       <= meta_bits_t'({$urandom(), $urandom()}) & meta_mask(s);
+            elem_valid[s] <= 1'b1;
+            elems_made[s]++;
+          end else begin
+            elem[s]       <= random_bits(W);
+            elem_valid[s] <= 1'b0;
+          end
+        end
+        if (!factor_valid[s] || factor_ready[s]) begin
+          if (factors_made[s] < target[s] && chance(valid_pct)) begin
+            factor[s]       <= random_below(modulus);
+            factor_valid[s] <= 1'b1;
+            factors_made[s]++;
+          end else begin
+            factor[s]       <= random_bits(W);
+            factor_valid[s] <= 1'b0;
+          end
+        end
+        result_ready[s] <= chance(ready_pct[s]);
+      end
+    end
+  end
+
+  // Abandoned traffic, random and held until taken, counted when dropped
   int unsigned dropped_inputs = 0;
 
   always @(posedge clk) begin
     if (rst_n && abandon) begin
-      if (ld_result_valid || st_result_valid) fail("result valid while abandoned");
-      if (ld_elem_valid && !ld_elem_ready) fail("load element not dropped while abandoned");
-      if (ld_factor_valid && !ld_factor_ready) fail("load factor not dropped while abandoned");
-      if (st_elem_valid && !st_elem_ready) fail("store element not dropped while abandoned");
-      if (st_factor_valid && !st_factor_ready) fail("store factor not dropped while abandoned");
-      dropped_inputs += int'(ld_elem_valid) + int'(ld_factor_valid) + int'(st_elem_valid)
-                      + int'(st_factor_valid);
-      ld_elem_valid   <= chance(50);
-      ld_elem         <= random_bits(W);
-      ld_factor_valid <= chance(50);
-      ld_factor       <= random_bits(W);
-      st_elem_valid   <= chance(50);
-      st_elem         <= random_bits(W);
-      st_factor_valid <= chance(50);
-      st_factor       <= random_bits(W);
+      for (int s = 0; s < 2; s++) begin
+        if (elem_valid[s] && elem_ready[s]) dropped_inputs++;
+        if (factor_valid[s] && factor_ready[s]) dropped_inputs++;
+        if (!elem_valid[s] || elem_ready[s]) begin
+          elem_valid[s] <= chance(50);
+          elem[s]       <= random_bits(W);
+        end
+        if (!factor_valid[s] || factor_ready[s]) begin
+          factor_valid[s] <= chance(50);
+          factor[s]       <= random_bits(W);
+        end
+        result_ready[s] <= chance(50);
+      end
     end
   end
 
   // SEQUENCES
   task automatic set_modulus(elem_w_t p);
-    if (!idle) fail("modulus changed while busy");
-    modulus = p;
-    ninv    = neg_inverse_64(p);
+    expect_true(idle, "modulus changed while busy");
+    modulus        = p;
+    ninv           = neg_inverse_64(p);
+    mont_r_inverse = inverse_of_r(p);
   endtask
 
-  task automatic clear_counts();
-    ld_target       = 0;
-    st_target       = 0;
-    ld_sent         = 0;
-    st_sent         = 0;
-    ld_elems_made   = 0;
-    ld_factors_made = 0;
-    st_elems_made   = 0;
-    st_factors_made = 0;
-    ld_checked      = 0;
-    st_checked      = 0;
-    ld_first_take   = -1;
-    ld_last_take    = -1;
-    st_first_take   = -1;
-    st_last_take    = -1;
-    ld_first_result = -1;
-    ld_last_result  = -1;
-    same_side_runs  = 0;
-    last_side       = -1;
-  endtask
-
-  // Run one batch and wait until every result has been checked and the DUT is idle
+  // One batch, waited on until every result has been checked and the unit is idle
   task automatic run_batch(int unsigned ld_pairs, int unsigned st_pairs);
     clear_counts();
     @(negedge clk);
-    ld_target = ld_pairs;
-    st_target = st_pairs;
-    wait (ld_checked == ld_pairs && st_checked == st_pairs);
+    target[Load]  = ld_pairs;
+    target[Store] = st_pairs;
+    wait (checked[Load] == ld_pairs && checked[Store] == st_pairs);
     repeat (3) @(posedge clk);
-    if (ld_expected.size() != 0 || st_expected.size() != 0) fail("results left over");
-    if (!idle) fail("not idle after the last result");
+    expect_true(outstanding[Load].size() == 0 && outstanding[Store].size() == 0,
+                "results left over");
+    expect_true(idle, "not idle after the last result");
   endtask
 
   task automatic run_random(int unsigned batches, int unsigned pairs);
@@ -386,75 +466,124 @@ module tb_ksv_ntt_scale;
           (b == 0 && W == 256) ?
                   elem_w_t'(256'h73eda753299d7d483339d80809a1d80553bda402fffe5bfeffffffff00000001)
                   : random_modulus());
-      valid_pct = $urandom_range(95, 20);
-      ready_pct = $urandom_range(95, 20);
+      valid_pct        = $urandom_range(95, 20);
+      ready_pct[Load]  = $urandom_range(95, 20);
+      ready_pct[Store] = $urandom_range(95, 20);
       run_batch($urandom_range(pairs, pairs / 2), $urandom_range(pairs, pairs / 2));
-      $display("batch %0d: %0d load and %0d store products checked (valid %0d%%, ready %0d%%)", b,
-               ld_checked, st_checked, valid_pct, ready_pct);
+      $display("batch %0d: %0d load and %0d store products checked", b, checked[Load],
+               checked[Store]);
     end
   endtask
 
-  // One side alone with every input valid and the results always taken
-  task automatic run_rate(logic store, int unsigned pairs);
+  // One side alone, every input valid and every result taken
+  task automatic run_rate(int side, int unsigned pairs);
+    string name = side_name(side);
     set_modulus(random_modulus());
-    valid_pct = 100;
-    ready_pct = 100;
-    if (store) begin
-      run_batch(0, pairs);
-      if (st_last_take - st_first_take != longint'(pairs - 1)) begin
-        fail($sformatf(
-             "store side took %0d pairs in %0d cycles", pairs, st_last_take - st_first_take + 1));
-      end
-    end else begin
-      run_batch(pairs, 0);
-      if (ld_last_take - ld_first_take != longint'(pairs - 1)) begin
-        fail($sformatf(
-             "load side took %0d pairs in %0d cycles", pairs, ld_last_take - ld_first_take + 1));
-      end
-      if (ld_last_result - ld_first_result != longint'(pairs - 1)) begin
-        fail($sformatf(
-             "load side gave %0d results in %0d cycles", pairs, ld_last_result - ld_first_result + 1
-             ));
-      end
-    end
-    $display("rate: %0d pairs of one side in consecutive cycles", pairs);
+    valid_pct        = 100;
+    ready_pct[Load]  = 100;
+    ready_pct[Store] = 100;
+    check_flow[side] = 1'b1;
+    if (side == Store) run_batch(0, pairs);
+    else run_batch(pairs, 0);
+    check_flow[side] = 1'b0;
+    expect_true(
+        last_take[side] - first_take[side] == longint'(pairs - 1), $sformatf(
+        "%s side took %0d pairs in %0d cycles", name, pairs, last_take[side] - first_take[side] + 1
+        ));
+    expect_true(last_result[side] - first_result[side] == longint'(pairs - 1), $sformatf(
+                "%s side gave %0d results in %0d cycles",
+                name,
+                pairs,
+                last_result[side] - first_result[side] + 1
+                ));
+    $display("rate: %0d %s pairs and results in consecutive cycles", pairs, name);
   endtask
 
-  // Both sides always valid, so they must alternate and keep one product per cycle together
+  // Both sides always valid, so they alternate at one product per cycle
   task automatic run_both(int unsigned pairs);
     longint first;
     longint last;
     set_modulus(random_modulus());
-    valid_pct = 100;
-    ready_pct = 100;
+    valid_pct        = 100;
+    ready_pct[Load]  = 100;
+    ready_pct[Store] = 100;
+    check_turns      = 1'b1;
     run_batch(pairs, pairs);
-    first = (ld_first_take < st_first_take) ? ld_first_take : st_first_take;
-    last  = (ld_last_take > st_last_take) ? ld_last_take : st_last_take;
-    if (last - first != longint'(2 * pairs - 1)) begin
-      fail($sformatf("both sides took %0d pairs in %0d cycles", 2 * pairs, last - first + 1));
-    end
-    if (same_side_runs != 0) begin
-      fail($sformatf("%0d takes repeated a side while the other had a pair", same_side_runs));
-    end
-    $display("both: %0d pairs alternating in consecutive cycles", 2 * pairs);
+    check_turns = 1'b0;
+    first = (first_take[Load] < first_take[Store]) ? first_take[Load] : first_take[Store];
+    last = (last_take[Load] > last_take[Store]) ? last_take[Load] : last_take[Store];
+    expect_true(last - first == longint'(2 * pairs - 1), $sformatf(
+                "both sides took %0d pairs in %0d cycles", 2 * pairs, last - first + 1));
+    expect_true(turn_checks > pairs, $sformatf(
+                "only %0d cycles with a pair on each side", turn_checks));
+    $display("both: %0d pairs in turn in consecutive cycles", 2 * pairs);
   endtask
 
-  // Abandon in mid-traffic, check that the unit drains to idle, then run clean traffic
+  // One side's results held back: that side stops once its output is full, and the other keeps
+  // one pair per cycle
+  task automatic run_stall(int unsigned pairs);
+    for (int stalled = 0; stalled < 2; stalled++) begin
+      int          flowing = 1 - stalled;
+      int unsigned stalled_taken;
+      int unsigned flow_before;
+      set_modulus(random_modulus());
+      clear_counts();
+      valid_pct          = 100;
+      ready_pct[stalled] = 0;
+      ready_pct[flowing] = 100;
+      @(negedge clk);
+      target[stalled] = pairs;
+      target[flowing] = pairs;
+      // Time for the held side to fill its output
+      repeat (8 * Latency + 64) @(posedge clk);
+      @(negedge clk);
+      stalled_taken = taken_count[stalled];
+      flow_before = flow_checks;
+      check_flow[flowing] = 1'b1;
+      repeat (200) @(posedge clk);
+      @(negedge clk);
+      check_flow[flowing] = 1'b0;
+      expect_true(flow_checks - flow_before > 100, $sformatf(
+                  "%s side offered a pair in only %0d of 200 cycles",
+                  side_name(
+                      flowing
+                  ),
+                  flow_checks - flow_before
+                  ));
+      // The stall must have held back part of the batch, or the case checks nothing
+      expect_true(stalled_taken < pairs, $sformatf(
+                  "%s side took every pair with its results held back", side_name(stalled)));
+      expect_true(checked[stalled] == 0, $sformatf(
+                  "%s result taken while not ready", side_name(stalled)));
+      $display("stall of the %s side: %0d pairs held, %0d %s pairs flowed", side_name(stalled),
+               stalled_taken, taken_count[flowing], side_name(flowing));
+      // Release and drain
+      ready_pct[stalled] = 70;
+      wait (checked[Load] == pairs && checked[Store] == pairs);
+      repeat (3) @(posedge clk);
+      expect_true(outstanding[Load].size() == 0 && outstanding[Store].size() == 0,
+                  "results left over");
+      expect_true(idle, "not idle after the last result");
+    end
+  endtask
+
+  // Abandon in mid-traffic, a drain to idle, then clean traffic
   task automatic run_abandon(int unsigned rounds);
     for (int unsigned r = 0; r < rounds; r++) begin
       int unsigned wait_cycles;
       set_modulus(random_modulus());
       clear_counts();
-      valid_pct = $urandom_range(95, 40);
-      ready_pct = $urandom_range(60, 5);
+      valid_pct        = $urandom_range(95, 40);
+      ready_pct[Load]  = $urandom_range(60, 5);
+      ready_pct[Store] = $urandom_range(60, 5);
       @(negedge clk);
-      ld_target = 1000;
-      st_target = 1000;
+      target[Load]  = 1000;
+      target[Store] = 1000;
       repeat ($urandom_range(200, 20)) @(posedge clk);
       @(negedge clk);
       abandon = 1'b1;
-      ld_expected.delete();
-      st_expected.delete();
+      outstanding[Load].delete();
+      outstanding[Store].delete();
       dropped_inputs = 0;
       wait_cycles    = 0;
       while (!idle) begin
@@ -465,27 +594,29 @@ module tb_ksv_ntt_scale;
           break;
         end
       end
-      // A pair taken while abandoned would hold a credit and drop idle
-      repeat ($urandom_range(10, 1)) begin
+      // A pair taken while abandoned would be work and drop idle
+      repeat ($urandom_range(
+          10, 1
+      )) begin
         @(negedge clk);
-        if (!idle) fail("idle dropped while abandoned");
+        expect_true(idle, "idle dropped while abandoned");
       end
-      if (dropped_inputs == 0) fail("no input was offered while abandoned");
-      abandon         = 1'b0;
-      ld_elem_valid   = 1'b0;
-      ld_factor_valid = 1'b0;
-      st_elem_valid   = 1'b0;
-      st_factor_valid = 1'b0;
-      valid_pct       = 70;
-      ready_pct       = 70;
+      expect_true(dropped_inputs > 0, "no input was dropped while abandoned");
+      abandon = 1'b0;
+      for (int s = 0; s < 2; s++) begin
+        elem_valid[s]   = 1'b0;
+        factor_valid[s] = 1'b0;
+        ready_pct[s]    = 70;
+      end
+      valid_pct = 70;
       run_batch(100, 100);
       $display("abandon %0d: idle after %0d cycles, %0d inputs dropped, then %0d + %0d clean", r,
-               wait_cycles, dropped_inputs, ld_checked, st_checked);
+               wait_cycles, dropped_inputs, checked[Load], checked[Store]);
     end
   endtask
 
   initial begin
-    string mode;
+    string       mode;
     int unsigned seed;
     int unsigned pairs;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
@@ -495,18 +626,20 @@ module tb_ksv_ntt_scale;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
-    if (!idle) fail("not idle after reset");
+    expect_true(idle, "not idle after reset");
 
     case (mode)
       "random":  run_random(6, pairs);
-      "rate_ld": run_rate(1'b0, pairs);
-      "rate_st": run_rate(1'b1, pairs);
+      "rate_ld": run_rate(Load, pairs);
+      "rate_st": run_rate(Store, pairs);
       "both":    run_both(pairs);
+      "stall":   run_stall(pairs);
       "abandon": run_abandon(5);
       default:   fail({"unknown mode ", mode});
     endcase
 
-    if (error_count == 0) begin
+    $display("%0d checks, %0d errors", check_count, error_count);
+    if (error_count == 0 && check_count > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors", error_count);

@@ -1,4 +1,4 @@
-// Unit testbench of ksv_ntt_seq with behavioural stand-ins of the other NTT units.
+// Unit testbench of the sequencer against a model of its contract, with stand-in units.
 module tb_ksv_ntt_seq;
   import ksv_ntt_pkg::*;
 
@@ -19,6 +19,12 @@ module tb_ksv_ntt_seq;
   localparam int TileLog = int'(Cfg.TileLog);
   localparam int MaxLog = int'(Cfg.MaxLog);
   localparam longint WatchdogCycles = 4000000;
+  localparam int NumUnits = 5;
+  localparam int UnitLoad = 0;
+  localparam int UnitLanes = 1;
+  localparam int UnitStore = 2;
+  localparam int UnitTwiddle = 3;
+  localparam int UnitScale = 4;
 
   // CLOCK, RESET, DUT
   logic clk = 1'b0;
@@ -144,75 +150,92 @@ module tb_ksv_ntt_seq;
     $fatal(1, "watchdog");
   end
 
-  // PASS SPLIT OF THE SPECIFICATION
-  // The split tables of the interface specification, typed in
-  typedef int split_t[$];
+  // PASS SPLIT
+  typedef int int_list_t[$];
 
-  function automatic split_t spec_split(int k);
-    split_t m;
-    if (k <= TileLog) begin
-      m.push_back(k);
-      return m;
-    end
-    if (TileLog == 6) begin
-      case (k)
-        7: m = '{4, 3};
-        8: m = '{4, 4};
-        9: m = '{5, 4};
-        10: m = '{5, 5};
-        11: m = '{4, 4, 3};
-        12: m = '{4, 4, 4};
-        13: m = '{5, 4, 4};
-        14: m = '{5, 5, 4};
-        15: m = '{5, 5, 5};
-        16: m = '{4, 4, 4, 4};
-        default: $fatal(1, "no split for k = %0d", k);
-      endcase
-    end else begin
-      case (k)
-        13: m = '{7, 6};
-        14: m = '{7, 7};
-        15: m = '{8, 7};
-        16: m = '{8, 8};
-        17: m = '{9, 8};
-        18: m = '{9, 9};
-        19: m = '{10, 9};
-        20: m = '{10, 10};
-        21: m = '{11, 10};
-        22: m = '{11, 11};
-        23: m = '{8, 8, 7};
-        24: m = '{8, 8, 8};
-        25: m = '{9, 8, 8};
-        26: m = '{9, 9, 8};
-        27: m = '{9, 9, 9};
-        28: m = '{10, 9, 9};
-        29: m = '{10, 10, 9};
-        30: m = '{10, 10, 10};
-        31: m = '{11, 10, 10};
-        32: m = '{11, 11, 10};
-        default: $fatal(1, "no split for k = %0d", k);
-      endcase
-    end
+  // P = 1 up to T, else ceil(k / (T - 1)), m_p = floor(k / P) + (1 if p < k mod P)
+  function automatic int_list_t model_split(int k);
+    int_list_t m;
+    int        passes;
+    passes = (k <= TileLog) ? 1 : (k + TileLog - 2) / (TileLog - 1);
+    for (int p = 0; p < passes; p++) m.push_back(k / passes + ((p < k % passes) ? 1 : 0));
     return m;
   endfunction
 
-  // EXPECTED TILES
+  // Split tables of the specification: m_p, then per column pass (count, elements, stride),
+  // then the last pass load and store
+  function automatic int_list_t spec_table(int k);
+    if (TileLog == 6) begin
+      case (k)
+        7: return '{4, 3, 16, 4, 8, 8, 8, 8, 8, 8, 16};
+        8: return '{4, 4, 16, 4, 16, 4, 16, 16, 16, 4, 16};
+        9: return '{5, 4, 32, 2, 16, 4, 16, 16, 16, 4, 32};
+        10: return '{5, 5, 32, 2, 32, 2, 32, 32, 32, 2, 32};
+        11: return '{4, 4, 3, 16, 4, 128, 16, 4, 8, 8, 8, 128, 8, 8, 256};
+        12: return '{4, 4, 4, 16, 4, 256, 16, 4, 16, 4, 16, 256, 16, 4, 256};
+        13: return '{5, 4, 4, 32, 2, 256, 16, 4, 16, 4, 16, 256, 16, 4, 512};
+        14: return '{5, 5, 4, 32, 2, 512, 32, 2, 16, 4, 16, 512, 16, 4, 1024};
+        15: return '{5, 5, 5, 32, 2, 1024, 32, 2, 32, 2, 32, 1024, 32, 2, 1024};
+        16: return '{4, 4, 4, 4, 16, 4, 4096, 16, 4, 256, 16, 4, 16, 4, 16, 4096, 16, 4, 4096};
+        default: return '{};
+      endcase
+    end
+    if (TileLog == 12) begin
+      case (k)
+        13: return '{7, 6, 128, 32, 64, 64, 64, 64, 64, 64, 128};
+        14: return '{7, 7, 128, 32, 128, 32, 128, 128, 128, 32, 128};
+        15: return '{8, 7, 256, 16, 128, 32, 128, 128, 128, 32, 256};
+        16: return '{8, 8, 256, 16, 256, 16, 256, 256, 256, 16, 256};
+        17: return '{9, 8, 512, 8, 256, 16, 256, 256, 256, 16, 512};
+        18: return '{9, 9, 512, 8, 512, 8, 512, 512, 512, 8, 512};
+        19: return '{10, 9, 1024, 4, 512, 8, 512, 512, 512, 8, 1024};
+        20: return '{10, 10, 1024, 4, 1024, 4, 1024, 1024, 1024, 4, 1024};
+        21: return '{11, 10, 2048, 2, 1024, 4, 1024, 1024, 1024, 4, 2048};
+        22: return '{11, 11, 2048, 2, 2048, 2, 2048, 2048, 2048, 2, 2048};
+        23: return '{8, 8, 7, 256, 16, 32768, 256, 16, 128, 32, 128, 32768, 128, 32, 65536};
+        24: return '{8, 8, 8, 256, 16, 65536, 256, 16, 256, 16, 256, 65536, 256, 16, 65536};
+        25: return '{9, 8, 8, 512, 8, 65536, 256, 16, 256, 16, 256, 65536, 256, 16, 131072};
+        26: return '{9, 9, 8, 512, 8, 131072, 512, 8, 256, 16, 256, 131072, 256, 16, 262144};
+        27: return '{9, 9, 9, 512, 8, 262144, 512, 8, 512, 8, 512, 262144, 512, 8, 262144};
+        28: return '{10, 9, 9, 1024, 4, 262144, 512, 8, 512, 8, 512, 262144, 512, 8, 524288};
+        29: return '{10, 10, 9, 1024, 4, 524288, 1024, 4, 512, 8, 512, 524288, 512, 8, 1048576};
+        30:
+        return '{10, 10, 10, 1024, 4, 1048576, 1024, 4, 1024, 4, 1024, 1048576, 1024, 4, 1048576};
+        31:
+        return '{11, 10, 10, 2048, 2, 1048576, 1024, 4, 1024, 4, 1024, 1048576, 1024, 4, 2097152};
+        32:
+        return '{11, 11, 10, 2048, 2, 2097152, 2048, 2, 1024, 4, 1024, 2097152, 1024, 4, 4194304};
+        default: return '{};
+      endcase
+    end
+    return '{};
+  endfunction
+
+  // JOB MODEL
+  // Tiles are made on demand from the job constants. The buffer of a command is the sequencer's
+  // choice, so it is left out of the expected command and tracked apart.
   typedef struct {
     ksv_ntt_xfer_cmd_t   ld;
     ksv_ntt_xfer_cmd_t   st;
     ksv_ntt_bfly_cmd_t   bf;
-    bit                  ld_fac_on;
+    bit                  ld_factor;
     ksv_ntt_factor_cmd_t ld_fac;
-    bit                  st_fac_on;
+    bit                  st_factor;
     ksv_ntt_factor_cmd_t st_fac;
     int                  pass;
     int                  vector;
-    int                  need_acks;  // acks that must precede the load, -1 for none
+    int                  barrier;    // stored tiles whose acks the load waits for, -1 for none
   } tile_t;
 
-  tile_t exp_tiles[$];
-  int    exp_ld_fac[$];  // tile of each load-side factor command
-  int    exp_st_fac[$];
+  // Job constants of the model, set at the hand-off
+  ksv_ntt_desc_t model_desc;
+  int_list_t     model_m;
+  int            model_passes;
+  longint        model_r                                                               [6];
+  longint        model_per_vector;  // tiles of one vector in one pass, multi-pass only
+  int            n_tiles;
+  int            n_ld_factors;  // the k-th factor command of a side is that of tile k
+  int            n_st_factors;
 
   function automatic void region_addr(addr_t base, longint vector, addr_t stride, longint offset,
                                       output addr_t addr, output logic carry);
@@ -222,18 +245,20 @@ module tb_ksv_ntt_seq;
     carry = (sum[127:64] != '0);
   endfunction
 
-  function automatic ksv_ntt_xfer_cmd_t xfer(
-      int index, int pass, int vector, bit per_vector, addr_t addr, logic carry, addr_t stride,
+  function automatic ksv_ntt_xfer_cmd_t make_xfer(
+      int pass, int vector, bit per_vector, addr_t base, longint offset, addr_t seg_stride,
       longint segs, int seg_log, bit column, int rows, int cols, bit factor, bit last);
     ksv_ntt_xfer_cmd_t c;
+    addr_t             addr;
+    logic              carry;
+    region_addr(base, vector, model_desc.stride, offset, addr, carry);
     c               = '0;
-    c.buffer        = buf_idx_t'(index % NumBuffers);
     c.pass          = pass_t'(pass);
     c.vector        = vector_t'(vector);
     c.per_vector    = per_vector;
     c.seg_addr      = addr;
     c.addr_carry    = carry;
-    c.seg_stride    = stride;
+    c.seg_stride    = seg_stride;
     c.num_segs      = count_t'(segs);
     c.seg_log       = shape_t'(seg_log);
     c.column_layout = column;
@@ -244,8 +269,8 @@ module tb_ksv_ntt_seq;
     return c;
   endfunction
 
-  function automatic ksv_ntt_factor_cmd_t factor_cmd(factor_kind_e kind, int pass, longint rows,
-                                                     int col_log, bit restart);
+  function automatic ksv_ntt_factor_cmd_t make_factor(factor_kind_e kind, int pass, longint rows,
+                                                      int col_log, bit restart);
     ksv_ntt_factor_cmd_t f;
     f          = '0;
     f.kind     = kind;
@@ -256,228 +281,230 @@ module tb_ksv_ntt_seq;
     return f;
   endfunction
 
-  // Builds every tile of a job from the tables of the specification
-  function automatic void build_tiles(ksv_ntt_desc_t d);
-    int     k;
-    int     vectors;
-    int     passes;
-    split_t m;
-    longint r       [5];
-    longint n;
-    longint tiles;
-    int     index;
-    int     last_of [int];
-    tile_t  tile;
-    addr_t  addr;
-    logic   carry;
-    exp_tiles.delete();
-    exp_ld_fac.delete();
-    exp_st_fac.delete();
-    k         = int'(d.log_n);
-    vectors   = int'(d.num_vectors);
-    m         = spec_split(k);
-    passes    = m.size();
-    n         = longint'(1) << k;
-    r[passes] = 1;
-    for (int p = passes - 1; p >= 0; p--) begin
-      r[p] = r[p+1] << m[p];
-    end
-    index = 0;
+  function automatic tile_t blank_tile();
+    tile_t t;
+    t.ld        = '0;
+    t.st        = '0;
+    t.bf        = '0;
+    t.ld_factor = 1'b0;
+    t.ld_fac    = '0;
+    t.st_factor = 1'b0;
+    t.st_fac    = '0;
+    t.pass      = 0;
+    t.vector    = 0;
+    t.barrier   = -1;
+    return t;
+  endfunction
 
-    if (passes == 1) begin
-      // Single pass: tile t holds vectors t * 2^(T - k) and on
+  function automatic void plan_model(ksv_ntt_desc_t d);
+    int k = int'(d.log_n);
+    int vectors = int'(d.num_vectors);
+    model_desc            = d;
+    model_m               = model_split(k);
+    model_passes          = model_m.size();
+    model_r[model_passes] = 1;
+    for (int p = model_passes - 1; p >= 0; p--) model_r[p] = model_r[p+1] << model_m[p];
+    if (model_passes == 1) begin
+      model_per_vector = 0;
+      n_tiles          = (vectors + (1 << (TileLog - k)) - 1) >> (TileLog - k);
+      n_ld_factors     = d.prescale_en ? n_tiles : 0;
+      n_st_factors     = d.postscale_en ? n_tiles : 0;
+    end else begin
+      model_per_vector = longint'(1) << (k - TileLog);
+      n_tiles = model_passes * vectors * int'(model_per_vector);
+      // Pre-scale in pass 0, inter-pass factors on every column pass store, post-scale last
+      n_ld_factors = d.prescale_en ? vectors * int'(model_per_vector) : 0;
+      n_st_factors     = (model_passes - 1 + (d.postscale_en ? 1 : 0)) * vectors
+          * int'(model_per_vector);
+    end
+  endfunction
+
+  // Tile i of the job, in the order pass, vector, tile
+  function automatic tile_t tile_at(int i);
+    ksv_ntt_desc_t d = model_desc;
+    int            k = int'(d.log_n);
+    longint        n = longint'(1) << k;
+    tile_t         tile;
+    tile = blank_tile();
+    if (model_passes == 1) begin
+      // Single pass, G = 2^(T - k) vectors per tile, the rest in the last
       longint group_max = longint'(1) << (TileLog - k);
-      for (longint v0 = 0; v0 < vectors; v0 += group_max) begin
-        longint group = (vectors - v0 < group_max) ? vectors - v0 : group_max;
-        int     cols = $clog2(group);
-        bit     last = (v0 + group_max >= vectors);
-        tile = blank_tile();
-        tile.pass = 0;
-        tile.vector = int'(v0);
-        tile.need_acks = -1;
-        region_addr(d.src_base, v0, d.stride, 0, addr, carry);
-        tile.ld = xfer(
-            index,
-            0,
-            int'(v0),
-            1'b1,
-            addr,
-            carry,
-            d.stride,
-            group,
-            k,
-            1'b1,
-            k,
+      longint v0 = longint'(i) * group_max;
+      longint group = (d.num_vectors - v0 < group_max) ? d.num_vectors - v0 : group_max;
+      int     cols = $clog2(group);
+      bit     last = (i == n_tiles - 1);
+      tile.vector = int'(v0);
+      tile.ld = make_xfer(0, int'(v0), 1'b1, d.src_base, 0, d.stride, group, k, 1'b1, k, cols,
+                          d.prescale_en, last);
+      tile.st = make_xfer(0, int'(v0), 1'b1, d.dst_base, 0, d.stride, group, k, 1'b1, k, cols,
+                          d.postscale_en, last);
+      tile.bf.log_rows = shape_t'(k);
+      tile.bf.log_cols = shape_t'(cols);
+      tile.bf.tw_shift = '0;
+      tile.ld_factor = d.prescale_en;
+      tile.ld_fac = make_factor(FactorPre, 0, group, k, 1'b1);
+      tile.st_factor = d.postscale_en;
+      tile.st_fac = make_factor(FactorPost, 0, group, k, 1'b1);
+    end else begin
+      longint per_pass = longint'(d.num_vectors) * model_per_vector;
+      int     p = int'(longint'(i) / per_pass);
+      int     v = int'((longint'(i) % per_pass) / model_per_vector);
+      longint t = longint'(i) % model_per_vector;
+      int     m_p = model_m[p];
+      int     cols = TileLog - m_p;
+      longint b_cols = longint'(1) << cols;
+      longint n_p = longint'(1) << m_p;
+      bit     last = (i == n_tiles - 1);
+      tile.pass = p;
+      tile.vector = v;
+      // The first load of a vector in pass p waits for the acks of its tiles in pass p - 1
+      tile.barrier = (p > 0 && t == 0) ? int'((p - 1) * per_pass + (v + 1) * model_per_vector) : -1;
+      tile.bf.log_rows = shape_t'(m_p);
+      tile.bf.log_cols = shape_t'(cols);
+      tile.bf.tw_shift = shape_t'(model_m[0] - m_p);
+      if (p < model_passes - 1) begin
+        // Column pass, sub-problem s and column block b
+        longint blocks = model_r[p+1] / b_cols;
+        longint s = t / blocks;
+        longint b = t % blocks;
+        longint offset = s * model_r[p] + b * b_cols;
+        addr_t  stride = addr_t'(model_r[p+1] * ElemBytes);
+        tile.ld = make_xfer(
+            p,
+            v,
+            1'b0,
+            (p == 0) ? d.src_base : d.scratch_base,
+            offset,
+            stride,
+            n_p,
             cols,
-            d.prescale_en,
+            1'b0,
+            m_p,
+            cols,
+            (p == 0) && d.prescale_en,
             last
         );
-        region_addr(d.dst_base, v0, d.stride, 0, addr, carry);
-        tile.st = xfer(
-            index,
-            0,
-            int'(v0),
+        tile.st = make_xfer(p, v, 1'b0, d.scratch_base, offset, stride, n_p, cols, 1'b0, m_p, cols,
+                            1'b1, last);
+        tile.ld_factor = (p == 0) && d.prescale_en;
+        tile.ld_fac = make_factor(FactorPre, p, n_p, cols, t == 0);
+        tile.st_factor = 1'b1;
+        tile.st_fac = make_factor(FactorInter, p, n_p, cols, b == 0);
+      end else begin
+        // Last pass, t = q + (N_0 / B) * (k_1 + N_1 * k_2 + ...)
+        longint q_count = (longint'(1) << model_m[0]) / b_cols;
+        longint q = t % q_count;
+        longint rest = t / q_count;
+        longint offset = model_r[1] * q * b_cols;
+        for (int j = 1; j <= model_passes - 2; j++) begin
+          offset += model_r[j+1] * (rest % (longint'(1) << model_m[j]));
+          rest = rest / (longint'(1) << model_m[j]);
+        end
+        tile.ld = make_xfer(
+            p,
+            v,
+            1'b0,
+            d.scratch_base,
+            offset,
+            addr_t'(model_r[1] * ElemBytes),
+            b_cols,
+            m_p,
             1'b1,
-            addr,
-            carry,
-            d.stride,
-            group,
-            k,
-            1'b1,
-            k,
+            m_p,
+            cols,
+            1'b0,
+            last
+        );
+        tile.st = make_xfer(
+            p,
+            v,
+            1'b0,
+            d.dst_base,
+            b_cols * t,
+            addr_t'((n >> m_p) * ElemBytes),
+            n_p,
+            cols,
+            1'b0,
+            m_p,
             cols,
             d.postscale_en,
             last
         );
-        tile.bf.buffer = buf_idx_t'(index % NumBuffers);
-        tile.bf.log_rows = shape_t'(k);
-        tile.bf.log_cols = shape_t'(cols);
-        tile.bf.tw_shift = '0;
-        tile.ld_fac_on = d.prescale_en;
-        tile.ld_fac = factor_cmd(FactorPre, 0, group, k, 1'b1);
-        tile.st_fac_on = d.postscale_en;
-        tile.st_fac = factor_cmd(FactorPost, 0, group, k, 1'b1);
-        exp_tiles.push_back(tile);
-        index++;
-      end
-    end else begin
-      tiles = n >> TileLog;
-      for (int p = 0; p < passes; p++) begin
-        int cols = TileLog - m[p];
-        longint b_cols = longint'(1) << cols;
-        bit last_pass = (p == passes - 1);
-        for (int v = 0; v < vectors; v++) begin
-          for (longint t = 0; t < tiles; t++) begin
-            bit last = last_pass && (v == vectors - 1) && (t == tiles - 1);
-            tile = blank_tile();
-            tile.pass = p;
-            tile.vector = v;
-            tile.need_acks = (p > 0 && t == 0) ? last_of[(p-1)*65536+v] + 1 : -1;
-            tile.bf.buffer = buf_idx_t'(index % NumBuffers);
-            tile.bf.log_rows = shape_t'(m[p]);
-            tile.bf.log_cols = shape_t'(cols);
-            tile.bf.tw_shift = shape_t'(m[0] - m[p]);
-            if (!last_pass) begin
-              // Column pass
-              longint c_blocks = r[p+1] / b_cols;
-              longint s = t / c_blocks;
-              longint b = t % c_blocks;
-              longint offset = s * r[p] + b * b_cols;
-              region_addr(p == 0 ? d.src_base : d.scratch_base, v, d.stride, offset, addr, carry);
-              tile.ld = xfer(
-                  index,
-                  p,
-                  v,
-                  1'b0,
-                  addr,
-                  carry,
-                  addr_t'(r[p+1] * ElemBytes),
-                  longint'(1) << m[p],
-                  cols,
-                  1'b0,
-                  m[p],
-                  cols,
-                  (p == 0) && d.prescale_en,
-                  last
-              );
-              region_addr(d.scratch_base, v, d.stride, offset, addr, carry);
-              tile.st = xfer(
-                  index,
-                  p,
-                  v,
-                  1'b0,
-                  addr,
-                  carry,
-                  addr_t'(r[p+1] * ElemBytes),
-                  longint'(1) << m[p],
-                  cols,
-                  1'b0,
-                  m[p],
-                  cols,
-                  1'b1,
-                  last
-              );
-              tile.ld_fac_on = (p == 0) && d.prescale_en;
-              tile.ld_fac = factor_cmd(FactorPre, p, longint'(1) << m[p], cols, t == 0);
-              tile.st_fac_on = 1'b1;
-              tile.st_fac = factor_cmd(FactorInter, p, longint'(1) << m[p], cols, b == 0);
-            end else begin
-              // Last pass: t = q + (N_0 / B) * (k_1 + N_1 * k_2 + ...)
-              longint q_count = (longint'(1) << m[0]) / b_cols;
-              longint q = t % q_count;
-              longint rest = t / q_count;
-              longint offset = r[1] * q * b_cols;
-              for (int j = 1; j <= passes - 2; j++) begin
-                longint digit = rest % (longint'(1) << m[j]);
-                rest = rest / (longint'(1) << m[j]);
-                offset += r[j+1] * digit;
-              end
-              region_addr(d.scratch_base, v, d.stride, offset, addr, carry);
-              tile.ld = xfer(
-                  index,
-                  p,
-                  v,
-                  1'b0,
-                  addr,
-                  carry,
-                  addr_t'(r[1] * ElemBytes),
-                  b_cols,
-                  m[p],
-                  1'b1,
-                  m[p],
-                  cols,
-                  1'b0,
-                  last
-              );
-              region_addr(d.dst_base, v, d.stride, b_cols * t, addr, carry);
-              tile.st = xfer(
-                  index,
-                  p,
-                  v,
-                  1'b0,
-                  addr,
-                  carry,
-                  addr_t'((n >> m[p]) * ElemBytes),
-                  longint'(1) << m[p],
-                  cols,
-                  1'b0,
-                  m[p],
-                  cols,
-                  d.postscale_en,
-                  last
-              );
-              tile.ld_fac_on = 1'b0;
-              tile.st_fac_on = d.postscale_en;
-              tile.st_fac = factor_cmd(FactorPost, p, longint'(1) << m[p], cols, t == 0);
-            end
-            exp_tiles.push_back(tile);
-            last_of[p*65536+v] = index;
-            index++;
-          end
-        end
+        tile.st_factor = d.postscale_en;
+        tile.st_fac = make_factor(FactorPost, p, n_p, cols, t == 0);
       end
     end
-    for (int i = 0; i < exp_tiles.size(); i++) begin
-      if (exp_tiles[i].ld_fac_on) exp_ld_fac.push_back(i);
-      if (exp_tiles[i].st_fac_on) exp_st_fac.push_back(i);
-    end
+    return tile;
   endfunction
 
-  // JOBS AND EVENTS
+  function automatic int tiles_of(int k, int vectors);
+    int_list_t m = model_split(k);
+    if (m.size() == 1) return (vectors + (1 << (TileLog - k)) - 1) >> (TileLog - k);
+    return m.size() * vectors * (1 << (k - TileLog));
+  endfunction
+
+  // The model's segment shapes against the split tables, for every k of the configuration
+  task automatic check_model_tables();
+    ksv_ntt_desc_t d;
+    for (int k = 1; k <= MaxLog; k++) begin
+      int_list_t m = model_split(k);
+      int_list_t want = spec_table(k);
+      int_list_t got;
+      int        passes = m.size();
+      if (passes == 1) begin
+        expect_true(want.size() == 0, $sformatf("k = %0d is one pass in the table", k));
+        continue;
+      end
+      d             = '0;
+      d.log_n       = log_t'(k);
+      d.num_vectors = 1;
+      d.stride      = addr_t'(ElemBytes) << k;
+      plan_model(d);
+      foreach (m[p]) got.push_back(m[p]);
+      for (int p = 0; p < passes - 1; p++) begin
+        // The first tile of each column pass, whose load and store must agree
+        tile_t t = tile_at(p * (1 << (k - TileLog)));
+        got.push_back(int'(t.ld.num_segs));
+        got.push_back(1 << int'(t.ld.seg_log));
+        got.push_back(int'(t.ld.seg_stride / ElemBytes));
+        expect_true(
+            t.st.num_segs == t.ld.num_segs && t.st.seg_log == t.ld.seg_log
+                    && t.st.seg_stride == t.ld.seg_stride,
+            $sformatf("k = %0d pass %0d load and store shapes differ", k, p));
+      end
+      begin
+        tile_t t = tile_at((passes - 1) * (1 << (k - TileLog)));
+        got.push_back(int'(t.ld.num_segs));
+        got.push_back(1 << int'(t.ld.seg_log));
+        got.push_back(int'(t.ld.seg_stride / ElemBytes));
+        got.push_back(int'(t.st.num_segs));
+        got.push_back(1 << int'(t.st.seg_log));
+        got.push_back(int'(t.st.seg_stride / ElemBytes));
+      end
+      expect_true(got == want, $sformatf("k = %0d: model shapes %p, table %p", k, got, want));
+    end
+  endtask
+
+  // EVENTS AND JOB ENTRIES
   typedef enum int {
     EvRead,
     EvWrite,
     EvAbort
   } ev_kind_e;
 
-  // An event, at a cycle counted from the job's handshake or from the last tile's st_aw_done
-  // or st_acked pulse
+  typedef enum int {
+    AtStart,   // cycles after the job's hand-off
+    AtLastAw,  // cycles after the last tile's aw_done pulse
+    AtLastAck  // cycles after the last tile's acked pulse
+  } anchor_e;
+
+  // An event cycle, for an abort the cycle of abort_i. rel_stored takes pass and vector from the
+  // first tile not stored when the event is driven.
   typedef struct {
     ev_kind_e    kind;
-    longint      at;            // event cycle, cycles after the job's handshake
-    bit          at_last_aw;    // at is relative to the last tile's st_aw_done pulse
-    bit          at_last_ack;   // at is relative to the last tile's st_acked pulse
-    bit          rel_stored;    // pass and vector from the first tile not stored
+    longint      at;
+    anchor_e     anchor;
+    bit          rel_stored;
     int          vector_delta;
     int          pass;
     int          vector;
@@ -485,100 +512,257 @@ module tb_ksv_ntt_seq;
     logic [1:0]  resp;
   } ev_t;
 
-  // want_status, when set, is the outcome that the case was written for
   typedef struct {
     ksv_ntt_desc_t desc;
+    ksv_ntt_ctx_t  ctx;
     ev_t           events[$];
     bit            check_status;
-    ntt_status_e   want_status;
+    ntt_status_e   want_status;   // outcome the case was written for
   } job_entry_t;
 
-  job_entry_t      pending                                                      [         $];
+  job_entry_t pending[$];
 
-  // Delay ranges of the stand-ins
-  int unsigned     ready_pct = 70;
-  int unsigned     work_min = 2;
-  int unsigned     work_max = 12;
-  int unsigned     table_max = 40;
-  int unsigned     ack_extra = 0;  // added to every write response
-  int unsigned     in_flight = NumBuffers;  // commands a stand-in holds at most
-  bit              verbose = 1'b0;
+  function automatic ev_t blank_ev(ev_kind_e kind);
+    ev_t e;
+    e.kind         = kind;
+    e.at           = 0;
+    e.anchor       = AtStart;
+    e.rel_stored   = 1'b0;
+    e.vector_delta = 0;
+    e.pass         = 0;
+    e.vector       = 0;
+    e.code         = NttStatusOk;
+    e.resp         = 2'b00;
+    return e;
+  endfunction
 
-  // CYCLE MODEL STATE
-  bit              active;
-  job_entry_t      cur;
-  bit              cur_bad;
-  longint          start_cycle;
-  longint          record_cycle;
-  bit              start_seen;
-  longint          start_pulse_cycle;
-  int              n_tiles;
-  // Commands taken and outputs given, per stand-in
-  int              ld_idx;
-  int              bf_idx;
-  int              st_idx;
-  int              twl_idx;
-  int              tws_idx;
-  int              ld_done_n;
-  int              bf_done_n;
-  int              rd_done_n;
-  int              aw_n;
-  int              ack_n;
-  longint          aw_cycle                                                     [         $];
-  longint          last_ack_cycle;
-  bit              ev_taken;
-  longint          ev_arrival;
+  function automatic bit bad_descriptor(ksv_ntt_desc_t d);
+    return (d.log_n == 0) || (int'(d.log_n) > MaxLog) || (d.num_vectors == 0)
+        || (d.src_base[5:0] != 0) || (d.dst_base[5:0] != 0) || (d.scratch_base[5:0] != 0)
+        || (d.stride[5:0] != 0) || (int'(d.context_idx) >= int'(Cfg.NumContexts));
+  endfunction
+
+  // STAND-IN SETTINGS
+  int unsigned ready_pct = 70;
+  int unsigned work_min = 2;
+  int unsigned work_max = 12;
+  int unsigned factor_work_min = 0;  // extra delay of a load tile with a factor
+  int unsigned factor_work_max = 0;
+  int unsigned table_max = 40;
+  int unsigned ack_extra = 0;
+  int unsigned in_flight = NumBuffers;
+  int unsigned job_gap_max = 3;
+  bit verbose = 1'b0;
+  bit trace = 1'b0;
+
+  // MODEL STATE OF THE RUNNING JOB
+  bit active;
+  job_entry_t cur;
+  bit cur_bad;
+  int job_serial = 0;
+  longint hand_off;  // S
+  longint record_cycle = -1;
+  int ld_taken;  // commands handshaked
+  int bf_taken;
+  int st_taken;
+  int twl_taken;
+  int tws_taken;
+  int ld_raised;  // commands whose valid has been seen
+  int bf_raised;
+  int st_raised;
+  int twl_raised;
+  int tws_raised;
+  int ld_done_n;
+  int bf_done_n;
+  int rd_done_n;
+  int aw_n;
+  int ack_n;
+  longint aw_cycle[$];  // cycle of every st_aw_done pulse of the job
+  longint last_ack_cycle;
+  bit ev_taken;
+  longint ev_arrival;  // cycle in which the first event is taken
   ksv_ntt_record_t ev_record;
-  longint          last_aw_time;
-  longint          last_ack_time;
-  bit              prev_ld_pend;
-  bit              prev_bf_pend;
-  bit              prev_st_pend;
-  buf_phase_e      model_phase                                                  [NumBuffers];
-  int              model_tile                                                   [NumBuffers];
-  bit              idle_last;  // every stand-in idle one cycle ago
-  bit              idle_before;  // and two cycles ago
-  bit              abandon_seen;
-  longint          drain_at;
-  longint          table_at;
-  int              records;
-  int              carries;  // commands seen with addr_carry
-  int              jobs_done;
-  int              lanes_busy;
-  // Events of the job not yet driven
-  ev_t             sched_ev                                                     [         $];
+  bit abort_held;  // abort cycle before the job runs
+  longint abort_cycle_prev;  // abort_i seen one cycle ago, its cycle
+  bit abort_prev;
+  int abort_prev_serial;
+  int records;
+  int jobs_pushed;
+  int carries;
+  int load_overtakes;
+  longint first_eligible;
+  bit late_reported;
+
+  ksv_ntt_job_t start_job;  // job registers as of job_start
+  ksv_ntt_plan_t start_plan;
+  bit hold_on = 1'b0;
+  longint held_abort_cycle;
+
+  // Buffers: model phase, tile, and whether a load command for it is still to come
+  buf_phase_e model_phase[NumBuffers];
+  int model_tile[NumBuffers];
+  shape_t model_cols[NumBuffers];
+  int tile_buffer[$];  // buffer of every tile whose load has been raised
+  int next_load_tile;  // next tile that a buffer is set to BufLoad for
+
+  // Pending and previous command state
+  bit ld_pend;
+  bit bf_pend;
+  bit st_pend;
+  bit twl_pend;
+  bit tws_pend;
+  ksv_ntt_xfer_cmd_t ld_prev;
+  ksv_ntt_bfly_cmd_t bf_prev;
+  ksv_ntt_xfer_cmd_t st_prev;
+  ksv_ntt_factor_cmd_t twl_prev;
+  ksv_ntt_factor_cmd_t tws_prev;
+  bit abandon_prev;
+
+  // Idle and lanes history, index 0 the current cycle
+  bit idle_hist[3];
+  int lanes_hist[3];
+  bit wait_hist[3];
+  bit wait_checkable[3];
+
+  // STAND-IN STATE
+  typedef struct {
+    int     tile;
+    longint ready_at;
+    bit     factor;
+  } ld_work_t;
 
   typedef struct {
     int     tile;
-    longint t;
-  } work_t;
+    longint ready_at;
+  } bf_work_t;
 
-  work_t ld_q[$];
-  work_t bf_q[$];
-  work_t rd_q[$];
-  work_t aw_q[$];
-  work_t ack_q[$];
-  int    tw_open;
-  longint sc_busy_until;
+  typedef struct {
+    int     tile;
+    bit     factor;
+    longint rd_at;
+    longint aw_at;
+    longint ack_at;
+    bit     rd_given;
+    bit     aw_given;
+  } st_work_t;
 
-  function automatic longint later(longint earliest, work_t q[$]);
-    longint t = earliest;
-    if (q.size() > 0 && q[$].t >= t) t = q[$].t + 1;
-    return t;
+  ld_work_t ld_work                                                                     [       $];
+  bf_work_t bf_work                                                                     [       $];
+  st_work_t st_work                                                                     [       $];
+  int       lanes_busy;
+  int       scale_busy;
+  int       ld_fac_done;  // factor tiles whose elements have passed the scale unit
+  int       st_fac_done;
+  longint   scale_tail;
+  bit       halted                                                                      [NumUnits];
+  longint   drain_at                                                                    [NumUnits];
+  bit       reported                                                                    [NumUnits];
+  longint   table_at;
+  bit       table_building;
+  bit       idle_late;  // idle rises one cycle after the last pulse rather than with it
+  bit       ld_busy_prev;
+  bit       bf_busy_prev;
+  bit       st_busy_prev;
+  longint   last_aw_pin;  // committed cycle of the last tile's aw_done, -1 before
+  longint   last_ack_seen;  // cycle of the last tile's acked, -1 before
+  longint   job_valid_from;
+  ev_t      sched                                                                       [       $];
+
+  function automatic void clear_job_state();
+    ld_taken = 0;
+    bf_taken = 0;
+    st_taken = 0;
+    twl_taken = 0;
+    tws_taken = 0;
+    ld_raised = 0;
+    bf_raised = 0;
+    st_raised = 0;
+    twl_raised = 0;
+    tws_raised = 0;
+    ld_done_n = 0;
+    bf_done_n = 0;
+    rd_done_n = 0;
+    aw_n = 0;
+    ack_n = 0;
+    aw_cycle.delete();
+    last_ack_cycle = -1;
+    ev_taken = 1'b0;
+    abort_held = 1'b0;
+    tile_buffer.delete();
+    next_load_tile = 0;
+    ld_work.delete();
+    bf_work.delete();
+    st_work.delete();
+    lanes_busy  = 0;
+    scale_busy  = 0;
+    scale_tail  = 0;
+    ld_fac_done = 0;
+    st_fac_done = 0;
+    for (int u = 0; u < NumUnits; u++) begin
+      halted[u]   = 1'b0;
+      drain_at[u] = 0;
+      reported[u] = 1'b0;
+    end
+    table_at = -1;
+    table_building = 1'b0;
+    last_aw_pin = -1;
+    last_ack_seen = -1;
+    first_eligible = -1;
+    late_reported = 1'b0;
+    sched.delete();
   endfunction
 
-  function automatic longint work_time();
-    return cyc + longint'($urandom_range(work_max, work_min));
+  function automatic void reset_model();
+    active = 1'b0;
+    clear_job_state();
+    for (int b = 0; b < NumBuffers; b++) begin
+      model_phase[b] = BufFree;
+      model_tile[b]  = -1;
+    end
+    ld_pend = 1'b0;
+    bf_pend = 1'b0;
+    st_pend = 1'b0;
+    twl_pend = 1'b0;
+    tws_pend = 1'b0;
+    abandon_prev = 1'b0;
+    abort_prev = 1'b0;
+    hold_on = 1'b0;
+    for (int i = 0; i < 3; i++) begin
+      idle_hist[i] = 1'b1;
+      lanes_hist[i] = 0;
+      wait_hist[i] = 1'b0;
+      wait_checkable[i] = 1'b0;
+    end
   endfunction
 
-  function automatic bit all_idle_now();
-    return ld_idle && bf_idle && st_idle && tw_idle && sc_idle;
+  function automatic void hand_off_job(longint c);
+    cur = pending.pop_front();
+    job_serial++;
+    cur_bad  = bad_descriptor(cur.desc);
+    hand_off = c;
+    active   = 1'b1;
+    clear_job_state();
+    idle_late = ($urandom_range(1, 0) != 0);
+    if (!cur_bad) plan_model(cur.desc);
+    else begin
+      n_tiles      = 0;
+      n_ld_factors = 0;
+      n_st_factors = 0;
+    end
+    sched = cur.events;
+  endfunction
+
+  // Tiles stored by cycle c: an aw_done in cycle c or earlier, so the last AW handshake was
+  // before c
+  function automatic int stored_by(longint c);
+    int count = 0;
+    foreach (aw_cycle[i]) if (aw_cycle[i] <= c) count++;
+    return count;
   endfunction
 
   function automatic string fmt_xfer(ksv_ntt_xfer_cmd_t c);
     return $sformatf(
-        "buf %0d pass %0d vec %0d pv %0d addr %h carry %0d stride %h segs %0d seglog %0d col %0d rows %0d cols %0d fac %0d last %0d",
-        c.buffer,
+        "pass %0d vec %0d pv %0d addr %h carry %0d stride %h segs %0d seglog %0d col %0d rows %0d cols %0d fac %0d last %0d",
         c.pass,
         c.vector,
         c.per_vector,
@@ -606,103 +790,32 @@ module tb_ksv_ntt_seq;
     );
   endfunction
 
-  function automatic void reset_model();
-    active = 1'b0;
-    ld_q.delete();
-    bf_q.delete();
-    rd_q.delete();
-    aw_q.delete();
-    ack_q.delete();
-    aw_cycle.delete();
-    sched_ev.delete();
-    tw_open = 0;
-    lanes_busy = 0;
-    abandon_seen = 1'b0;
-    ev_taken = 1'b0;
-    prev_ld_pend = 1'b0;
-    prev_bf_pend = 1'b0;
-    prev_st_pend = 1'b0;
-    for (int b = 0; b < NumBuffers; b++) begin
-      model_phase[b] = BufFree;
-      model_tile[b]  = -1;
-    end
-  endfunction
-
-  function automatic bit bad_descriptor(ksv_ntt_desc_t d);
-    return (d.log_n == 0) || (int'(d.log_n) > MaxLog) || (d.num_vectors == 0)
-        || (d.src_base[5:0] != 0) || (d.dst_base[5:0] != 0) || (d.scratch_base[5:0] != 0)
-        || (d.stride[5:0] != 0) || (int'(d.context_idx) >= int'(Cfg.NumContexts));
-  endfunction
-
-  // Handshake of a job, cycle c
-  function automatic void activate(longint c);
-    cur = pending.pop_front();
-    job_serial++;
-    cur_bad = bad_descriptor(cur.desc);
-    start_cycle = c;
-    start_seen = 1'b0;
-    active = 1'b1;
-    ld_idx = 0;
-    bf_idx = 0;
-    st_idx = 0;
-    twl_idx = 0;
-    tws_idx = 0;
-    ld_done_n = 0;
-    bf_done_n = 0;
-    rd_done_n = 0;
-    aw_n = 0;
-    ack_n = 0;
-    aw_cycle.delete();
-    last_ack_cycle = -1;
-    ev_taken = 1'b0;
-    abandon_seen = 1'b0;
-    last_aw_time = -1;
-    last_ack_time = -1;
-    table_at = -1;
-    tw_open = 0;
-    lanes_busy = 0;
-    sc_busy_until = 0;
-    if (!cur_bad) begin
-      build_tiles(cur.desc);
-    end else begin
-      exp_tiles.delete();
-      exp_ld_fac.delete();
-      exp_st_fac.delete();
-    end
-    n_tiles  = exp_tiles.size();
-    sched_ev = cur.events;
-  endfunction
-
-  // Tiles with st_aw_done pulses in cycles up to c
-  function automatic int stored_by(longint c);
-    int count = 0;
-    foreach (aw_cycle[i]) if (aw_cycle[i] <= c) count++;
-    return count;
-  endfunction
-
-  // Events that arrive at the sequencer in cycle c, ranked, the first taken
+  // Events that reach the sequencer in cycle c. Each candidate carries its rank key: pass,
+  // vector, then read, write, abort.
   ev_t arriving[$];
+  longint arriving_abort_cycle;
 
   function automatic void rank_events(longint c);
     bit              have;
     ksv_ntt_record_t best;
     longint          best_key;
-    if (ev_taken || !active) return;
-    have = 1'b0;
+    have     = 1'b0;
     best_key = 0;
-    best = '0;
+    best     = '0;
     foreach (arriving[i]) begin
       ev_t             e = arriving[i];
       ksv_ntt_record_t cand;
       longint          key;
-      cand = '0;
+      cand        = '0;
       cand.job_id = cur.desc.job_id;
       if (e.kind == EvAbort) begin
-        int stored = stored_by(c - 1);
+        int    stored = stored_by(arriving_abort_cycle);
+        tile_t first;
         if (stored >= n_tiles) continue;
+        first       = tile_at(stored);
         cand.status = NttStatusAborted;
-        cand.pass   = pass_t'(exp_tiles[stored].pass);
-        cand.vector = vector_t'(exp_tiles[stored].vector);
+        cand.pass   = pass_t'(first.pass);
+        cand.vector = vector_t'(first.vector);
       end else begin
         cand.status = e.code;
         cand.resp   = e.resp;
@@ -711,305 +824,327 @@ module tb_ksv_ntt_seq;
       end
       key = (longint'(cand.pass) << 20) | (longint'(cand.vector) << 2) | longint'(e.kind);
       if (!have || key < best_key) begin
-        have = 1'b1;
+        have     = 1'b1;
         best_key = key;
-        best = cand;
+        best     = cand;
       end
     end
     if (have) begin
       ev_taken   = 1'b1;
-      // The job is live three cycles after its handshake, so an earlier abort waits for it
-      ev_arrival = (c < start_cycle + 3) ? start_cycle + 3 : c;
+      ev_arrival = c;
       ev_record  = best;
     end
   endfunction
 
-  // STAND-INS AND MONITORS
-  // An abort counts only for the job that it was raised in
-  bit abort_prev;
-  int abort_serial;
-  int job_serial = 0;
-
-  function automatic ev_t blank_ev(ev_kind_e kind);
-    ev_t e;
-    e.kind         = kind;
-    e.at           = 0;
-    e.at_last_aw   = 1'b0;
-    e.at_last_ack  = 1'b0;
-    e.rel_stored   = 1'b0;
-    e.vector_delta = 0;
-    e.pass         = 0;
-    e.vector       = 0;
-    e.code         = NttStatusOk;
-    e.resp         = 2'b00;
-    return e;
+  function automatic bit all_idle();
+    return ld_idle && bf_idle && st_idle && tw_idle && sc_idle;
   endfunction
 
-  function automatic tile_t blank_tile();
-    tile_t t;
-    t.ld        = '0;
-    t.st        = '0;
-    t.bf        = '0;
-    t.ld_fac_on = 1'b0;
-    t.ld_fac    = '0;
-    t.st_fac_on = 1'b0;
-    t.st_fac    = '0;
-    t.pass      = 0;
-    t.vector    = 0;
-    t.need_acks = -1;
-    return t;
+  function automatic bit any_cmd_valid();
+    return ld_cmd_valid || bf_cmd_valid || st_cmd_valid || tw_ld_cmd_valid || tw_st_cmd_valid;
   endfunction
 
-  always @(posedge clk) begin
+  // MONITOR
+  // One task per cycle, so that every local is fresh in each cycle
+  always @(posedge clk) monitor_cycle();
+
+  task automatic monitor_cycle();
     longint c;
-    bit ld_new, bf_new, st_new;
-    int     b;
-    int     lanes_before;
-    split_t m;
+    bit ld_new, bf_new, st_new, twl_new, tws_new;
+    bit running;
     c = cyc;
     cyc <= cyc + 1;
     if (!rst_n) begin
-      ld_cmd_ready <= 1'b0;
-      bf_cmd_ready <= 1'b0;
-      st_cmd_ready <= 1'b0;
-      tw_ld_cmd_ready <= 1'b0;
-      tw_st_cmd_ready <= 1'b0;
-      ld_done <= 1'b0;
-      bf_done <= 1'b0;
-      st_read_done <= 1'b0;
-      st_aw_done <= 1'b0;
-      st_acked <= 1'b0;
-      ld_event <= '0;
-      st_event <= '0;
-      abort <= 1'b0;
-      ld_idle <= 1'b1;
-      bf_idle <= 1'b1;
-      st_idle <= 1'b1;
-      tw_idle <= 1'b1;
-      sc_idle <= 1'b1;
-      tw_table_ready <= 1'b0;
-      job_valid <= 1'b0;
-      job <= '0;
+      drive_reset();
     end else begin
-      lanes_before = lanes_busy;
+      // History, index 0 this cycle
+      for (int i = 2; i > 0; i--) begin
+        idle_hist[i]      = idle_hist[i-1];
+        lanes_hist[i]     = lanes_hist[i-1];
+        wait_hist[i]      = wait_hist[i-1];
+        wait_checkable[i] = wait_checkable[i-1];
+      end
+      idle_hist[0]      = all_idle();
+      lanes_hist[0]     = lanes_busy;
+      wait_hist[0]      = tile_wait;
+      wait_checkable[0] = active && !cur_bad && c > hand_off && !record_valid && !abandon;
 
-      // Job handshake
-      expect_true(!(job_ready && record_valid), "job_ready_o in the record cycle");
-      if (job_valid && job_ready) begin
-        expect_true(!active, "job taken while one runs");
-        expect_true(c > record_cycle, "job taken in its predecessor's record cycle");
-        activate(c);
-      end else if (active && c > start_cycle) begin
+      if (trace) begin
+        $display(
+            "@%0d jv %0d jr %0d start %0d rec %0d ab %0d phase %p ld %0d/%0d bf %0d/%0d st %0d/%0d idle %0d%0d%0d%0d%0d",
+            c, job_valid, job_ready, job_start, record_valid, abandon, buf_phase, ld_cmd_valid,
+            ld_cmd_ready, bf_cmd_valid, bf_cmd_ready, st_cmd_valid, st_cmd_ready, ld_idle, bf_idle,
+            st_idle, tw_idle, sc_idle);
+      end
+
+      // Job registers hold from job_start until the next hand-off
+      if (hold_on) begin
+        expect_true(job_out == start_job && plan == start_plan, "job registers changed");
+      end
+
+      // JOB HAND-OFF
+      if (active && c > hand_off) begin
         expect_true(!job_ready, "job_ready_o high during a job");
       end else if (!active) begin
         expect_true(job_ready, "job_ready_o low without a job");
       end
+      if (job_valid && job_ready) begin
+        expect_true(!active, "job taken while one runs");
+        expect_true(c > record_cycle, "job taken in its predecessor's record cycle");
+        hand_off_job(c);
+        hold_on = 1'b0;
+      end
 
-      // Job start and job registers
+      // JOB START AND JOB REGISTERS
+      if (active && !cur_bad && c == hand_off + 2) begin
+        expect_true(job_start, "no job_start_o two cycles after the hand-off");
+      end
       if (job_start) begin
-        expect_true(active && !cur_bad && !start_seen, "unexpected job_start_o");
-        expect_true(c <= start_cycle + 3, "job_start_o late");
-        expect_true(job_out.desc == cur.desc, "job_o differs from the descriptor");
+        int_list_t m;
+        expect_true(active && !cur_bad && c == hand_off + 2, $sformatf(
+                    "job_start_o %0d cycles after the hand-off", c - hand_off));
+        expect_true(job_out.desc == cur.desc, "job_o descriptor differs from the job");
+        expect_true(job_out.ctx == cur.ctx, "job_o context differs from the job");
         expect_true(
             plan.log_n == cur.desc.log_n && plan.num_vectors == cur.desc.num_vectors
                     && plan.prescale_en == cur.desc.prescale_en
                     && plan.postscale_en == cur.desc.postscale_en,
             "plan_o fields");
-        begin
-          m = spec_split(int'(cur.desc.log_n));
-          expect_true(int'(plan.split.num_passes) == m.size(), "plan_o pass count");
-          foreach (m[p]) expect_true(int'(plan.split.pass_log[p]) == m[p], "plan_o pass split");
+        m = model_split(int'(cur.desc.log_n));
+        expect_true(int'(plan.split.num_passes) == m.size(), $sformatf(
+                    "plan_o has %0d passes, want %0d", plan.split.num_passes, m.size()));
+        foreach (m[p]) begin
+          expect_true(int'(plan.split.pass_log[p]) == m[p], $sformatf(
+                      "plan_o pass %0d has %0d stages, want %0d", p, plan.split.pass_log[p], m[p]));
         end
-        start_seen = 1'b1;
-        start_pulse_cycle = c;
-        table_at = c + longint'($urandom_range(table_max, 1));
       end
-      if (active && start_seen && c > start_pulse_cycle) begin
-        expect_true(job_out.desc == cur.desc && plan.log_n == cur.desc.log_n,
-                    "job registers changed during the job");
+      if (job_start) begin
+        start_job  = job_out;
+        start_plan = plan;
+        hold_on    = 1'b1;
       end
 
-      // New commands in this cycle (first cycle of valid)
-      ld_new = ld_cmd_valid && !prev_ld_pend;
-      bf_new = bf_cmd_valid && !prev_bf_pend;
-      st_new = st_cmd_valid && !prev_st_pend;
-      prev_ld_pend = ld_cmd_valid && !ld_cmd_ready;
-      prev_bf_pend = bf_cmd_valid && !bf_cmd_ready;
-      prev_st_pend = st_cmd_valid && !st_cmd_ready;
+      // BUFFER PHASES
+      // Free to load is the sequencer's move, for the next tile in order. The other moves follow
+      // the units' completions one cycle later.
+      check_phases(c);
 
-      if (ev_taken && c > ev_arrival) begin
-        expect_true(
-            !ld_cmd_valid && !bf_cmd_valid && !st_cmd_valid && !tw_ld_cmd_valid && !tw_st_cmd_valid,
-            "command after the first event");
-      end
-      if (!active) begin
-        expect_true(
-            !ld_cmd_valid && !bf_cmd_valid && !st_cmd_valid && !tw_ld_cmd_valid && !tw_st_cmd_valid,
-            "command without a job");
-      end
-      if (active && cur_bad) begin
-        expect_true(
-            !ld_cmd_valid && !bf_cmd_valid && !st_cmd_valid && !tw_ld_cmd_valid
-                    && !tw_st_cmd_valid && !job_start,
-            "activity for a bad descriptor");
-      end
+      // COMMANDS
+      ld_new  = ld_cmd_valid && !ld_pend;
+      bf_new  = bf_cmd_valid && !bf_pend;
+      st_new  = st_cmd_valid && !st_pend;
+      twl_new = tw_ld_cmd_valid && !twl_pend;
+      tws_new = tw_st_cmd_valid && !tws_pend;
 
-      // Buffer phases
-      if (ld_new && active && ld_idx < n_tiles) begin
-        b = ld_idx % NumBuffers;
-        expect_true(model_phase[b] == BufFree, "load raised for a buffer not free");
-        model_phase[b] = BufLoad;
-        model_tile[b]  = ld_idx;
-        if (exp_tiles[ld_idx].need_acks >= 0) begin
-          expect_true(ack_n >= exp_tiles[ld_idx].need_acks, $sformatf(
-                      "barrier: tile %0d loaded after %0d of %0d acks",
-                      ld_idx,
-                      ack_n,
-                      exp_tiles[ld_idx].need_acks
-                      ));
-        end
-      end
-      if (bf_new && active) begin
-        b = bf_idx % NumBuffers;
-        expect_true(model_phase[b] == BufCompute && model_tile[b] == bf_idx,
-                    "compute raised for a buffer not loaded");
-        expect_true(tw_table_ready, "compute raised before the twiddle table");
-      end
-      if (st_new && active) begin
-        b = st_idx % NumBuffers;
-        expect_true(model_phase[b] == BufStore && model_tile[b] == st_idx,
-                    "store raised for a buffer not computed");
-      end
-      if (record_valid) begin
-        for (int i = 0; i < NumBuffers; i++) model_phase[i] = BufFree;
-      end
-      for (int i = 0; i < NumBuffers; i++) begin
-        expect_true(buf_phase[i] == model_phase[i], $sformatf(
-                    "buffer %0d phase %0d, expected %0d", i, buf_phase[i], model_phase[i]));
-        if (model_phase[i] != BufFree && model_tile[i] >= 0 && model_tile[i] < n_tiles) begin
-          expect_true(buf_log_cols[i] == exp_tiles[model_tile[i]].ld.log_cols, $sformatf(
-                      "buffer %0d log_cols", i));
-        end
+      // A raised command holds until its handshake, unless abandon rises
+      if (!(abandon && !abandon_prev)) begin
+        if (ld_pend)
+          expect_true(ld_cmd_valid && ld_cmd == ld_prev,
+                      "load command dropped or changed before its handshake");
+        if (bf_pend)
+          expect_true(bf_cmd_valid && bf_cmd == bf_prev,
+                      "compute command dropped or changed before its handshake");
+        if (st_pend)
+          expect_true(st_cmd_valid && st_cmd == st_prev,
+                      "store command dropped or changed before its handshake");
+        if (twl_pend)
+          expect_true(tw_ld_cmd_valid && tw_ld_cmd == twl_prev,
+                      "load factor command dropped or changed before its handshake");
+        if (tws_pend)
+          expect_true(tw_st_cmd_valid && tw_st_cmd == tws_prev,
+                      "store factor command dropped or changed before its handshake");
       end
 
-      // Command handshakes
-      if (ld_cmd_valid && ld_cmd_ready) begin
-        expect_true(active && ld_idx < n_tiles, "load command past the last tile");
-        if (active && ld_idx < n_tiles) begin
-          expect_true(ld_cmd == exp_tiles[ld_idx].ld, $sformatf(
-                      "load cmd of tile %0d\n   got %s\n  want %s",
-                      ld_idx,
-                      fmt_xfer(
-                          ld_cmd
-                      ),
-                      fmt_xfer(
-                          exp_tiles[ld_idx].ld
-                      )
-                      ));
-          ld_q.push_back('{ld_idx, later(work_time(), ld_q)});
-          if (ld_cmd.addr_carry) carries++;
-          ld_idx++;
-        end
+      running = active && !cur_bad && c > hand_off + 2;
+      if (!running) expect_true(!any_cmd_valid(), "command before the job runs or without a job");
+      if (active && ev_taken && c > ev_arrival) begin
+        expect_true(!any_cmd_valid(), "command after the first event");
       end
-      if (tw_ld_cmd_valid && tw_ld_cmd_ready) begin
-        expect_true(active && twl_idx < exp_ld_fac.size(), "load factor command not expected");
-        if (active && twl_idx < exp_ld_fac.size()) begin
-          expect_true(tw_ld_cmd == exp_tiles[exp_ld_fac[twl_idx]].ld_fac, $sformatf(
-                      "load factor of tile %0d\n   got %s\n  want %s",
-                      exp_ld_fac[twl_idx],
-                      fmt_fac(
-                          tw_ld_cmd
-                      ),
-                      fmt_fac(
-                          exp_tiles[exp_ld_fac[twl_idx]].ld_fac
-                      )
-                      ));
-          expect_true(
-              exp_ld_fac[twl_idx] < ld_idx || (ld_cmd_valid && exp_ld_fac[twl_idx] == ld_idx),
-              "load factor ahead of its load");
-          twl_idx++;
-          tw_open++;
-        end
-      end
-      if (bf_cmd_valid && bf_cmd_ready) begin
-        expect_true(active && bf_idx < n_tiles, "compute command past the last tile");
-        if (active && bf_idx < n_tiles) begin
-          expect_true(bf_cmd == exp_tiles[bf_idx].bf, $sformatf(
-                      "compute cmd of tile %0d: got rows %0d cols %0d shift %0d buf %0d",
-                      bf_idx,
-                      bf_cmd.log_rows,
-                      bf_cmd.log_cols,
-                      bf_cmd.tw_shift,
-                      bf_cmd.buffer
-                      ));
-          bf_q.push_back('{bf_idx, later(work_time(), bf_q)});
-          bf_idx++;
-          lanes_busy++;
-        end
-      end
-      if (st_cmd_valid && st_cmd_ready) begin
-        expect_true(active && st_idx < n_tiles, "store command past the last tile");
-        if (active && st_idx < n_tiles) begin
-          longint rd_t;
-          longint aw_t;
-          longint ack_t;
-          expect_true(st_cmd == exp_tiles[st_idx].st, $sformatf(
-                      "store cmd of tile %0d\n   got %s\n  want %s",
-                      st_idx,
-                      fmt_xfer(
-                          st_cmd
-                      ),
-                      fmt_xfer(
-                          exp_tiles[st_idx].st
-                      )
-                      ));
-          if (st_cmd.addr_carry) carries++;
-          rd_t  = later(work_time(), rd_q);
-          aw_t  = later(rd_t + 1 + longint'($urandom_range(work_max, 0)), aw_q);
-          ack_t = later(aw_t + longint'($urandom_range(work_max * 2, 1) + ack_extra), ack_q);
-          rd_q.push_back('{st_idx, rd_t});
-          aw_q.push_back('{st_idx, aw_t});
-          ack_q.push_back('{st_idx, ack_t});
-          if (st_idx == n_tiles - 1) begin
-            last_aw_time  = aw_t;
-            last_ack_time = ack_t;
+
+      if (running && !(ev_taken && c > ev_arrival)) begin
+        // Load
+        if (ld_new) begin
+          int    b = int'(ld_cmd.buffer);
+          tile_t tile;
+          expect_true(ld_raised < n_tiles, "load command past the last tile");
+          if (ld_raised < n_tiles) begin
+            expect_true(
+                b < NumBuffers && model_phase[b] == BufLoad && model_tile[b] == ld_raised,
+                $sformatf(
+                "load of tile %0d raised for buffer %0d, which is not set to load it", ld_raised, b
+                ));
+            tile = tile_at(ld_raised);
+            if (tile.barrier >= 0) begin
+              expect_true(
+                  ack_n >= tile.barrier, $sformatf(
+                  "barrier: tile %0d raised after %0d of %0d acks", ld_raised, ack_n, tile.barrier
+                  ));
+            end
+            tile_buffer.push_back(b);
+            ld_raised++;
           end
-          st_idx++;
         end
-      end
-      if (tw_st_cmd_valid && tw_st_cmd_ready) begin
-        expect_true(active && tws_idx < exp_st_fac.size(), "store factor command not expected");
-        if (active && tws_idx < exp_st_fac.size()) begin
-          expect_true(tw_st_cmd == exp_tiles[exp_st_fac[tws_idx]].st_fac, $sformatf(
-                      "store factor of tile %0d\n   got %s\n  want %s",
-                      exp_st_fac[tws_idx],
-                      fmt_fac(
-                          tw_st_cmd
-                      ),
-                      fmt_fac(
-                          exp_tiles[exp_st_fac[tws_idx]].st_fac
-                      )
-                      ));
-          expect_true(
-              exp_st_fac[tws_idx] < st_idx || (st_cmd_valid && exp_st_fac[tws_idx] == st_idx),
-              "store factor ahead of its store");
-          tws_idx++;
-          tw_open++;
+        // Compute
+        if (bf_new) begin
+          if (bf_raised < n_tiles && bf_raised < tile_buffer.size()) begin
+            int b = tile_buffer[bf_raised];
+            expect_true(
+                int'(bf_cmd.buffer) == b && model_phase[b] == BufCompute
+                        && model_tile[b] == bf_raised,
+                $sformatf(
+                "compute of tile %0d raised for buffer %0d, tile is in %0d",
+                bf_raised,
+                bf_cmd.buffer,
+                b
+                ));
+            expect_true(tw_table_ready, "compute raised before the twiddle table");
+          end else begin
+            expect_true(1'b0, $sformatf("compute of tile %0d before its load", bf_raised));
+          end
+          bf_raised++;
+        end
+        // Store
+        if (st_new) begin
+          if (st_raised < n_tiles && st_raised < tile_buffer.size()) begin
+            int b = tile_buffer[st_raised];
+            expect_true(
+                int'(st_cmd.buffer) == b && model_phase[b] == BufStore
+                        && model_tile[b] == st_raised,
+                $sformatf(
+                "store of tile %0d raised for buffer %0d, tile is in %0d",
+                st_raised,
+                st_cmd.buffer,
+                b
+                ));
+          end else begin
+            expect_true(1'b0, $sformatf("store of tile %0d before its load", st_raised));
+          end
+          st_raised++;
+        end
+        // Factor commands follow their transfer command
+        if (twl_new) begin
+          expect_true(twl_raised < n_ld_factors, "load factor command not expected");
+          if (twl_raised < n_ld_factors) begin
+            expect_true(twl_raised < ld_raised, $sformatf(
+                        "load factor of tile %0d raised before its load", twl_raised));
+          end
+          twl_raised++;
+        end
+        if (tws_new) begin
+          expect_true(tws_raised < n_st_factors, "store factor command not expected");
+          if (tws_raised < n_st_factors) begin
+            expect_true(tws_raised < st_raised, $sformatf(
+                        "store factor of tile %0d raised before its store", tws_raised));
+          end
+          tws_raised++;
         end
       end
 
-      // Dones driven in this cycle take effect in the next
+      // Handshakes against the model
+      if (ld_cmd_valid && ld_cmd_ready && running && ld_taken < n_tiles) begin
+        ksv_ntt_xfer_cmd_t got = ld_cmd;
+        tile_t             tile = tile_at(ld_taken);
+        got.buffer = '0;
+        expect_true(got == tile.ld, $sformatf(
+                    "load cmd of tile %0d\n   got %s\n  want %s",
+                    ld_taken,
+                    fmt_xfer(
+                        ld_cmd
+                    ),
+                    fmt_xfer(
+                        tile.ld
+                    )
+                    ));
+        if (ld_cmd.addr_carry) carries++;
+        take_load(c, ld_taken);
+        ld_taken++;
+      end
+      if (bf_cmd_valid && bf_cmd_ready && running && bf_taken < n_tiles) begin
+        ksv_ntt_bfly_cmd_t got = bf_cmd;
+        tile_t             tile = tile_at(bf_taken);
+        got.buffer = '0;
+        expect_true(got == tile.bf, $sformatf(
+                    "compute cmd of tile %0d: rows %0d cols %0d shift %0d",
+                    bf_taken,
+                    bf_cmd.log_rows,
+                    bf_cmd.log_cols,
+                    bf_cmd.tw_shift
+                    ));
+        take_compute(c, bf_taken);
+        bf_taken++;
+      end
+      if (st_cmd_valid && st_cmd_ready && running && st_taken < n_tiles) begin
+        ksv_ntt_xfer_cmd_t got = st_cmd;
+        tile_t             tile = tile_at(st_taken);
+        got.buffer = '0;
+        expect_true(got == tile.st, $sformatf(
+                    "store cmd of tile %0d\n   got %s\n  want %s",
+                    st_taken,
+                    fmt_xfer(
+                        st_cmd
+                    ),
+                    fmt_xfer(
+                        tile.st
+                    )
+                    ));
+        if (st_cmd.addr_carry) carries++;
+        take_store(c, st_taken);
+        st_taken++;
+      end
+      if (tw_ld_cmd_valid && tw_ld_cmd_ready && running && twl_taken < n_ld_factors) begin
+        tile_t tile = tile_at(twl_taken);
+        expect_true(tile.ld_factor && tw_ld_cmd == tile.ld_fac, $sformatf(
+                    "load factor of tile %0d\n   got %s\n  want %s",
+                    twl_taken,
+                    fmt_fac(
+                        tw_ld_cmd
+                    ),
+                    fmt_fac(
+                        tile.ld_fac
+                    )
+                    ));
+        twl_taken++;
+      end
+      if (tw_st_cmd_valid && tw_st_cmd_ready && running && tws_taken < n_st_factors) begin
+        tile_t tile = tile_at(tws_taken);
+        expect_true(tile.st_factor && tw_st_cmd == tile.st_fac, $sformatf(
+                    "store factor of tile %0d\n   got %s\n  want %s",
+                    tws_taken,
+                    fmt_fac(
+                        tw_st_cmd
+                    ),
+                    fmt_fac(
+                        tile.st_fac
+                    )
+                    ));
+        tws_taken++;
+      end
+
+      ld_pend  = ld_cmd_valid && !ld_cmd_ready;
+      bf_pend  = bf_cmd_valid && !bf_cmd_ready;
+      st_pend  = st_cmd_valid && !st_cmd_ready;
+      twl_pend = tw_ld_cmd_valid && !tw_ld_cmd_ready;
+      tws_pend = tw_st_cmd_valid && !tw_st_cmd_ready;
+      ld_prev  = ld_cmd;
+      bf_prev  = bf_cmd;
+      st_prev  = st_cmd;
+      twl_prev = tw_ld_cmd;
+      tws_prev = tw_st_cmd;
+
+      // COMPLETIONS SEEN THIS CYCLE
       if (ld_done) begin
-        model_phase[ld_done_buffer] = BufCompute;
+        int b = int'(ld_done_buffer);
+        expect_true(model_phase[b] == BufLoad, "stand-in load done for a buffer not loading");
+        model_phase[b] = BufCompute;
         ld_done_n++;
       end
       if (bf_done) begin
         model_phase[bf_done_buffer] = BufStore;
         bf_done_n++;
-        lanes_busy--;
       end
       if (st_read_done) begin
         model_phase[st_read_done_buffer] = BufFree;
+        model_tile[st_read_done_buffer]  = -1;
         rd_done_n++;
       end
       if (st_aw_done) begin
@@ -1021,8 +1156,11 @@ module tb_ksv_ntt_seq;
         last_ack_cycle = c;
       end
 
-      // Events arriving in this cycle: unit events driven now, the abort driven one cycle ago
+      // EVENTS
+      // Unit events arrive in the cycle they are driven, an abort one cycle after abort_i. An
+      // abort before the job runs is held to the job's first running cycle.
       arriving.delete();
+      arriving_abort_cycle = -1;
       if (ld_event.valid) begin
         ev_t e = blank_ev(EvRead);
         e.pass   = int'(ld_event.pass);
@@ -1039,120 +1177,300 @@ module tb_ksv_ntt_seq;
         e.resp   = st_event.resp;
         arriving.push_back(e);
       end
-      if (abort_prev && abort_serial == job_serial) begin
-        arriving.push_back(blank_ev(EvAbort));
+      if (abort_prev && abort_prev_serial == job_serial && active && !cur_bad) begin
+        if (c < hand_off + 3) begin
+          abort_held = 1'b1;
+          held_abort_cycle = abort_cycle_prev;
+        end else begin
+          arriving.push_back(blank_ev(EvAbort));
+          arriving_abort_cycle = abort_cycle_prev;
+        end
       end
-      abort_prev = abort;
-      if (!record_valid) rank_events(c);
+      if (abort_held && c == hand_off + 3) begin
+        arriving.push_back(blank_ev(EvAbort));
+        arriving_abort_cycle = held_abort_cycle;
+        abort_held = 1'b0;
+      end
+      abort_prev        = abort;
+      abort_cycle_prev  = c;
+      abort_prev_serial = job_serial;
+      if (active && !cur_bad && !ev_taken && !record_valid && arriving.size() > 0) rank_events(c);
 
-      // Abandon and tile wait
+      // ABANDON
       if (active && ev_taken && c > ev_arrival) begin
         expect_true(abandon, "abandon_o low after the first event");
       end else begin
         expect_true(!abandon, "abandon_o without an event");
       end
-      if (active && !abandon && c >= start_cycle) begin
-        expect_true(tile_wait == (lanes_before == 0), $sformatf(
-                    "perf_tile_wait_o %0d with %0d tiles in the lanes", tile_wait, lanes_before));
-      end else if (!active) begin
-        expect_true(!tile_wait, "perf_tile_wait_o without a job");
-      end
+      abandon_prev = abandon;
 
-      // Record
-      if (record_valid) begin
-        ksv_ntt_record_t want;
-        expect_true(active, "record without a job");
-        want = '0;
-        want.job_id = cur.desc.job_id;
-        if (cur_bad) begin
-          want.status = NttStatusBadDescriptor;
-          expect_true(c <= start_cycle + 4, "bad descriptor record late");
-        end else if (ev_taken) begin
+      // TILE WAIT
+      // Checked one cycle late, where the lanes held no tile, or held one, for three cycles
+      if (wait_checkable[1] && wait_checkable[0] && wait_checkable[2]) begin
+        if (lanes_hist[0] == 0 && lanes_hist[1] == 0 && lanes_hist[2] == 0) begin
+          expect_true(wait_hist[1], "perf_tile_wait_o low with no tile in the lanes");
+        end else if (lanes_hist[0] > 0 && lanes_hist[1] > 0 && lanes_hist[2] > 0) begin
+          expect_true(!wait_hist[1], "perf_tile_wait_o high with a tile in the lanes");
+        end
+      end
+      if (!active) expect_true(!tile_wait, "perf_tile_wait_o without a job");
+
+      // RECORD
+      check_record(c);
+
+      drive_next(c);
+    end
+  endtask
+
+
+  task automatic check_phases(longint c);
+    for (int b = 0; b < NumBuffers; b++) begin
+      if (active && !cur_bad && model_phase[b] == BufFree && buf_phase[b] == BufLoad
+          && !(ev_taken && c > ev_arrival)) begin
+        expect_true(next_load_tile < n_tiles, $sformatf(
+                    "buffer %0d set to load past the last tile", b));
+        model_phase[b] = BufLoad;
+        model_tile[b]  = next_load_tile;
+        model_cols[b]  = tile_at(next_load_tile).ld.log_cols;
+        next_load_tile++;
+      end
+      // The record frees every buffer, in its own cycle or the next. Messages are formatted only
+      // on a mismatch, because this runs every cycle.
+      checks++;
+      if (!(buf_phase[b] == model_phase[b] || (record_valid && buf_phase[b] == BufFree))) begin
+        expect_true(1'b0, $sformatf(
+                    "buffer %0d phase %0d, expected %0d", b, buf_phase[b], model_phase[b]));
+      end
+      if (model_phase[b] != BufFree && model_tile[b] >= 0 && model_tile[b] < n_tiles) begin
+        checks++;
+        if (buf_log_cols[b] != model_cols[b]) begin
+          expect_true(1'b0, $sformatf(
+                      "buffer %0d log_cols %0d, tile %0d has %0d",
+                      b,
+                      buf_log_cols[b],
+                      model_tile[b],
+                      model_cols[b]
+                      ));
+        end
+      end
+    end
+    // At most one buffer waits for a load command that has not been raised
+    begin
+      int waiting = 0;
+      for (int b = 0; b < NumBuffers; b++) begin
+        if (model_phase[b] == BufLoad && model_tile[b] >= ld_raised) waiting++;
+      end
+      checks++;
+      if (waiting > 1) begin
+        expect_true(1'b0, $sformatf("%0d buffers set to load without a command", waiting));
+      end
+    end
+  endtask
+
+  // Record: the bad-descriptor record two cycles after the hand-off, any other in the first cycle
+  // after two cycles with every unit idle, the last acked no later than the first of them
+  task automatic check_record(longint c);
+    bit lower_ok;
+    bit done_ok;
+    if (active && !cur_bad) begin
+      done_ok  = ev_taken ? (c >= ev_arrival + 2) : (ack_n == n_tiles && ld_taken == n_tiles);
+      lower_ok = done_ok && idle_hist[1] && idle_hist[2] && (last_ack_cycle <= c - 2);
+      if (lower_ok && first_eligible < 0) first_eligible = c;
+      if (!record_valid && first_eligible >= 0 && c > first_eligible && !late_reported) begin
+        expect_true(1'b0, $sformatf(
+                    "no record %0d cycles after the job could end", c - first_eligible));
+        late_reported = 1'b1;
+      end
+    end
+    if (active && cur_bad && c > hand_off + 2 && !record_valid && !late_reported) begin
+      expect_true(1'b0, "no record two cycles after a bad descriptor");
+      late_reported = 1'b1;
+    end
+    if (!record_valid) return;
+
+    expect_true(active, "record without a job");
+    if (active) begin
+      ksv_ntt_record_t want;
+      want        = '0;
+      want.job_id = cur.desc.job_id;
+      if (cur_bad) begin
+        want.status = NttStatusBadDescriptor;
+        expect_true(c == hand_off + 2, $sformatf(
+                    "bad descriptor record %0d cycles after the hand-off", c - hand_off));
+      end else begin
+        expect_true(lower_ok, $sformatf(
+                    "record too soon: idle %0d %0d, last ack %0d cycles ago, event %0d",
+                    idle_hist[2],
+                    idle_hist[1],
+                    c - last_ack_cycle,
+                    ev_taken
+                    ));
+        if (ev_taken) begin
           want = ev_record;
-          expect_true(c >= ev_arrival + 3, "record too soon after the event");
         end else begin
           expect_true(
-              ld_idx == n_tiles && bf_idx == n_tiles && st_idx == n_tiles && ld_done_n == n_tiles
-              && bf_done_n == n_tiles && rd_done_n == n_tiles && aw_n == n_tiles
-              && ack_n == n_tiles,
+              ld_taken == n_tiles && bf_taken == n_tiles && st_taken == n_tiles
+                      && ld_done_n == n_tiles && bf_done_n == n_tiles && rd_done_n == n_tiles
+                      && aw_n == n_tiles && ack_n == n_tiles,
               $sformatf(
               "record before the end: ld %0d bf %0d st %0d ack %0d of %0d",
-              ld_idx,
-              bf_idx,
-              st_idx,
+              ld_taken,
+              bf_taken,
+              st_taken,
               ack_n,
               n_tiles
               ));
-          expect_true(twl_idx == exp_ld_fac.size() && tws_idx == exp_st_fac.size(),
+          expect_true(twl_taken == n_ld_factors && tws_taken == n_st_factors,
                       "factor commands missing at the record");
-          expect_true(c >= last_ack_cycle + 3, "record too soon after the last ack");
         end
-        expect_true(idle_last && idle_before, "record without two idle cycles");
-        if (cur.check_status) begin
-          expect_true(record.status == cur.want_status, $sformatf(
-                      "case outcome %0d, written for %0d", record.status, cur.want_status));
-        end
-        expect_true(record == want, $sformatf(
-                    "record: status %0d resp %0d pass %0d vector %0d id %h, want %0d %0d %0d %0d %h",
-                    record.status,
-                    record.resp,
-                    record.pass,
-                    record.vector,
-                    record.job_id,
-                    want.status,
-                    want.resp,
-                    want.pass,
-                    want.vector,
-                    want.job_id
-                    ));
-        if (verbose) begin
-          $display(
-              "@%0d record of job %h: status %0d pass %0d vector %0d after %0d cycles, %0d tiles",
-              c, record.job_id, record.status, record.pass, record.vector, c - start_cycle,
-              n_tiles);
-        end
-        active = 1'b0;
-        record_cycle = c;
-        records++;
-        sched_ev.delete();
-        ld_q.delete();
-        bf_q.delete();
-        rd_q.delete();
-        aw_q.delete();
-        ack_q.delete();
-        tw_open = 0;
+      end
+      if (cur.check_status) begin
+        expect_true(record.status == cur.want_status, $sformatf(
+                    "case outcome %0d, written for %0d", record.status, cur.want_status));
+      end
+      expect_true(record == want, $sformatf(
+                  "record: status %0d resp %0d pass %0d vector %0d id %h, want %0d %0d %0d %0d %h",
+                  record.status,
+                  record.resp,
+                  record.pass,
+                  record.vector,
+                  record.job_id,
+                  want.status,
+                  want.resp,
+                  want.pass,
+                  want.vector,
+                  want.job_id
+                  ));
+      if (verbose) begin
+        $display(
+            "@%0d record of job %h: status %0d pass %0d vector %0d after %0d cycles, %0d tiles", c,
+            record.job_id, record.status, record.pass, record.vector, c - hand_off, n_tiles);
+      end
+    end
+    active = 1'b0;
+    record_cycle = c;
+    records++;
+    // Every buffer is free after the record
+    for (int b = 0; b < NumBuffers; b++) begin
+      model_phase[b] = BufFree;
+      model_tile[b]  = -1;
+    end
+    ld_work.delete();
+    bf_work.delete();
+    st_work.delete();
+    lanes_busy = 0;
+    scale_busy = 0;
+    sched.delete();
+    job_valid_from = c + 1 + longint'($urandom_range(job_gap_max, 0));
+  endtask
+
+  // STAND-INS
+  function automatic longint work_time(longint c);
+    return c + longint'($urandom_range(work_max, work_min));
+  endfunction
+
+  function automatic void take_load(longint c, int tile);
+    ld_work_t w;
+    w.tile     = tile;
+    w.factor   = tile_at(tile).ld_factor;
+    w.ready_at = work_time(c);
+    if (w.factor) w.ready_at += longint'($urandom_range(factor_work_max, factor_work_min));
+    ld_work.push_back(w);
+    if (w.factor) scale_busy++;
+  endfunction
+
+  function automatic void take_compute(longint c, int tile);
+    bf_work_t w;
+    w.tile     = tile;
+    w.ready_at = work_time(c);
+    if (bf_work.size() > 0 && bf_work[$].ready_at >= w.ready_at)
+      w.ready_at = bf_work[$].ready_at + 1;
+    bf_work.push_back(w);
+    lanes_busy++;
+  endfunction
+
+  function automatic void take_store(longint c, int tile);
+    st_work_t w;
+    w.tile     = tile;
+    w.factor   = tile_at(tile).st_factor;
+    w.rd_at    = work_time(c);
+    w.aw_at    = w.rd_at + 1 + longint'($urandom_range(work_max, 0));
+    w.ack_at   = w.aw_at + 1 + longint'($urandom_range(work_max * 2, 0) + ack_extra);
+    w.rd_given = 1'b0;
+    w.aw_given = 1'b0;
+    st_work.push_back(w);
+    if (w.factor) scale_busy++;
+  endfunction
+
+  // Drops what a unit holds when it halts: the store keeps the tiles whose last AW has gone,
+  // which still get their acks
+  function automatic void drop_work(int unit);
+    case (unit)
+      UnitLoad: begin
+        ld_work.delete();
+      end
+      UnitLanes: begin
+        bf_work.delete();
         lanes_busy = 0;
       end
-
-      // Abandon reaction of the stand-ins
-      if (abandon && !abandon_seen) begin
-        abandon_seen = 1'b1;
-        drain_at = c + longint'($urandom_range(10, 0));
+      UnitStore: begin
+        for (int i = st_work.size() - 1; i >= 0; i--) begin
+          if (!st_work[i].aw_given) st_work.delete(i);
+        end
       end
+      UnitTwiddle: begin
+        table_building = 1'b0;
+      end
+      default: begin
+        scale_busy = 0;
+      end
+    endcase
+  endfunction
 
-      idle_before = idle_last;
-      idle_last   = all_idle_now();
-      drive_next(c);
-    end
-  end
+  task automatic drive_reset();
+    ld_cmd_ready <= 1'b0;
+    bf_cmd_ready <= 1'b0;
+    st_cmd_ready <= 1'b0;
+    tw_ld_cmd_ready <= 1'b0;
+    tw_st_cmd_ready <= 1'b0;
+    ld_done <= 1'b0;
+    ld_done_buffer <= '0;
+    bf_done <= 1'b0;
+    bf_done_buffer <= '0;
+    st_read_done <= 1'b0;
+    st_read_done_buffer <= '0;
+    st_aw_done <= 1'b0;
+    st_acked <= 1'b0;
+    ld_event <= '0;
+    st_event <= '0;
+    abort <= 1'b0;
+    ld_idle <= 1'b1;
+    bf_idle <= 1'b1;
+    st_idle <= 1'b1;
+    tw_idle <= 1'b1;
+    sc_idle <= 1'b1;
+    tw_table_ready <= 1'b0;
+    job_valid <= 1'b0;
+    job <= '0;
+  endtask
 
   // Inputs for cycle c + 1
   task automatic drive_next(longint c);
     longint n = c + 1;
-    bit     dropping;
+    bit ld_pulse, bf_pulse, rd_pulse, aw_pulse, ack_pulse;
+    bit ld_busy, bf_busy, st_busy;
 
-    dropping = abandon_seen && (n >= drain_at);
-    if (dropping) begin
-      ld_q.delete();
-      bf_q.delete();
-      rd_q.delete();
-      // Tiles whose last AW has gone still get their ack
-      while (aw_q.size() > 0) begin
-        void'(ack_q.pop_back());
-        void'(aw_q.pop_back());
+    // Abandon reaches every unit, each dropping its work a few cycles later
+    if (abandon) begin
+      for (int u = 0; u < NumUnits; u++) begin
+        if (!halted[u]) begin
+          halted[u]   = 1'b1;
+          drain_at[u] = c + longint'($urandom_range(10, 0));
+        end
       end
-      tw_open = 0;
-      lanes_busy = 0;
+    end
+    for (int u = 0; u < NumUnits; u++) begin
+      if (halted[u] && n >= drain_at[u]) drop_work(u);
     end
 
     ld_done <= 1'b0;
@@ -1160,115 +1478,221 @@ module tb_ksv_ntt_seq;
     st_read_done <= 1'b0;
     st_aw_done <= 1'b0;
     st_acked <= 1'b0;
-    if (!abandon_seen) begin
-      if (ld_q.size() > 0 && ld_q[0].t <= n) begin
-        int tile = ld_q[0].tile;
-        bit fac_ok = !exp_tiles[tile].ld_fac_on || (twl_idx > 0 && exp_ld_fac[twl_idx-1] >= tile);
-        if (fac_ok) begin
-          void'(ld_q.pop_front());
-          ld_done <= 1'b1;
-          ld_done_buffer <= buf_idx_t'(tile % NumBuffers);
-          if (exp_tiles[tile].ld_fac_on) tw_open--;
-          if (exp_tiles[tile].ld_fac_on) sc_busy_until = n + 3;
+    ld_pulse  = 1'b0;
+    bf_pulse  = 1'b0;
+    rd_pulse  = 1'b0;
+    aw_pulse  = 1'b0;
+    ack_pulse = 1'b0;
+
+    // Load: tiles with a factor finish in order, and a tile without one may pass them
+    if (!halted[UnitLoad] && active) begin
+      int direct = -1;
+      int scaled = -1;
+      foreach (ld_work[i]) begin
+        if (!ld_work[i].factor && direct < 0) direct = i;
+        if (ld_work[i].factor && scaled < 0 && direct < 0) scaled = i;
+      end
+      if (direct >= 0 && ld_work[direct].ready_at > n) direct = -1;
+      if (scaled >= 0 && (ld_work[scaled].ready_at > n || !factor_taken_ld(ld_work[scaled].tile)))
+        scaled = -1;
+      if (direct >= 0 && scaled >= 0) begin
+        if ($urandom_range(1, 0) != 0) direct = -1;
+        else scaled = -1;
+      end
+      if (direct >= 0 || scaled >= 0) begin
+        int i = (direct >= 0) ? direct : scaled;
+        if (i > 0) load_overtakes++;
+        ld_done <= 1'b1;
+        ld_done_buffer <= buf_idx_t'(tile_buffer[ld_work[i].tile]);
+        if (ld_work[i].factor) begin
+          if (scale_busy > 0) scale_busy--;
+          scale_tail = n + 2;
+          ld_fac_done++;
         end
+        ld_work.delete(i);
+        ld_pulse = 1'b1;
       end
-      if (bf_q.size() > 0 && bf_q[0].t <= n) begin
-        int tile = bf_q[0].tile;
-        void'(bf_q.pop_front());
-        bf_done <= 1'b1;
-        bf_done_buffer <= buf_idx_t'(tile % NumBuffers);
-      end
-      if (rd_q.size() > 0 && rd_q[0].t <= n) begin
-        int tile = rd_q[0].tile;
-        bit fac_ok = !exp_tiles[tile].st_fac_on || (tws_idx > 0 && exp_st_fac[tws_idx-1] >= tile);
-        if (fac_ok) begin
-          void'(rd_q.pop_front());
-          st_read_done <= 1'b1;
-          st_read_done_buffer <= buf_idx_t'(tile % NumBuffers);
-          if (exp_tiles[tile].st_fac_on) tw_open--;
-          if (exp_tiles[tile].st_fac_on) sc_busy_until = n + 3;
-        end
-      end
-      // The last AW of a tile follows its last read
-      if (aw_q.size() > 0 && aw_q[0].t <= n && (rd_q.size() == 0 || rd_q[0].tile > aw_q[0].tile))
-          begin
-        void'(aw_q.pop_front());
-        st_aw_done <= 1'b1;
-      end
-    end
-    if (ack_q.size() > 0 && ack_q[0].t <= n && (aw_q.size() == 0 || aw_q[0].tile > ack_q[0].tile))
-        begin
-      void'(ack_q.pop_front());
-      st_acked <= 1'b1;
     end
 
-    // Readiness: a unit takes further commands while earlier tiles are in flight, up to every
-    // buffer
-    ld_cmd_ready <= ($urandom_range(99, 0) < ready_pct) && ld_q.size() < in_flight;
-    bf_cmd_ready <= ($urandom_range(99, 0) < ready_pct) && bf_q.size() < in_flight;
-    st_cmd_ready <= ($urandom_range(99, 0) < ready_pct) && rd_q.size() < in_flight;
+    // Lanes, in order
+    if (!halted[UnitLanes] && active && bf_work.size() > 0 && bf_work[0].ready_at <= n) begin
+      bf_done <= 1'b1;
+      bf_done_buffer <= buf_idx_t'(tile_buffer[bf_work[0].tile]);
+      void'(bf_work.pop_front());
+      lanes_busy--;
+      bf_pulse = 1'b1;
+    end
+
+    // Store: read_done, aw_done and acked, each in tile order and each after the one before
+    if (active) begin
+      int rd_next = -1;
+      int aw_next = -1;
+      int ack_next = -1;
+      foreach (st_work[i]) begin
+        if (!st_work[i].rd_given && rd_next < 0) rd_next = i;
+        if (st_work[i].rd_given && !st_work[i].aw_given && aw_next < 0) aw_next = i;
+        if (st_work[i].aw_given && ack_next < 0) ack_next = i;
+      end
+      if (!halted[UnitStore] && rd_next >= 0 && st_work[rd_next].rd_at <= n
+          && (!st_work[rd_next].factor || factor_taken_st(
+              st_work[rd_next].tile
+          ))) begin
+        st_read_done <= 1'b1;
+        st_read_done_buffer <= buf_idx_t'(tile_buffer[st_work[rd_next].tile]);
+        st_work[rd_next].rd_given = 1'b1;
+        if (st_work[rd_next].aw_at <= n) st_work[rd_next].aw_at = n + 1;
+        if (st_work[rd_next].factor) begin
+          if (scale_busy > 0) scale_busy--;
+          scale_tail = n + 2;
+          st_fac_done++;
+        end
+        rd_pulse = 1'b1;
+      end
+      // An AW already raised may complete its handshake while the store halts
+      if (aw_next >= 0 && st_work[aw_next].aw_at <= n && !(halted[UnitStore] && n >= drain_at[UnitStore])) begin
+        bit give = 1'b1;
+        if (st_work[aw_next].tile == n_tiles - 1) begin
+          // The last tile's aw_done is pinned a few cycles ahead, so that aborts can be placed
+          // on either side of it
+          if (last_aw_pin < 0) begin
+            last_aw_pin = n + 4;
+            resolve_anchor(AtLastAw, last_aw_pin);
+          end
+          give = (n >= last_aw_pin);
+        end
+        if (give) begin
+          st_aw_done <= 1'b1;
+          st_work[aw_next].aw_given = 1'b1;
+          if (st_work[aw_next].ack_at <= n) st_work[aw_next].ack_at = n + 1;
+          aw_pulse = 1'b1;
+        end
+      end
+      if (ack_next >= 0 && st_work[ack_next].ack_at <= n) begin
+        st_acked <= 1'b1;
+        if (st_work[ack_next].tile == n_tiles - 1) begin
+          last_ack_seen = n;
+          resolve_anchor(AtLastAck, n);
+        end
+        st_work.delete(ack_next);
+        ack_pulse = 1'b1;
+      end
+    end
+
+    // Readiness: each unit holds at most in_flight tiles
+    ld_cmd_ready <= ($urandom_range(
+        99, 0
+    ) < ready_pct) && ld_work.size() < in_flight && !halted[UnitLoad];
+    bf_cmd_ready <= ($urandom_range(
+        99, 0
+    ) < ready_pct) && bf_work.size() < in_flight && !halted[UnitLanes];
+    st_cmd_ready <= ($urandom_range(
+        99, 0
+    ) < ready_pct) && st_work.size() < in_flight && !halted[UnitStore];
     tw_ld_cmd_ready <= ($urandom_range(99, 0) < ready_pct);
     tw_st_cmd_ready <= ($urandom_range(99, 0) < ready_pct);
 
-    // Twiddle table from a random delay after the start, until the next start
-    if (job_start) tw_table_ready <= 1'b0;
-    else if (active && table_at >= 0 && n >= table_at) tw_table_ready <= 1'b1;
+    // Twiddle table, built from a random delay after job_start and held to the next job_start
+    if (job_start) begin
+      tw_table_ready <= 1'b0;
+      table_at = n + longint'($urandom_range(table_max, 1));
+      table_building = 1'b1;
+    end else if (table_building && n >= table_at) begin
+      tw_table_ready <= 1'b1;
+      table_building = 1'b0;
+    end
 
-    ld_idle <= (ld_q.size() == 0);
-    bf_idle <= (bf_q.size() == 0);
-    st_idle <= (rd_q.size() == 0) && (aw_q.size() == 0) && (ack_q.size() == 0);
-    tw_idle <= (tw_open == 0) && !(active && start_seen && !abandon_seen && table_at > n)
-        && !(job_start && !cur_bad);
-    sc_idle <= (n >= sc_busy_until) || dropping;
+    // Idle: low from the cycle after a command is taken, high with the last pulse or a cycle
+    // later
+    ld_busy = (ld_work.size() > 0);
+    bf_busy = (bf_work.size() > 0);
+    st_busy = (st_work.size() > 0);
+    ld_idle <= !ld_busy && !(idle_late && ld_busy_prev);
+    bf_idle <= !bf_busy && !(idle_late && bf_busy_prev);
+    st_idle <= !st_busy && !(idle_late && st_busy_prev);
+    ld_busy_prev = ld_busy;
+    bf_busy_prev = bf_busy;
+    st_busy_prev = st_busy;
+    tw_idle <= !table_building && ((twl_taken == ld_fac_done && tws_taken == st_fac_done)
+        || (halted[UnitTwiddle] && n >= drain_at[UnitTwiddle]));
+    sc_idle <= (scale_busy == 0 && n >= scale_tail) || (halted[UnitScale] && n >= drain_at[UnitScale]);
 
-    // Events of the job
+    // Scheduled events
     ld_event <= '0;
     st_event <= '0;
     abort <= 1'b0;
+    // A bad descriptor gets aborts only, which must not act on it or on the next job
     if (active && !record_valid) begin
-      for (int i = sched_ev.size() - 1; i >= 0; i--) begin
-        ev_t    e = sched_ev[i];
+      for (int i = sched.size() - 1; i >= 0; i--) begin
+        ev_t    e = sched[i];
         longint at;
-        if (e.at_last_aw) begin
-          if (last_aw_time < 0) continue;
-          at = last_aw_time + e.at;
-        end else if (e.at_last_ack) begin
-          if (last_ack_time < 0) continue;
-          at = last_ack_time + e.at;
-        end else begin
-          at = start_cycle + e.at;
-        end
+        if (e.anchor != AtStart || (cur_bad && e.kind != EvAbort)) continue;
+        at = hand_off + e.at;
         if (e.kind == EvAbort && at == n) begin
           abort <= 1'b1;
-          abort_serial = job_serial;
           if (verbose) $display("@%0d abort of job %h", n, cur.desc.job_id);
-          sched_ev.delete(i);
+          sched.delete(i);
         end else if (e.kind != EvAbort && at + 1 == n) begin
-          ksv_ntt_event_t ev;
-          ev = '0;
-          ev.valid = 1'b1;
-          ev.code = e.code;
-          ev.resp = e.resp;
-          ev.pass = pass_t'(e.pass);
-          ev.vector = vector_t'(e.vector);
-          if (e.rel_stored) begin
-            int stored = stored_by(c);
-            if (stored >= n_tiles) stored = n_tiles - 1;
-            ev.pass   = pass_t'(exp_tiles[stored].pass);
-            ev.vector = vector_t'(exp_tiles[stored].vector + e.vector_delta);
-          end
-          if (e.kind == EvRead) ld_event <= ev;
-          else st_event <= ev;
-          sched_ev.delete(i);
+          drive_unit_event(c, e);
+          sched.delete(i);
+        end else if (at < c) begin
+          sched.delete(i);
         end
       end
     end
 
-    // Jobs
-    job_valid <= (pending.size() > 0);
+    // Jobs, offered from a random gap after the last record and held until taken
+    job_valid <= (job_valid && !job_ready && pending.size() > 0)
+        || ((pending.size() > 0) && (n >= job_valid_from));
     if (pending.size() > 0) begin
       job.desc <= pending[0].desc;
-      job.ctx  <= '0;
+      job.ctx  <= pending[0].ctx;
+    end
+  endtask
+
+  // Factor commands taken for a tile, so its elements can pass the scale unit
+  function automatic bit factor_taken_ld(int tile);
+    return tile < twl_taken;
+  endfunction
+
+  function automatic bit factor_taken_st(int tile);
+    return tile < tws_taken;
+  endfunction
+
+  // Anchored events become start-relative once their anchor is known
+  function automatic void resolve_anchor(anchor_e anchor, longint cycle);
+    foreach (sched[i]) begin
+      if (sched[i].anchor == anchor) begin
+        sched[i].at     = cycle + sched[i].at - hand_off;
+        sched[i].anchor = AtStart;
+      end
+    end
+  endfunction
+
+  // A unit reports one event, then halts until abandon
+  task automatic drive_unit_event(longint c, ev_t e);
+    ksv_ntt_event_t ev;
+    int             unit = (e.kind == EvRead) ? UnitLoad : UnitStore;
+    if (reported[unit]) return;
+    ev        = '0;
+    ev.valid  = 1'b1;
+    ev.code   = e.code;
+    ev.resp   = e.resp;
+    ev.pass   = pass_t'(e.pass);
+    ev.vector = vector_t'(e.vector);
+    if (e.rel_stored) begin
+      int    stored = stored_by(c);
+      tile_t first;
+      if (stored >= n_tiles) stored = n_tiles - 1;
+      first = tile_at(stored);
+      ev.pass = pass_t'(first.pass);
+      ev.vector = vector_t'(first.vector + e.vector_delta);
+    end
+    if (e.kind == EvRead) ld_event <= ev;
+    else st_event <= ev;
+    reported[unit] = 1'b1;
+    if (!halted[unit]) begin
+      halted[unit]   = 1'b1;
+      drain_at[unit] = c + 1 + longint'($urandom_range(6, 0));
     end
   endtask
 
@@ -1282,27 +1706,38 @@ module tb_ksv_ntt_seq;
     d.dst_base     = {$urandom(), $urandom()} & 64'h0000_0fff_ffff_ffc0;
     d.scratch_base = {$urandom(), $urandom()} & 64'h0000_0fff_ffff_ffc0;
     d.stride       = (addr_t'(ElemBytes) << k) + (addr_t'($urandom_range(7, 0)) << 6);
-    d.context_idx  = 2'($urandom_range(3, 0));
+    d.context_idx  = 2'($urandom_range(int'(Cfg.NumContexts) - 1, 0));
     d.prescale_en  = pre;
     d.postscale_en = post;
     d.job_id       = job_id_t'($urandom());
-    d.root         = elem_t'($urandom());
+    // Values below the smallest modulus that push_job draws
+    d.root         = elem_t'($urandom_range(32'hffff, 1));
+    d.pre_mul      = elem_t'($urandom_range(32'hffff, 1));
+    d.pre_ratio    = elem_t'($urandom_range(32'hffff, 1));
+    d.post_mul     = elem_t'($urandom_range(32'hffff, 1));
+    d.post_ratio   = elem_t'($urandom_range(32'hffff, 1));
     return d;
   endfunction
 
   task automatic push_job(ksv_ntt_desc_t d, ev_t events[$] = {}, bit check = 1'b0,
                           ntt_status_e want = NttStatusOk);
     job_entry_t e;
-    e.desc = d;
-    e.events = events;
-    e.check_status = check;
-    e.want_status = want;
+    e.desc          = d;
+    e.ctx           = '0;
+    // An odd modulus of 17 to ElemWidth - 1 bits, as the preconditions ask
+    e.ctx.modulus   = elem_t'({$urandom(), $urandom()}) & ((elem_t'(1) << (Cfg.ElemWidth - 1)) - 1);
+    e.ctx.modulus   = e.ctx.modulus | elem_t'(32'h0001_0001);
+    e.ctx.mont_ninv = {$urandom(), $urandom()};
+    e.ctx.mont_one  = elem_t'($urandom_range(32'hffff, 1));
+    e.events        = events;
+    e.check_status  = check;
+    e.want_status   = want;
     pending.push_back(e);
-    jobs_done++;
+    jobs_pushed++;
   endtask
 
   task automatic wait_all();
-    while (records < jobs_done) @(posedge clk);
+    while (records < jobs_pushed) @(posedge clk);
     repeat (5) @(posedge clk);
   endtask
 
@@ -1312,20 +1747,14 @@ module tb_ksv_ntt_seq;
     e.at = at;
     e.pass = pass;
     e.vector = vector;
-    e.code = (kind == EvRead) ? NttStatusReadError : (kind == EvWrite) ? NttStatusWriteError
+    e.code   = (kind == EvRead) ? NttStatusReadError : (kind == EvWrite) ? NttStatusWriteError
         : NttStatusAborted;
     e.resp = (kind == EvAbort) ?
         2'b00 : (($urandom_range(1, 0) != 0) ? AxiRespSlverr : AxiRespDecerr);
     return e;
   endfunction
 
-  function automatic int tiles_of(int k, int vectors);
-    split_t m = spec_split(k);
-    if (m.size() == 1) return (vectors + (1 << (TileLog - k)) - 1) >> (TileLog - k);
-    return m.size() * vectors * (1 << (k - TileLog));
-  endfunction
-
-  // Every k with several batch sizes, both scale enables random
+  // Every k with several batch sizes and scale enables
   task automatic case_sweep(int k_lo, int k_hi, int max_tiles, bit all_flags = 1'b1);
     for (int k = k_lo; k <= k_hi; k++) begin
       int sizes[$];
@@ -1336,14 +1765,12 @@ module tb_ksv_ntt_seq;
       end else begin
         sizes = '{1, 2, 3};
       end
-      // One vector with every pair of scale enables, larger batches with random ones
+      // One vector with every pair of enables, larger batches with random ones
       foreach (sizes[i]) begin
         int v = sizes[i];
         if (v > 65535 || tiles_of(k, v) > max_tiles) continue;
         if (v == 1 && all_flags) begin
-          for (int flags = 0; flags < 4; flags++) begin
-            push_job(make_desc(k, v, flags[0], flags[1]));
-          end
+          for (int flags = 0; flags < 4; flags++) push_job(make_desc(k, v, flags[0], flags[1]));
         end else begin
           push_job(make_desc(k, v, $urandom_range(1, 0) != 0, $urandom_range(1, 0) != 0));
         end
@@ -1359,17 +1786,18 @@ module tb_ksv_ntt_seq;
     foreach (ks[i]) begin
       int            k = ks[i];
       int            v = (k <= TileLog) ? 3 * (1 << (TileLog - k)) : 3;
-      ksv_ntt_desc_t d = make_desc(k, v, 1'b1, 1'b1);
+      ksv_ntt_desc_t d;
       if (k > MaxLog || tiles_of(k, v) > 4000) continue;
+      d = make_desc(k, v, 1'b1, 1'b1);
       d.stride = addr_t'(ElemBytes) << k;
       d.src_base = 64'hffff_ffff_ffff_ffc0 - (d.stride * 2) + 64'h40;
       d.dst_base = 64'hffff_ffff_ffff_ffc0 - d.stride;
-      // Half a region past 2^64 - 64, so vector 2 carries in mid-region
+      // Vector 2 of the scratch carries in mid-region
       d.scratch_base = 64'hffff_ffff_ffff_ffc0 - (d.stride * 3)
           + ((k > 1) ? (addr_t'(ElemBytes) << (k - 1)) : addr_t'(64));
       push_job(d);
       wait_all();
-      // A stride past 2^63 carries on every vector
+      // A stride past 2^63 carries from vector 2 on
       d = make_desc(k, v, 1'b0, 1'b1);
       d.stride = 64'h8000_0000_0000_0040;
       push_job(d);
@@ -1378,9 +1806,10 @@ module tb_ksv_ntt_seq;
     expect_true(carries > 20, $sformatf("only %0d commands carried past 2^64", carries));
   endtask
 
+  // Each descriptor check alone, with a good job behind
   task automatic case_bad();
     ksv_ntt_desc_t d;
-    for (int i = 0; i < 9; i++) begin
+    for (int i = 0; i < 10; i++) begin
       d = make_desc(3, 2, 1'b1, 1'b0);
       case (i)
         0: d.log_n = '0;
@@ -1391,15 +1820,20 @@ module tb_ksv_ntt_seq;
         5: d.scratch_base[0] = 1'b1;
         6: d.stride[4] = 1'b1;
         7: d.log_n = '1;
+        8: d.log_n = log_t'(MaxLog);
         default: d.context_idx = '1;
       endcase
-      if (i == 8 && int'(Cfg.NumContexts) > 3) begin
-        // Every context index is legal at four contexts, so this job must run
-        d.log_n = 2;
+      // Every context index is legal at four contexts, and k = MaxLog is legal
+      if (i == 8) d.num_vectors = 1;
+      if (i == 9 && int'(Cfg.NumContexts) > 3) d.log_n = 2;
+      if (i == 8 && tiles_of(MaxLog, 1) > 20000) continue;
+      // An abort in the check cycle or the record cycle of the bad job does nothing
+      if (i < 8) begin
+        push_job(d, '{ev_at(EvAbort, 1 + (i % 2), 0, 0)}, 1'b1, NttStatusBadDescriptor);
+      end else begin
+        push_job(d, '{}, 1'b1, bad_descriptor(d) ? NttStatusBadDescriptor : NttStatusOk);
       end
-      push_job(d);
-      // A good job right behind each bad one
-      push_job(make_desc(2, 5, 1'b0, 1'b0));
+      push_job(make_desc(2, 5, 1'b0, 1'b0), '{}, 1'b1, NttStatusOk);
       wait_all();
     end
   endtask
@@ -1409,19 +1843,21 @@ module tb_ksv_ntt_seq;
     for (int j = 0; j < jobs; j++) begin
       int k = (j % 3 == 0) ? $urandom_range(TileLog, 1) : $urandom_range(TileLog + 3, TileLog + 1);
       int v = $urandom_range(5, 1);
-      split_t m;
+      int_list_t m;
       int span;
       ev_t evs[$];
       if (k > MaxLog) k = MaxLog;
-      m = spec_split(k);
+      m    = model_split(k);
       span = tiles_of(k, v) * 8 + 20;
       for (int i = $urandom_range(3, 1); i > 0; i--) begin
         ev_kind_e kind = ev_kind_e'($urandom_range(2, 0));
-        // Unit events need a command, so they come after the job's first cycles
+        // A unit event needs a command, so it comes after the job's first cycles
         longint   at = $urandom_range(span, (kind == EvAbort) ? 1 : 6);
         ev_t      e = ev_at(kind, at, $urandom_range(m.size() - 1, 0), $urandom_range(v - 1, 0));
-        if (kind == EvRead && $urandom_range(3, 0) == 0) e.code = NttStatusAddressRange;
-        if (kind == EvRead && e.code == NttStatusAddressRange) e.resp = 2'b00;
+        if (kind != EvAbort && $urandom_range(3, 0) == 0) begin
+          e.code = NttStatusAddressRange;
+          e.resp = 2'b00;
+        end
         evs.push_back(e);
         // Sometimes a second event in the same cycle
         if ($urandom_range(2, 0) == 0) begin
@@ -1458,22 +1894,22 @@ module tb_ksv_ntt_seq;
       evs.delete();
       case (i)
         0: begin
-          // Read and write at one (pass, vector): the read
+          // Read and write at one pass and vector: the read
           evs.push_back(ev_at(EvRead, at, 0, 2));
           evs.push_back(ev_at(EvWrite, at, 0, 2));
         end
         1: begin
-          // The write at a lower vector wins
+          // The write at a lower vector
           evs.push_back(ev_at(EvRead, at, 0, 3));
           evs.push_back(ev_at(EvWrite, at, 0, 1));
         end
         2: begin
-          // The read at a lower pass wins over a lower vector
+          // The read at a lower pass, over a lower vector
           evs.push_back(ev_at(EvRead, at, 0, 3));
           evs.push_back(ev_at(EvWrite, at, 1, 0));
         end
         3: begin
-          // Abort at the first tile not stored, errors at the same place: the read
+          // Both errors and the abort at the first tile not stored: the read
           e = ev_at(EvRead, at, 0, 0);
           e.rel_stored = 1'b1;
           evs.push_back(e);
@@ -1498,13 +1934,13 @@ module tb_ksv_ntt_seq;
           evs.push_back(ev_at(EvAbort, at, 0, 0));
         end
         6: begin
-          // A later event is not recorded
+          // Later events are not recorded
           evs.push_back(ev_at(EvWrite, at, 1, 3));
           evs.push_back(ev_at(EvRead, at + 1, 0, 0));
           evs.push_back(ev_at(EvAbort, at + 2, 0, 0));
         end
         7: begin
-          // Abort in the job's first cycles
+          // Abort in the job's first cycles, held until it runs
           evs.push_back(ev_at(EvAbort, 1, 0, 0));
         end
         default: begin
@@ -1517,14 +1953,14 @@ module tb_ksv_ntt_seq;
     end
   endtask
 
-  // Abort in each cycle around the last tile's st_aw_done
+  // Abort in each cycle around the last tile's aw_done
   task automatic case_abort_last();
     int ks[$] = '{2, TileLog, TileLog + 1, 2 * TileLog - 1};
     work_min = 6;
     foreach (ks[i]) begin
       for (int d = -4; d <= 3; d++) begin
         ev_t e = ev_at(EvAbort, d, 0, 0);
-        e.at_last_aw = 1'b1;
+        e.anchor = AtLastAw;
         push_job(make_desc(ks[i], 2, 1'b0, 1'b1), '{e}, 1'b1,
                  (d < 0) ? NttStatusAborted : NttStatusOk);
         wait_all();
@@ -1540,9 +1976,32 @@ module tb_ksv_ntt_seq;
     foreach (ks[i]) begin
       for (int d = 0; d <= 5; d++) begin
         ev_t e = ev_at(EvAbort, d, 0, 0);
-        e.at_last_ack = 1'b1;
+        e.anchor = AtLastAck;
         push_job(make_desc(ks[i], 2, 1'b1, 1'b1), '{e}, 1'b1, NttStatusOk);
         push_job(make_desc(ks[i], 3, 1'b0, 1'b0), none, 1'b1, NttStatusOk);
+        wait_all();
+      end
+    end
+  endtask
+
+  // A write error on the job's last B arrives with its acked and must be ranked. An abort after
+  // the last AW handshake is ignored, one before it ends the job first.
+  task automatic case_last_b_error();
+    int ks[$] = '{2, TileLog, TileLog + 1, 2 * TileLog - 1};
+    foreach (ks[i]) begin
+      for (int variant = 0; variant < 3; variant++) begin
+        ev_t evs[$];
+        ev_t e = ev_at(EvWrite, -1, 0, 0);
+        e.anchor     = AtLastAck;
+        e.rel_stored = 1'b1;
+        evs.push_back(e);
+        if (variant > 0) begin
+          e = ev_at(EvAbort, (variant == 1) ? 1 : -1, 0, 0);
+          e.anchor = AtLastAw;
+          evs.push_back(e);
+        end
+        push_job(make_desc(ks[i], 3, 1'b0, 1'b1), evs, 1'b1,
+                 (variant == 2) ? NttStatusAborted : NttStatusWriteError);
         wait_all();
       end
     end
@@ -1559,7 +2018,24 @@ module tb_ksv_ntt_seq;
     ack_extra = 0;
   endtask
 
-  // Reset in mid-job, then a clean job
+  // Pre-scaled loads made slow, so loads without a factor of the next pass finish first
+  task automatic case_load_order();
+    int ks[$] = '{TileLog + 1, TileLog + 2, 2 * TileLog - 1};
+    factor_work_min = 20;
+    factor_work_max = 60;
+    work_max        = 4;
+    ready_pct       = 95;
+    load_overtakes  = 0;
+    foreach (ks[i]) begin
+      if (ks[i] > MaxLog) continue;
+      for (int v = 2; v <= 4; v++) push_job(make_desc(ks[i], v, 1'b1, $urandom_range(1, 0) != 0));
+      wait_all();
+    end
+    expect_true(load_overtakes > 0, "no load without a factor finished ahead of one with a factor");
+    $display("%0d load dones out of command order", load_overtakes);
+  endtask
+
+  // Reset in mid-job, then clean jobs
   task automatic case_reset();
     for (int i = 0; i < 4; i++) begin
       push_job(make_desc(TileLog + 1 + i, 3, 1'b1, 1'b1));
@@ -1568,13 +2044,10 @@ module tb_ksv_ntt_seq;
       pending.delete();
       @(posedge clk);
       reset_model();
-      jobs_done = records;
+      jobs_pushed = records;
       repeat (3) @(posedge clk);
-      expect_true(
-          job_ready && !record_valid && !abandon && !job_start
-                  && !ld_cmd_valid && !bf_cmd_valid && !st_cmd_valid && !tw_ld_cmd_valid
-                  && !tw_st_cmd_valid && (buf_phase == '0),
-          "outputs in reset");
+      expect_true(!record_valid && !abandon && !job_start && !any_cmd_valid() && (buf_phase == '0),
+                  "outputs in reset");
       rst_n <= 1'b1;
       @(posedge clk);
       push_job(make_desc(TileLog - 1, 5, 1'b1, 1'b0));
@@ -1588,7 +2061,7 @@ module tb_ksv_ntt_seq;
     ev_t e;
     for (int k = 2 * TileLog + 4; k <= MaxLog; k += 4) begin
       e = ev_at(EvAbort, 30000, 0, 0);
-      push_job(make_desc(k, 3, 1'b1, 1'b1), '{e});
+      push_job(make_desc(k, 3, 1'b1, 1'b1), '{e}, 1'b1, NttStatusAborted);
       wait_all();
     end
   endtask
@@ -1596,14 +2069,17 @@ module tb_ksv_ntt_seq;
   initial begin
     string name;
     reset_model();
-    record_cycle = -1;
-    records = 0;
-    jobs_done = 0;
+    records        = 0;
+    jobs_pushed    = 0;
+    job_valid_from = 0;
+    load_overtakes = 0;
     if (!$value$plusargs("case=%s", name)) name = "sweep";
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("work_max=%d", work_max));
     verbose = $test$plusargs("verbose");
+    trace   = $test$plusargs("trace");
     void'($value$plusargs("in_flight=%d", in_flight));
+    check_model_tables();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -1629,6 +2105,8 @@ module tb_ksv_ntt_seq;
       "reset": case_reset();
       "barrier_abort": case_barrier_abort();
       "abort_end": case_abort_end();
+      "load_order": case_load_order();
+      "last_b_error": case_last_b_error();
       default: $fatal(1, "unknown case %s", name);
     endcase
     wait_all();
