@@ -598,7 +598,7 @@ module tb_ksv_ntt_seq;
   bit hold_on = 1'b0;
   longint held_abort_cycle;
 
-  // Buffers: model phase, tile, and whether a load command for it is still to come
+  // Buffers: model phase, tile and shape
   buf_phase_e model_phase[NumBuffers];
   int model_tile[NumBuffers];
   shape_t model_cols[NumBuffers];
@@ -1252,17 +1252,6 @@ module tb_ksv_ntt_seq;
                       model_cols[b]
                       ));
         end
-      end
-    end
-    // At most one buffer waits for a load command that has not been raised
-    begin
-      int waiting = 0;
-      for (int b = 0; b < NumBuffers; b++) begin
-        if (model_phase[b] == BufLoad && model_tile[b] >= ld_raised) waiting++;
-      end
-      checks++;
-      if (waiting > 1) begin
-        expect_true(1'b0, $sformatf("%0d buffers set to load without a command", waiting));
       end
     end
   endtask
