@@ -51,8 +51,8 @@ job's context in the next cycle and hands the job to ``ksv_ntt_seq`` with
 (``job_ready``) only when the previous job's record has been written, which
 is always the case by then. It copies the job into its job registers, which
 every other unit reads as ``job`` (descriptor and context) and ``plan``
-(``ksv_ntt_plan_t``). Both hold from ``job_start`` to the next
-``job_start``. Every unit is idle at ``job_start`` and clears its per-job
+(``ksv_ntt_plan_t``). Both are loaded at the hand-off and hold until the
+next job's hand-off. Every unit is idle at ``job_start`` and clears its per-job
 state there.
 
 The hand-off cycle S is the job's start, two cycles after the pop, and the
@@ -61,7 +61,7 @@ and pulses ``job_start`` in S + 2 with ``job`` and ``plan`` valid, and the
 job runs from S + 3. A descriptor that fails the checks of the
 specification ends at once with ``NttStatusBadDescriptor``: the sequencer
 writes the record in S + 2 without a ``job_start`` pulse to the other units
-and issues no command. ``job_ready`` rises again in the cycle after a
+and issues no command, so such a job has no ``job_start``. ``job_ready`` rises again in the cycle after a
 record.
 
 The sequencer's record (``ksv_ntt_record_t``, one-cycle ``record_valid``)
@@ -143,8 +143,8 @@ holds it until the record. With ``abandon``:
   beats of bursts whose AW was not raised, and the elements it still
   expects from the scale unit, are dropped;
 - the twiddle unit drops its queued commands and the rest of its streams;
-- the scale unit takes no new pair, drops the inputs of both sides that wait
-  for their partner, and drops its results as they arrive.
+- the scale unit takes every element and factor offered on either side and
+  drops it, paired or not, and drops its results as they arrive.
 
 A command whose valid is up when the first event reaches the sequencer is
 withdrawn in the cycle ``abandon`` rises, without a handshake, so no unit
@@ -158,10 +158,10 @@ nothing.
 Each of these units drops ``idle`` in the cycle after it accepts a command
 and keeps it low while it holds any work, until its last ``done``,
 ``acked`` or event has been given. For every job, ended early or not, the
-sequencer writes the record when every unit has been idle for two
-consecutive cycles and the last ``acked`` is at least a cycle old, so an
-event of the job's last B response, which arrives with that ``acked``, is
-ranked first. It then frees all three buffers.
+sequencer writes the record in the first cycle c in which every unit was
+idle in cycles c - 2 and c - 1 and the last ``acked`` was given in c - 2 or
+earlier, so an event of the job's last B response, which arrives with that
+``acked``, is ranked first. It then frees all three buffers.
 
 Completion signals are timed as follows. The load's ``done`` is high in the
 cycle the write of the tile's last element is presented to the buffers, so
@@ -317,6 +317,8 @@ pair. Each side's results leave in the order of its pairs, through an output
 FIFO whose space is reserved when the pair enters, so the multiplier never
 stalls. The side's meta (``ld_meta_t``, ``st_meta_t``) travels with its
 element.
+``idle`` is low from the cycle after a pair enters until its result has
+left.
 
 ksv_ntt_load
 ~~~~~~~~~~~~
