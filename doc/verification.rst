@@ -1449,14 +1449,24 @@ Unit testbenches:
   exactly where a tile that advances its seed starts with a full factor
   queue. With the seed-step fix of the twiddle stream reverted on a copy,
   all four stall tests fail on the first multi-pass job.
-- ``dv/unit/ksv_ntt_scale``, ``dv/unit/ksv_ntt_load``,
-  ``dv/unit/ksv_ntt_store`` and ``dv/unit/ksv_ntt_seq`` were written by
-  the units' designers, with stand-ins for the units around them, so they
-  are not independent of the RTL. They compute their expected values in
-  the testbench (products by a wide-integer model, burst plans from the
-  transfer commands, and, in the sequencer's test, the command of every
-  tile typed in from the specification's tables for every k of the test
-  configuration and most of the shipped one).
+- ``dv/unit/ksv_ntt_seq`` checks the sequencer against a model built from
+  the specification and the unit contracts. It covers the descriptor checks,
+  the split and the commands of every tile (the model's segment shapes are
+  checked against the split tables for every k of the build at time 0), the
+  buffer phases, the barrier, the job-start and record cycles, event
+  ranking, abort and drain. Its stand-ins for the other units follow the
+  unit contracts, including load dones out of command order. It does not
+  check ``perf_tile_wait_o`` at its edges or while a job is abandoned, and
+  it assumes that buffers in the load phase go to tiles in command order.
+- ``dv/unit/ksv_ntt_scale`` checks every product against a b R^-1 mod p, the
+  order and meta on each side, pairing, turn-taking, ``idle``, one side held
+  back while the other keeps its rate, and abandon. The depth of the output
+  FIFO is not checked.
+- ``dv/unit/ksv_ntt_load`` and ``dv/unit/ksv_ntt_store`` were written by the
+  units' designer, with stand-ins for the units around them, so they are not
+  independent of the RTL. They compute their expected values in the
+  testbench (products by a wide-integer model, burst plans from the
+  transfer commands).
 
 The top-level testbench (``dv/ntt``) drives ``ksv_ntt_top`` through the APB
 host of the SpMV testbench and an AXI memory with a read and a write port
