@@ -1611,25 +1611,44 @@ module tb_ksv_coef;
 
   // Kill with fills outstanding, a waiter below kill_row on a fill opened by a killed row
   task automatic test_kill_drain();
+    localparam int unsigned KilledMisses = 4;
     int unsigned values[$];
-    random_values(values, 600, table_len);
+    int unsigned mix_values[$];
+    random_values(values, 600 + KilledMisses, table_len);
+    mix_values = values[0:599];
     u_mem.latency_min = 250;
     u_mem.latency_max = 300;
     u_mem.hold[values[0]] = 1'b1;
     send(make_entry(55, table_word(values[0])));
     send(make_entry(45, table_word(values[0])));
-    run_mix(300, 90, values, 1);
-    // Pending entries of killed rows wait in the lookup FIFO behind a held output
+    run_mix(300, 90, mix_values, 1);
+
+    // The mix takes every register, and at 8 registers the misses after it
+    // stall in S2 until after the kill. The killed rows are therefore sent
+    // once the mix has left and a register is idle. Their indices are not in
+    // the mix, so the first of them allocates.
+    wait_input();
+    while ((received != sent) || (free_fills() == 0)) begin
+      @(posedge clk);
+    end
+
+    // Pending entries of killed rows wait in the lookup FIFO behind a held
+    // output, once two small entries below the kill fill the output slice
     out_ready_pct = 0;
     wait_cycles(3);
-    for (int unsigned i = 0; i < 4; i++) begin
-      input_q.push_back(make_entry(row_t'(60 + i), table_word(values[590+i])));
+    for (int unsigned i = 0; i < 2; i++) begin
+      input_q.push_back(make_entry(51, small_word()));
+      queued++;
+    end
+    for (int unsigned i = 0; i < KilledMisses; i++) begin
+      input_q.push_back(make_entry(row_t'(60 + i), table_word(values[600+i])));
       queued++;
     end
     wait_cycles(30);
     kill_row <= 52;
     @(posedge clk);
-    if (u_mem.outstanding() < 8) begin
+    $display("kill at row 52 with %0d fills outstanding", u_mem.outstanding());
+    if (u_mem.outstanding() < Fills / 2) begin
       fail($sformatf("only %0d fills outstanding at the kill", u_mem.outstanding()));
     end
     wait_cycles(5);
