@@ -648,7 +648,9 @@ module tb_ksv_struct;
 
   // SINKS
   // With ring_size set, row_open_ready follows a model of the open-row ring:
-  // a row is released ring_lag cycles after its last entry, in order.
+  // a row is released ring_lag cycles after its last entry, in order. As in
+  // ksv_acc, ready is the registered occupancy below ring_size, so all
+  // ring_size slots can be taken.
   int unsigned ring_size;
   int unsigned ring_lag;
   longint      ring_done     [logic [31:0]];
@@ -689,8 +691,7 @@ module tb_ksv_struct;
             ) && cycle >= ring_done[32'(ring_released)] + longint'(ring_lag)) begin
           ring_released++;
         end
-        row_open_ready <= (ring_opened - ring_released) < longint'(ring_size)
-                          - longint'(row_open_valid && row_open_ready);
+        row_open_ready <= (ring_opened - ring_released) < longint'(ring_size);
       end
     end
   end
