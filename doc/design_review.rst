@@ -392,12 +392,13 @@ matrix.
        the ring (512 rows), so entry bursts leave more than one latency
        ahead of the opens.
      - The top-level tests ``top_full_rate_one_a_200`` and
-       ``top_lite_rate_one_a_200``. The unit test ``struct_ring_one_a``
-       of the same rows is a listed known issue, because the ring model of
-       its testbench keeps each row 280 cycles after the row's last entry,
-       which holds the unit below its threshold.
+       ``top_lite_rate_one_a_200``, and the unit tests
+       ``struct_ring_one_a`` (a ring model that keeps each row 280 cycles
+       after its last entry, which holds any unit below its threshold) and
+       ``struct_ring_one_a_lag200`` (one latency).
      - 0.912 in both builds against 0.85. Both pass.
-       ``struct_ring_one_a`` fails as listed, at 0.863 against 0.951.
+       ``struct_ring_one_a`` fails as listed, at 0.866 against 0.951, and
+       ``struct_ring_one_a_lag200`` passes at 0.955.
 
 Reading before release
 ----------------------

@@ -398,9 +398,10 @@ event per valid table entry.
    * - ``coef_backpressure``
      - slow output, then the output held for 2,000 cycles
    * - ``coef_kill_drain``
-     - kill with at least 8 fills outstanding and pending entries of killed
-       rows in the lookup FIFO, a merge below the kill on a register opened
-       above it
+     - kill with half the fill registers or more waiting on memory (8 of
+       16), pending entries of killed rows in the lookup FIFO behind two
+       small entries in the output slice, and a merge below the kill on a
+       register opened above it
    * - ``coef_errors_kill``
      - random errors with ``kill_row`` following the reports
    * - ``coef_second_job``
@@ -427,14 +428,15 @@ against the read size that the width gives.
      - configuration
      - tests
    * - ``ksv_coef_layout``
-     - the layout wrapper ``ksv_coef_pnr`` (``CoefLines`` 256, ``ElemWidth``
-       72, 16-byte reads from four lanes), whose configuration the
-       testbench checks at time 0
+     - the layout wrapper ``ksv_coef_pnr`` (``CoefLines`` 128, ``ElemWidth``
+       32, 8 fill registers, 4-byte reads from sixteen lanes), whose
+       configuration the testbench checks at time 0
      - ``coef_layout_smoke``, ``_random_mix``, ``_set_thrash``,
        ``_replacement``, ``_second_job``, ``_table_range``,
        ``_fill_errors``, ``_fill_race``, ``_bypass_sweep``,
-       ``_dr13_slverr``, ``_kill_drain``, ``_full_stall``,
-       ``_reset_traffic``
+       ``_dr13_slverr``, ``_dr13_decerr``, ``_kill_drain``, ``_full_stall``,
+       ``_reset_traffic``, ``_backpressure``, ``_pass_miss``,
+       ``_errors_kill``, ``_drain_first``, ``_reuse_late``
    * - ``ksv_coef_w64``
      - ``ElemWidth`` 64 at 256 sets, 8-byte reads from eight lanes
      - ``coef_w64_smoke``, ``_random_mix``, ``_table_range``,

@@ -454,7 +454,11 @@ by a pointer already returned without error.
    * - ``struct_rate_one_abc_200``, ``struct_rate_one_abc_300``
      - 65,536 rows of one entry in each matrix, at 200 and at 300 cycles
    * - ``struct_ring_one_a``
-     - 16,384 one-entry rows in A only under the ring model, at 200 cycles
+     - 16,384 one-entry rows in A only at 200 cycles, under a ring model
+       that releases a row 280 cycles after its last entry
+   * - ``struct_ring_one_a_lag200``
+     - the same rows under a ring model that releases a row 200 cycles
+       (one latency) after its last entry
    * - ``struct_kill_fetch``
      - kills at or below the row being emitted in jobs of short rows, and
        a check that no entry read after the kill point serves only rows at
@@ -539,29 +543,40 @@ the emitter queue full, and a row waiting on its beat with room in the queue.
    * - 1 entry per row in each matrix, whole job (threshold)
      - 0.997 (0.996)
      - 0.996 (0.995)
-   * - 1 entry per row in A only, ring model, whole job
-     - 0.863 (0.951)
-     - 0.640 (0.940) (run by hand)
+   * - 1 entry per row in A only, ring model of 280 cycles, whole job
+     - 0.866 (0.951)
+     - not run
+   * - 1 entry per row in A only, ring model of one latency, whole job
+     - 0.955 (0.951)
+     - 0.800 (0.940) (run by hand)
 
 The figures come from ``make test`` (the tests above), except the ones marked
 as run by hand. These are ``struct_rate_short`` with ``+latency=300``, and
-``struct_ring_one_a`` with ``+latency=300 +ring_lag=380``. The ring model
-follows the 256 slots of both builds. The two ring figures at 200 cycles
+``struct_ring_one_a_lag200`` with ``+latency=300 +ring_lag=300``. The ring
+model follows the 256 slots of both builds. Its ready is the registered
+occupancy below 256, as in ``ksv_acc``. An earlier model counted an accepted
+open twice in its ready and held only 255 rows. The two ring figures at 200 cycles
 were read from ``python3 dv/run_tests.py -k struct_ring``.
 
 Known limits:
 
-- The ring model holds a row from its open until 280 cycles after its last
-  entry at 200 cycles of latency. One-entry rows in a single matrix open one
-  row per entry, and a row's entry leaves 3 cycles after its open (see
-  Opener), so the model allows at most 256 / 283 = 0.905 entries per cycle
-  once the ring is full. Under it these rows run at 0.863 entries per cycle over the whole
-  job (``struct_ring_one_a``, which fails against its threshold of 0.951),
-  and at 0.640 at 300 cycles with a 380-cycle lag (run by hand). The
-  threshold assumes one entry per cycle, which the model's ring cannot take,
-  so the test cannot pass with this lag. With a 256-row open queue the
-  figures were 0.791 and 0.600, because a row opened up to about 90 cycles
-  before its entry landed, and with the 128-row ring 0.444 and 0.328.
+- In the whole block a row is held about 280 cycles after its last entry
+  at 200 cycles of latency (the witness read and the path to ``ksv_acc``).
+  ``struct_ring_one_a`` models that hold. One-entry rows in a single matrix
+  open one row per entry, and a row's entry leaves 3 cycles after its open
+  (see Opener), so the 256-row ring then allows at most 256 / 283 = 0.905
+  entries per cycle whatever the unit does. The test runs at 0.866 over the
+  whole job and fails against its threshold of 0.951, which assumes one
+  entry per cycle, so it stays a listed known issue. The block-level rate of
+  these rows is measured by ``top_full_rate_one_a_200`` and
+  ``top_lite_rate_one_a_200``.
+- ``struct_ring_one_a_lag200`` holds a row one latency after its last
+  entry, which leaves out the multiplier and accumulator path. The ring then
+  takes one row per cycle while each row's entry leaves within about 56
+  cycles of its open, and the unit passes at 0.955. The margin is about 70
+  cycles of the 17,232 of the job. A copy of the unit with a 256-row open
+  queue ran at 0.901 in this test and still passed ``struct_rate_one_a_200``
+  at 0.991 (run by hand).
 - The emitter queue leaves about 30 rows of margin over the lookahead that
   one-entry rows in one matrix need at 300 cycles. A latency much past 300
   would end the pointer streams' fourth slot and lower that rate.

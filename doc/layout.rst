@@ -386,8 +386,7 @@ computes.
 
 ``ksv_coef_lines128`` runs ``CoefLines`` 128 at full width, and
 ``ksv_coef_w64`` runs ``ElemWidth`` 64 with eight elements to a beat, both
-with 16 fill registers. ``coef_layout_kill_drain`` fails in the layout
-configuration (see below).
+with 16 fill registers.
 
 Not simulated:
 
@@ -396,14 +395,15 @@ Not simulated:
 - the ``ksv_regs`` layout in the lite build, which is not laid out.
 
 ``coef_layout_kill_drain`` holds the output and expects a pending entry of
-a killed row to be dropped at the head of the lookup FIFO. Its stimulus
-keeps about eight misses in flight, which with 8 fill registers take every
-register, so the four misses of rows 60 to 63 get no fill number before the
-kill and the test stops with "no pending entry of a killed row was dropped
-in the lookup FIFO". It passes with 16 registers (``coef_kill_drain``). The
-test stays in the suite and is a known issue. The drop of a pending killed
-head in the layout configuration is then left to the random tests, which
-do not check that it happens.
+a killed row to be dropped at the head of the lookup FIFO. Its mix of misses
+takes every fill register, and with 8 registers the misses that follow it
+would stall in S2 until after the kill. The case therefore sends the killed
+rows once the mix has left and a register is idle. They use indices that the
+mix never reads and follow two small entries that fill the output slice, so
+the first killed row allocates and waits as pending in the FIFO. At the
+kill, half the fill registers must have a read outstanding, which is 4 here
+and 8 in ``coef_kill_drain``. In ``python3 dv/run_tests.py -k kill_drain``
+the layout case had 8 reads outstanding at the kill and the full case 14.
 
 Checks
 ------

@@ -258,8 +258,7 @@ its hierarchical netlist (`doc/synthesis.rst`).
 The test runner reads the test names in this list. A listed test that fails
 is reported and does not fail `make test`.
 
-- `struct_ring_one_a`: the unit testbench's ring model holds a row 280 cycles past its last entry, which caps one-entry rows at 0.905 entries per cycle against a threshold of 0.951 that assumes one per cycle (`doc/ksv_struct.rst`).
-- `coef_layout_kill_drain`: with the 8 fill registers of the `ksv_coef` layout configuration its misses take every register, so no pending entry of a killed row reaches the head of the lookup FIFO to be dropped, which the case expects, and that drop is checked only in the full configuration (`coef_kill_drain`, `doc/layout.rst`).
+- `struct_ring_one_a`: the unit testbench's ring model holds a row 280 cycles past its last entry, as the whole block does, which caps one-entry rows at 0.905 entries per cycle for any unit against a threshold of 0.951 that assumes one per cycle, and `struct_ring_one_a_lag200` passes with a hold of one latency (`doc/ksv_struct.rst`).
 - The SpMV synthesis, gate-level and layout figures predate the `JOB_PUSH` context check of `ksv_regs`, the coefficient miss event that leaves out the fill bypass and the macro threshold parameter of the RAM wrappers, because those targets were not rerun on this tree, and the `ksv_regs` layout at `NumContexts` 2 lacks the check (`doc/synthesis.rst`).
 - `make pnr` has not passed for `ksv_coef`, `ksv_gather` and `ksv_acc`, because their detailed routers, which need 9 to 14 GB, could not run beside the whole-block syntheses on the shared 24 GB machine, so only the `ksv_coef` router ran, and it was stopped in its first pass (`doc/layout.rst`).
 - The synthesis table has no unit rows for `ksv_acc`, `ksv_gather`, `ksv_struct` and `ksv_out`, because their runs were of earlier RTL and were not rerun while the machine was taken by layouts (`doc/synthesis.rst`).
