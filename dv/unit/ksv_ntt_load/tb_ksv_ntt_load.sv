@@ -1,4 +1,4 @@
-// Unit testbench of ksv_ntt_load with an AXI4 read memory, a tile buffer and a scale stand-in.
+// Unit testbench of ksv_ntt_load against a transfer model, with an AXI4 read memory and stand-ins.
 module tb_ksv_ntt_load;
   import ksv_ntt_pkg::*;
   import tb_ntt_xfer_pkg::*;
@@ -91,13 +91,23 @@ module tb_ksv_ntt_load;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic void expect_true(bit ok, string what);
+  function automatic bit check(bit ok);
     checks++;
     if (!ok) begin
       errors++;
-      if (errors < 20) begin
-        $display("ERROR @%0d: %s", cycle, what);
-      end
+    end
+    return ok;
+  endfunction
+
+  function automatic void report(string what);
+    if (errors < 20) begin
+      $display("ERROR @%0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic void expect_true(bit ok, string what);
+    if (!check(ok)) begin
+      report(what);
     end
   endfunction
 
@@ -116,186 +126,234 @@ module tb_ksv_ntt_load;
   int unsigned sc_ready_pct = 100;
   int unsigned sc_latency_min = 12;
   int unsigned sc_latency_max = 12;
+  int unsigned sc_result_hold_pct = 0;  // chance that a scale result waits a cycle more
 
-  // EXPECTATIONS
+  // MODEL STATE
+  // A beat is named by its burst serial and its index, serial * 16 + beat
   typedef struct {
-    burst_t    burst;
-    pass_t     pass;
-    bit        factor;
-    bit        error_beat_set;
-    int unsigned error_beat;
-    logic [1:0] error_resp;
+    xfer_burst_t burst;
+    int unsigned serial;
+    bit          factor;
   } exp_ar_t;
 
   typedef struct {
+    word_t       value;
+    int unsigned beat_key;
+  } exp_elem_t;
+
+  typedef struct {
     buf_idx_t    buffer;
-    int unsigned addr;
+    int unsigned pos;
     bit          last;
+    word_t       elem;
+    int unsigned beat_key;
   } exp_sc_t;
 
-  exp_ar_t     exp_ar[$];      // bursts still to be raised, in order
-  exp_sc_t     exp_sc[$];      // elements still to reach the scale unit, in order
-  word_t       exp_tile[NumBuffers][int unsigned];
-  bit          buf_busy[NumBuffers];
-  int unsigned ar_count = 0;   // AR handshakes since the last reset
-  int unsigned tiles_done = 0;
-  bit          expect_event = 1'b0;
-  ksv_ntt_event_t exp_event;
-  longint unsigned exp_event_cycle;
-  bit          event_seen = 1'b0;
-  longint unsigned event_cycle;
-  bit          abandoned = 1'b0;   // the current commands are dropped
+  exp_ar_t         exp_ar[$];                       // bursts still to be raised, in order
+  exp_sc_t         exp_sc[$];                       // elements still to reach the scale unit
+  exp_elem_t       exp_tile[NumBuffers][int unsigned];
+  bit              buf_busy[NumBuffers];
+  longint unsigned beat_cycle[int unsigned];        // R handshake cycle of every beat
+  int unsigned     next_serial = 0;
+  int unsigned     next_factor = 0;                 // factor index of the next scaled element
+  int unsigned     tiles_done = 0;
+  int unsigned     tiles_taken = 0;
 
-  // Error injection: burst number since reset, beat inside it, response
-  int          inject_burst = -1;
-  int unsigned inject_beat = 0;
-  logic [1:0]  inject_resp = 2'b10;
+  // First event of the job
+  bit              resp_err_set = 1'b0;
+  longint unsigned resp_err_cycle = 0;
+  ksv_ntt_event_t  resp_err_event;
+  bit              event_seen = 1'b0;
+  int              rise_after_event = -1;  // latest burst raised, in cycles after an event cycle
+  longint unsigned event_cycle = 0;                 // cycle the event was reported in
+  longint unsigned last_ar_hs = 0;
 
-  // Register a command that the DUT has taken
+  // Error injection: burst serial, beat inside it, response
+  int              inject_serial = -1;
+  int unsigned     inject_beat = 0;
+  logic [1:0]      inject_resp = AxiRespSlverr;
+
+  function automatic word_t low_word(elem_t value);
+    return value[W-1:0];
+  endfunction
+
+  // A command the DUT has taken
   function automatic void expect_cmd(ksv_ntt_xfer_cmd_t c);
-    burst_t list[$];
-    bit     over_seen;
-    bursts_of(c, list);
-    over_seen = 1'b0;
-    foreach (list[n]) begin
-      if (over_seen) begin
-        break;
-      end
-      if (burst_over(list[n])) begin
-        over_seen = 1'b1;
-        if (!expect_event) begin
-          expect_event = 1'b1;
-          exp_event = '0;
-          exp_event.valid = 1'b1;
-          exp_event.pass = c.pass;
-          exp_event.vector = vector_t'(list[n].vector);
-          exp_event.code = NttStatusAddressRange;
-        end
-      end else begin
-        exp_ar_t x;
-        x.burst = list[n];
-        x.pass = c.pass;
-        x.factor = c.factor;
-        x.error_beat_set = 1'b0;
-        x.error_beat = 0;
-        x.error_resp = 2'b00;
-        exp_ar.push_back(x);
+    xfer_t       x;
+    int unsigned serial0;
+    bit          cut;
+    build_xfer(c, 1'b0, x);
+    serial0 = next_serial;
+    next_serial += x.bursts.size();
+
+    // Bursts up to the first one past 2^64, which is never raised
+    cut = 1'b0;
+    foreach (x.bursts[n]) begin
+      if (!cut) begin
+        exp_ar_t a;
+        a.burst = x.bursts[n];
+        a.serial = serial0 + n;
+        a.factor = c.factor;
+        exp_ar.push_back(a);
+        cut = x.bursts[n].over;
       end
     end
-    for (int unsigned i = 0; i < c.num_segs; i++) begin
-      addr_t seg_start = c.seg_addr + c.seg_stride * i;
-      for (int unsigned e = 0; e < (1 << c.seg_log); e++) begin
-        int unsigned a = load_addr(c, i, e);
-        elem_t       value = mem_elem(seg_start + 32 * e, Salt);
-        if (c.factor) begin
-          exp_sc_t s;
-          s.buffer = c.buffer;
-          s.addr   = a;
-          s.last   = (i == c.num_segs - 1) && (e == (1 << c.seg_log) - 1);
-          exp_sc.push_back(s);
-          value = scale_of(value, W);
-        end
-        exp_tile[c.buffer][a] = value[W-1:0];
+
+    // Landing place and value of every element
+    foreach (x.elems[n]) begin
+      exp_elem_t el;
+      elem_t     source;
+      source = mem_elem(x.elems[n].addr[63:0], Salt);
+      el.beat_key = (serial0 + x.elems[n].burst) * 16 + x.elems[n].beat;
+      el.value = low_word(source);
+      if (c.factor) begin
+        exp_sc_t s;
+        s.buffer = c.buffer;
+        s.pos = x.elems[n].tile_pos;
+        s.last = (n == x.elems.size() - 1);
+        s.elem = low_word(source);
+        s.beat_key = el.beat_key;
+        exp_sc.push_back(s);
+        el.value = low_word(scaled(elem_t'(s.elem), next_factor, Salt, W));
+        next_factor++;
       end
+      expect_true(!exp_tile[c.buffer].exists(x.elems[n].tile_pos), "model places two elements");
+      exp_tile[c.buffer][x.elems[n].tile_pos] = el;
     end
     buf_busy[c.buffer] = 1'b1;
+    tiles_taken++;
+  endfunction
+
+  function automatic int unsigned raisable();
+    int unsigned n = 0;
+    foreach (exp_ar[k]) begin
+      if (!exp_ar[k].burst.over) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // The beat of an element was received, and not after the unit reported its event
+  function automatic void check_beat(int unsigned key, string what);
+    expect_true(beat_cycle.exists(key), {what, " before its R beat"});
+    if (beat_cycle.exists(key) && event_seen) begin
+      expect_true(beat_cycle[key] <= event_cycle, {what, " from a beat after the event"});
+    end
   endfunction
 
   // AXI4 READ MEMORY
   typedef struct {
-    addr_t           addr;
+    byte_addr_t      addr;
     int unsigned     beats;
     longint unsigned due;
-    int              number;
+    int unsigned     serial;
+    int unsigned     pass;
+    int unsigned     vector;
     bit              factor;
   } pending_t;
 
   pending_t        pending[$];
   int unsigned     r_beat = 0;
-  int unsigned     in_flight = 0;
   int unsigned     max_in_flight = 0;
+  int unsigned     ar_count = 0;
   bit              ar_wait = 1'b0;
   ksv_pkg::axi_ar_t ar_last;
   bit              ar_prev_valid = 1'b0;
   bit              ar_prev_ready = 1'b0;
   bit              abandon_prev = 1'b0;
-  int unsigned     ar_new_in_abandon = 0;
   int unsigned     rready_low = 0;
   bit              hold_last_ar = 1'b0;  // ARREADY low while at most one AR is expected
-  bit              hold_r = 1'b0;   // no new R beat
-  int unsigned     both_busy = 0;   // cycles with a scale result and an R beat together
-  longint unsigned last_ar_fire = 0;
+  bit              hold_r = 1'b0;        // no new R beat
+  int unsigned     both_busy = 0;        // cycles with a scale result and a direct R beat
   longint unsigned last_r_error = 0;
   int unsigned     r_beats = 0;
   longint unsigned first_r = 0;
   longint unsigned last_r = 0;
   longint unsigned first_ar = 0;
   longint unsigned last_ar = 0;
+  int unsigned     cmds_while_reading = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axi_rsp <= '0;
+      axi_rsp.r_valid <= 1'b0;
       pending.delete();
       r_beat = 0;
-      in_flight = 0;
       ar_wait = 1'b0;
       ar_prev_valid = 1'b0;
       ar_prev_ready = 1'b0;
-      ar_count = 0;
     end else begin
       // AR channel
       if (ar_wait) begin
         expect_true(axi_req.ar_valid && (axi_req.ar == ar_last), "AR changed before ARREADY");
       end
-      // A new AR rises while abandon was high in the cycle before
-      if (axi_req.ar_valid && (!ar_prev_valid || ar_prev_ready) && abandon_prev) begin
-        ar_new_in_abandon++;
-      end
-      if (event_seen && axi_req.ar_valid && (!ar_prev_valid || ar_prev_ready)
-          && (cycle >= event_cycle + 2)) begin
-        expect_true(1'b0, "AR raised from the third cycle after the event cycle");
+      if (axi_req.ar_valid && (!ar_prev_valid || ar_prev_ready)) begin
+        expect_true(!abandon_prev, "AR raised under abandon");
+        if (event_seen) begin
+          expect_true(cycle < event_cycle + 2, "AR raised from the third cycle after the event");
+          if (int'(cycle - event_cycle) + 1 > rise_after_event) begin
+            rise_after_event = int'(cycle - event_cycle) + 1;
+          end
+        end
       end
       ar_wait = axi_req.ar_valid && !axi_rsp.ar_ready;
       ar_last = axi_req.ar;
       ar_prev_valid = axi_req.ar_valid;
       ar_prev_ready = axi_rsp.ar_ready;
+
       if (axi_req.ar_valid && axi_rsp.ar_ready) begin
         pending_t p;
-        p.factor = 1'b0;
-        expect_true(exp_ar.size() != 0, $sformatf("unexpected AR at %h", axi_req.ar.addr));
-        if (exp_ar.size() != 0) begin
-          exp_ar_t x;
-          x = exp_ar.pop_front();
-          expect_true(axi_req.ar.addr == x.burst.addr[63:0],
-                      $sformatf("ARADDR %h, expected %h", axi_req.ar.addr, x.burst.addr[63:0]));
-          expect_true(int'(axi_req.ar.len) == x.burst.beats - 1,
-                      $sformatf("ARLEN %0d, expected %0d", axi_req.ar.len, x.burst.beats - 1));
-          p.factor = x.factor;
-        end
-        expect_true(axi_req.ar.size == 3'd6 && axi_req.ar.burst == 2'b01 && axi_req.ar.id == '0
-                    && axi_req.ar.cache == '0 && axi_req.ar.prot == '0, "AR attributes");
-        expect_true(int'(axi_req.ar.addr[9:6]) + int'(axi_req.ar.len) < 16,
-                    "AR crosses a 1 KiB boundary");
-        p.addr = axi_req.ar.addr;
+        p.addr = byte_addr_t'(axi_req.ar.addr);
         p.beats = int'(axi_req.ar.len) + 1;
         p.due = cycle + 64'($urandom_range(latency_max, latency_min));
-        p.number = int'(ar_count);
+        p.serial = 0;
+        p.pass = 0;
+        p.vector = 0;
+        p.factor = 1'b0;
+        if (!check(exp_ar.size() != 0 && !exp_ar[0].burst.over)) begin
+          report($sformatf("unexpected AR at %h", axi_req.ar.addr));
+        end
+        if (exp_ar.size() != 0 && !exp_ar[0].burst.over) begin
+          exp_ar_t a;
+          a = exp_ar.pop_front();
+          if (!check(axi_req.ar.addr == a.burst.addr[63:0])) begin
+            report($sformatf("ARADDR %h, expected %h", axi_req.ar.addr, a.burst.addr[63:0]));
+          end
+          if (!check(int'(axi_req.ar.len) + 1 == a.burst.beats)) begin
+            report($sformatf("ARLEN %0d, expected %0d", axi_req.ar.len, a.burst.beats - 1));
+          end
+          p.serial = a.serial;
+          p.pass = a.burst.pass;
+          p.vector = a.burst.vector;
+          p.factor = a.factor;
+        end
+        expect_true(axi_req.ar.size == AxiSizeBeat && axi_req.ar.burst == AxiBurstIncr
+                    && axi_req.ar.id == '0 && axi_req.ar.cache == '0 && axi_req.ar.prot == '0,
+                    "AR attributes");
+        expect_true((p.addr % BeatBytes) == 0, "ARADDR not beat aligned");
+        expect_true((p.addr / SplitBytes) == ((p.addr + p.beats * BeatBytes - 1) / SplitBytes),
+                    "AR crosses a 1 KiB boundary");
+        expect_true((p.addr / PageBytes) == ((p.addr + p.beats * BeatBytes - 1) / PageBytes),
+                    "AR crosses a 4 KiB boundary");
         pending.push_back(p);
         ar_count++;
-        in_flight++;
-        if (in_flight > max_in_flight) begin
-          max_in_flight = in_flight;
+        if (pending.size() > max_in_flight) begin
+          max_in_flight = pending.size();
         end
-        expect_true(in_flight <= Cfg.ReadBursts, "more bursts in flight than ReadBursts");
+        expect_true(pending.size() <= Cfg.ReadBursts, "more bursts in flight than ReadBursts");
         if (first_ar == 0) begin
           first_ar = cycle;
         end
         last_ar = cycle;
-        last_ar_fire = cycle;
+        last_ar_hs = cycle;
+      end
+
+      // R channel, in order for one ID. The dropping under abandon needs RREADY high.
+      if (abandon && abandon_prev) begin
+        expect_true(axi_req.r_ready, "RREADY low under abandon");
       end
       abandon_prev = abandon;
-
-      // R channel, in order for one ID
       if (axi_rsp.r_valid && !axi_req.r_ready) begin
         rready_low++;
       end
@@ -305,17 +363,21 @@ module tb_ksv_ntt_load;
           first_r = cycle;
         end
         last_r = cycle;
-        if (axi_rsp.r.resp[1] && !event_seen && !abandon) begin
-          // An R error ranks before an address error of the same cycle
-          expect_event = 1'b1;
-          exp_event = '0;
-          exp_event_cycle = cycle + 1;
+        beat_cycle[pending[0].serial*16+r_beat] = cycle;
+        if (axi_rsp.r.resp[1] && !event_seen && !resp_err_set && !abandon) begin
+          resp_err_set = 1'b1;
+          resp_err_cycle = cycle;
+          resp_err_event = '0;
+          resp_err_event.valid = 1'b1;
+          resp_err_event.pass = pass_t'(pending[0].pass);
+          resp_err_event.vector = vector_t'(pending[0].vector);
+          resp_err_event.code = NttStatusReadError;
+          resp_err_event.resp = axi_rsp.r.resp;
           last_r_error = cycle;
         end
         if (r_beat + 1 == pending[0].beats) begin
           void'(pending.pop_front());
           r_beat = 0;
-          in_flight--;
         end else begin
           r_beat++;
         end
@@ -324,15 +386,13 @@ module tb_ksv_ntt_load;
         if (!hold_r && (pending.size() != 0) && (pending[0].due <= cycle + 1)
             && ($urandom_range(99) >= r_gap_pct)) begin
           ksv_pkg::axi_r_t r;
-          int unsigned     beat;
-          addr_t           beat_addr;
-          beat = r_beat;
-          beat_addr = pending[0].addr + 64 * beat;
+          logic [63:0]     beat_addr;
+          beat_addr = pending[0].addr[63:0] + 64'(BeatBytes * r_beat);
           r = '0;
-          r.data = {mem_elem(beat_addr + 32, Salt), mem_elem(beat_addr, Salt)};
-          r.last = (beat + 1 == pending[0].beats);
-          r.resp = ($urandom_range(7) == 0) ? 2'b01 : 2'b00;
-          if ((pending[0].number == inject_burst) && (beat == inject_beat)) begin
+          r.data = {mem_elem(beat_addr + 64'(ElemStep), Salt), mem_elem(beat_addr, Salt)};
+          r.last = (r_beat + 1 == pending[0].beats);
+          r.resp = ($urandom_range(7) == 0) ? 2'b01 : AxiRespOkay;
+          if ((int'(pending[0].serial) == inject_serial) && (r_beat == inject_beat)) begin
             r.resp = inject_resp;
           end
           axi_rsp.r <= r;
@@ -341,32 +401,37 @@ module tb_ksv_ntt_load;
           axi_rsp.r_valid <= 1'b0;
         end
       end
-      axi_rsp.ar_ready <= !(hold_last_ar && exp_ar.size() <= 1)
-                          && ($urandom_range(99) < ar_ready_pct);
+      begin
+        bit allow;
+        allow = ($urandom_range(99) < ar_ready_pct);
+        if (hold_last_ar && raisable() <= 1) begin
+          allow = 1'b0;
+        end
+        axi_rsp.ar_ready <= allow;
+      end
       if (sc_result_valid && axi_rsp.r_valid && (pending.size() != 0) && !pending[0].factor) begin
         both_busy++;
       end
     end
   end
 
-  // An error beat sets the expected event from the head burst's command, kept here
-  int unsigned err_pass;
-  int unsigned err_vector;
-
   // SCALE STAND-IN
+  // Results come back in order, each combined with the factor of its place in the order
   typedef struct {
     word_t            data;
     ksv_ntt_ld_meta_t meta;
     longint unsigned  due;
   } scale_job_t;
 
-  scale_job_t sc_pipe[$];
+  scale_job_t  sc_pipe[$];
+  int unsigned sc_index = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sc_ready <= 1'b0;
       sc_result_valid <= 1'b0;
       sc_pipe.delete();
+      sc_index = 0;
     end else begin
       if (sc_valid && sc_ready) begin
         scale_job_t j;
@@ -375,29 +440,37 @@ module tb_ksv_ntt_load;
         if (exp_sc.size() != 0) begin
           exp_sc_t s;
           s = exp_sc.pop_front();
-          expect_true(sc_meta.buffer == s.buffer && int'(sc_meta.addr) == s.addr
-                      && sc_meta.tile_last == s.last,
-                      $sformatf("scale meta buffer %0d addr %0d last %0d, expected %0d %0d %0d",
-                                sc_meta.buffer, sc_meta.addr, sc_meta.tile_last, s.buffer, s.addr,
-                                s.last));
+          if (!check(sc_elem == s.elem)) begin
+            report($sformatf("scale element %h, expected %h", sc_elem,
+                             s.elem));
+          end
+          if (!check(sc_meta.buffer == s.buffer && int'(sc_meta.addr) == s.pos
+                      && sc_meta.tile_last == s.last)) begin
+            report($sformatf("scale meta buffer %0d addr %0d last %0d, expected %0d %0d %0d",
+                             sc_meta.buffer, sc_meta.addr, sc_meta.tile_last, s.buffer, s.pos,
+                             s.last));
+          end
+          check_beat(s.beat_key, "element sent to the scale unit");
         end
-        j.data = word_t'(scale_of(elem_t'(sc_elem), W));
+        j.data = word_t'(scaled(elem_t'(sc_elem), sc_index, Salt, W));
         j.meta = sc_meta;
         j.due  = cycle + 64'($urandom_range(sc_latency_max, sc_latency_min));
         sc_pipe.push_back(j);
+        sc_index++;
+      end
+      if (sc_result_valid && sc_result_ready) begin
+        void'(sc_pipe.pop_front());
       end
       // The scale unit drops its results under abandon
       if (abandon) begin
         sc_pipe.delete();
       end
-      expect_true(sc_result_ready, "sc_result_ready low");
-      if ((sc_pipe.size() != 0) && (sc_pipe[0].due <= cycle)) begin
-        scale_job_t j;
-        j = sc_pipe.pop_front();
-        sc_result <= j.data;
-        sc_result_meta <= j.meta;
+      if ((sc_pipe.size() != 0) && (sc_pipe[0].due <= cycle)
+          && ($urandom_range(99) >= sc_result_hold_pct)) begin
+        sc_result <= sc_pipe[0].data;
+        sc_result_meta <= sc_pipe[0].meta;
         sc_result_valid <= 1'b1;
-      end else begin
+      end else if (!(sc_result_valid && !sc_result_ready) || abandon) begin
         sc_result_valid <= 1'b0;
       end
       sc_ready <= ($urandom_range(99) < sc_ready_pct);
@@ -407,74 +480,148 @@ module tb_ksv_ntt_load;
   // TILE BUFFER
   always @(posedge clk) begin
     if (rst_n) begin
+      bit finished;
+      finished = 1'b0;
       if (abandon) begin
         expect_true(wr_en == '0, "buffer write under abandon");
         expect_true(!done, "done under abandon");
       end
-      if (wr_en[1]) begin
-        expect_true(wr_en[0] && wr_addr[0] != wr_addr[1], "two writes to one address");
+      if (wr_en == 2'b11) begin
+        expect_true(wr_addr[0] != wr_addr[1], "two writes to one address");
       end
       for (int p = 0; p < 2; p++) begin
         if (wr_en[p]) begin
           int unsigned a;
           a = int'(wr_addr[p]);
-          expect_true(buf_busy[wr_buffer], $sformatf("write to idle buffer %0d", wr_buffer));
-          expect_true(exp_tile[wr_buffer].exists(a),
-                      $sformatf("write to buffer %0d address %0d not expected or twice", wr_buffer,
-                                a));
+          if (!check(buf_busy[wr_buffer])) begin
+            report($sformatf("write to idle buffer %0d", wr_buffer));
+          end
+          if (!check(exp_tile[wr_buffer].exists(a))) begin
+            report($sformatf("write to buffer %0d address %0d not expected or twice",
+                             wr_buffer, a));
+          end
           if (exp_tile[wr_buffer].exists(a)) begin
-            expect_true(wr_data[p] == exp_tile[wr_buffer][a],
-                        $sformatf("buffer %0d address %0d data %h, expected %h", wr_buffer, a,
-                                  wr_data[p], exp_tile[wr_buffer][a]));
+            if (!check(wr_data[p] == exp_tile[wr_buffer][a].value)) begin
+              report($sformatf("buffer %0d address %0d data %h, expected %h", wr_buffer, a,
+                               wr_data[p], exp_tile[wr_buffer][a].value));
+            end
+            check_beat(exp_tile[wr_buffer][a].beat_key, "buffer write");
             exp_tile[wr_buffer].delete(a);
+            if (buf_busy[wr_buffer] && exp_tile[wr_buffer].size() == 0) begin
+              finished = 1'b1;
+            end
           end
         end
       end
+
+      // done comes with the write of the tile's last element
+      if (finished) begin
+        if (!check(done && done_buffer == wr_buffer)) begin
+          report($sformatf("done not with the last write of buffer %0d", wr_buffer));
+        end
+      end else begin
+        if (!check(!done)) begin
+          report($sformatf("done for buffer %0d without its last write", done_buffer));
+        end
+      end
       if (done) begin
-        expect_true(buf_busy[done_buffer] && exp_tile[done_buffer].size() == 0,
-                    $sformatf("done for buffer %0d with %0d elements missing", done_buffer,
-                              exp_tile[done_buffer].size()));
         buf_busy[done_buffer] = 1'b0;
         tiles_done++;
       end
     end
   end
 
-  // EVENTS AND THE SEQUENCER
-  // Abandon rises the cycle after the event is seen and holds until the unit has been idle
-  // for two cycles.
+  // EVENTS
+  // The first event of the job is the earliest, and a response error of a raised burst ranks
+  // before the address error of the next one in its cycle
   always @(posedge clk) begin
-    if (rst_n && event_out.valid) begin
-      expect_true(!event_seen, "second event of a job");
-      expect_true(expect_event, $sformatf("unexpected event code %0d", event_out.code));
-      if (expect_event && !event_seen) begin
-        if (exp_event.code == NttStatusAddressRange) begin
-          expect_true(event_out == exp_event,
-                      $sformatf("event pass %0d vector %0d code %0d, expected %0d %0d %0d",
-                                event_out.pass, event_out.vector, event_out.code, exp_event.pass,
-                                exp_event.vector, exp_event.code));
-        end else begin
-          expect_true(event_out.code == NttStatusReadError && event_out.resp == inject_resp
-                      && int'(event_out.pass) == err_pass && int'(event_out.vector) == err_vector,
-                      $sformatf("read error event pass %0d vector %0d code %0d resp %0d",
-                                event_out.pass, event_out.vector, event_out.code, event_out.resp));
-          expect_true(cycle == exp_event_cycle, "read error event not one cycle after the beat");
+    if (rst_n) begin
+      if (event_out.valid) begin
+        expect_true(!event_seen, "second event of a job");
+        if (!event_seen) begin
+          if (resp_err_set && resp_err_cycle < cycle) begin
+            if (!check(event_out == resp_err_event)) begin
+              report($sformatf("event %0d pass %0d vector %0d resp %0d, expected %0d %0d %0d %0d",
+                               event_out.code, event_out.pass, event_out.vector, event_out.resp,
+                               resp_err_event.code, resp_err_event.pass, resp_err_event.vector,
+                               resp_err_event.resp));
+            end
+            expect_true(cycle == resp_err_cycle + 1, "read error event late");
+          end else if (exp_ar.size() != 0 && exp_ar[0].burst.over) begin
+            ksv_ntt_event_t e;
+            e = '0;
+            e.valid = 1'b1;
+            e.pass = pass_t'(exp_ar[0].burst.pass);
+            e.vector = vector_t'(exp_ar[0].burst.vector);
+            e.code = NttStatusAddressRange;
+            if (!check(event_out == e)) begin
+              report($sformatf("event %0d pass %0d vector %0d, expected address range %0d %0d",
+                               event_out.code, event_out.pass, event_out.vector, e.pass,
+                               e.vector));
+            end
+            expect_true(cycle > last_ar_hs, "address range event before the last AR handshake");
+          end else begin
+            if (!check(1'b0)) begin
+              report($sformatf("unexpected event code %0d", event_out.code));
+            end
+          end
         end
+        event_seen  = 1'b1;
+        event_cycle = cycle;
+      end else if (resp_err_set && !event_seen && cycle == resp_err_cycle + 1) begin
+        expect_true(1'b0, "no event one cycle after the error beat");
       end
-      event_seen  = 1'b1;
-      event_cycle = cycle;
     end
   end
 
+  // IDLE
+  // Idle is low from the cycle after a command is taken while any of its work remains. After
+  // an event or under abandon the only work left is the reads in flight.
+  function automatic bit has_work();
+    bit tiles_open;
+    tiles_open = buf_busy[0] || buf_busy[1] || buf_busy[2];
+    if (pending.size() != 0) begin
+      return 1'b1;
+    end
+    if (event_seen || abandon) begin
+      return 1'b0;
+    end
+    return tiles_open || (exp_ar.size() != 0) || (sc_pipe.size() != 0);
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (has_work()) begin
+        expect_true(!idle, "idle while work remains");
+      end
+    end
+  end
+
+  // SEQUENCER STAND-IN
   bit          withdrawn = 1'b0;
   int unsigned withdrawals = 0;
 
-  task automatic run_abandon();
+  function automatic void clear_job();
+    exp_ar.delete();
+    exp_sc.delete();
+    for (int b = 0; b < NumBuffers; b++) begin
+      exp_tile[b].delete();
+      buf_busy[b] = 1'b0;
+    end
+    beat_cycle.delete();
+    next_factor = 0;
+    resp_err_set = 1'b0;
+    event_seen = 1'b0;
+  endfunction
+
+  // Abandon rises and holds until the unit has been idle for two cycles. The sequencer
+  // withdraws an offered command in the cycle abandon rises, or lets it go, and with
+  // force_withdraw it always withdraws it.
+  task automatic run_abandon(input bit force_withdraw = 1'b0);
     int unsigned idle_cycles = 0;
     @(negedge clk);
     abandon = 1'b1;
-    // The sequencer withdraws an offered command in the cycle abandon rises, or lets it go
-    if (cmd_valid && ($urandom_range(1) == 0)) begin
+    if (cmd_valid && (force_withdraw || $urandom_range(1) == 0)) begin
       cmd_valid = 1'b0;
       withdrawn = 1'b1;
       withdrawals++;
@@ -486,15 +633,8 @@ module tb_ksv_ntt_load;
     expect_true(pending.size() == 0, "idle with reads outstanding");
     abandon = 1'b0;
     withdrawn = 1'b0;
-    abandoned = 1'b0;
-    exp_ar.delete();
-    exp_sc.delete();
-    for (int b = 0; b < NumBuffers; b++) begin
-      exp_tile[b].delete();
-      buf_busy[b] = 1'b0;
-    end
-    expect_event = 1'b0;
-    event_seen = 1'b0;
+    clear_job();
+    sc_index = 0;
     @(negedge clk);
   endtask
 
@@ -512,6 +652,9 @@ module tb_ksv_ntt_load;
       @(posedge clk);
     end
     if (!withdrawn) begin
+      if (pending.size() != 0) begin
+        cmds_while_reading++;
+      end
       expect_cmd(c);
     end
     withdrawn = 1'b0;
@@ -539,6 +682,14 @@ module tb_ksv_ntt_load;
     expect_true(idle, "idle low at the end");
   endtask
 
+  task automatic wait_event(input int unsigned limit);
+    int unsigned n = 0;
+    while (!event_seen && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+  endtask
+
   bit stop = 1'b0;
   int unsigned sent_count = 0;  // commands started by random_traffic
 
@@ -558,20 +709,14 @@ module tb_ksv_ntt_load;
     abandon = 1'b0;
     cmd_valid = 1'b0;
     repeat (3) @(negedge clk);
-    exp_ar.delete();
-    exp_sc.delete();
-    for (int b = 0; b < NumBuffers; b++) begin
-      exp_tile[b].delete();
-      buf_busy[b] = 1'b0;
-    end
-    expect_event = 1'b0;
-    event_seen = 1'b0;
-    inject_burst = -1;
+    clear_job();
+    inject_serial = -1;
+    next_serial = 0;
     rst_n = 1'b1;
     @(negedge clk);
     expect_true(!axi_req.ar_valid && wr_en == '0 && !done && !event_out.valid && !sc_valid,
                 "outputs out of reset");
-    expect_true(idle && cmd_ready && axi_req.r_ready, "idle out of reset");
+    expect_true(idle && axi_req.r_ready, "idle and RREADY out of reset");
   endtask
 
   // Single-beat bursts at the tile's full count of segments
@@ -587,11 +732,16 @@ module tb_ksv_ntt_load;
     return c;
   endfunction
 
+  // Serial of burst n of the command sent next
+  function automatic int unsigned serial_after(int unsigned n);
+    return next_serial + n;
+  endfunction
+
   // MODES
   string mode;
   int unsigned seed;
 
-  task automatic mode_random(input int unsigned factor_pct);
+  task automatic busy_memory();
     ar_ready_pct = 70;
     r_gap_pct = 20;
     latency_min = 50;
@@ -599,13 +749,17 @@ module tb_ksv_ntt_load;
     sc_ready_pct = 60;
     sc_latency_min = 8;
     sc_latency_max = 40;
+    sc_result_hold_pct = 20;
+  endtask
+
+  task automatic mode_random(input int unsigned factor_pct);
+    busy_memory();
     random_traffic(30, factor_pct, 8);
     wait_quiet(2000000);
   endtask
 
   task automatic mode_rate_ar();
     longint unsigned span;
-    ar_ready_pct = 100;
     latency_min = 40;
     latency_max = 40;
     first_ar = 0;
@@ -620,30 +774,24 @@ module tb_ksv_ntt_load;
 
   task automatic mode_rate_r();
     longint unsigned span;
-    ar_ready_pct = 100;
-    r_gap_pct = 0;
     latency_min = 60;
     latency_max = 60;
     first_r = 0;
     r_beats = 0;
     for (int n = 0; n < NumBuffers; n++) begin
-      ksv_ntt_xfer_cmd_t c = random_cmd(T, take_buffer(), 1'b0, 2);
-      send(c);
+      send(random_cmd(T, take_buffer(), 1'b0, 2));
     end
     wait_quiet(200000);
     span = last_r - first_r + 1;
     $display("rate_r: %0d beats in %0d cycles, RREADY low %0d", r_beats, span, rready_low);
     expect_true(rready_low == 0, "RREADY low without factor");
-    // The memory holds a beat back only for a burst not yet due
     expect_true(r_beats * 100 >= span * 95, "R beats below one per cycle");
   endtask
 
   task automatic mode_rate_factor();
     longint unsigned span;
-    ar_ready_pct = 100;
     latency_min = 60;
     latency_max = 60;
-    sc_ready_pct = 100;
     sc_latency_min = 36;
     sc_latency_max = 36;
     first_r = 0;
@@ -655,6 +803,20 @@ module tb_ksv_ntt_load;
     span = last_r - first_r + 1;
     $display("rate_factor: %0d beats in %0d cycles", r_beats, span);
     expect_true(r_beats * 200 >= span * 95, "factor beats below one every two cycles");
+  endtask
+
+  // Single-beat bursts at a latency far above ReadBursts fill the window, across tiles
+  task automatic mode_in_flight();
+    latency_min = 400;
+    latency_max = 400;
+    for (int n = 0; n < 2 * NumBuffers; n++) begin
+      send(single_beat_cmd(take_buffer()));
+    end
+    wait_quiet(400000);
+    $display("in_flight: at most %0d bursts in flight, %0d commands taken with reads out",
+             max_in_flight, cmds_while_reading);
+    expect_true(max_in_flight == Cfg.ReadBursts, "ReadBursts never reached");
+    expect_true(cmds_while_reading != 0, "no command taken while reads were in flight");
   endtask
 
   // A command whose segments run past 2^64
@@ -676,22 +838,23 @@ module tb_ksv_ntt_load;
     send(c);
     wait_event(200000);
     expect_true(event_seen, "no address range event");
-    expect_true(exp_ar.size() == 0, "bursts below 2^64 not raised before the event");
+    expect_true(exp_ar.size() == 1 && exp_ar[0].burst.over,
+                "bursts below 2^64 not raised before the event");
     run_abandon();
     // The unit runs again after the job
     random_traffic(4, 50, 4);
     wait_quiet(400000);
   endtask
 
-  // Read error on a random beat of a random burst of the second tile
-  // With hold set, ARs are slow and abandon comes long after the event, so the unit's own
-  // halt is what keeps further bursts from being raised
+  // Read error on a random beat of a random burst of the second tile. With hold set, ARs are
+  // slow and abandon comes long after the event, so the unit's own halt is what keeps further
+  // bursts from being raised.
   task automatic mode_read_error(input bit hold);
-    burst_t list0[$];
-    burst_t list1[$];
+    xfer_t             x0;
+    xfer_t             x1;
     ksv_ntt_xfer_cmd_t c0;
     ksv_ntt_xfer_cmd_t c1;
-    int unsigned pick;
+    int unsigned       pick;
     ar_ready_pct = hold ? 10 : 80;
     r_gap_pct = 10;
     latency_min = hold ? 5 : 50;
@@ -699,19 +862,15 @@ module tb_ksv_ntt_load;
     sc_ready_pct = 70;
     c0 = random_cmd(T, take_buffer(), $urandom_range(1), 4);
     c1 = random_cmd(T, take_buffer(), $urandom_range(1), 4);
-    bursts_of(c0, list0);
-    bursts_of(c1, list1);
-    pick = $urandom_range(list1.size() - 1);
-    inject_burst = list0.size() + pick;
-    inject_beat = $urandom_range(list1[pick].beats - 1);
-    inject_resp = $urandom_range(1) ? 2'b10 : 2'b11;
-    err_pass = c1.pass;
-    err_vector = list1[pick].vector;
+    build_xfer(c0, 1'b0, x0);
+    build_xfer(c1, 1'b0, x1);
+    pick = $urandom_range(x1.bursts.size() - 1);
+    inject_serial = serial_after(x0.bursts.size() + pick);
+    inject_beat = $urandom_range(x1.bursts[pick].beats - 1);
+    inject_resp = $urandom_range(1) ? AxiRespSlverr : AxiRespDecerr;
     if (hold) begin
-      inject_burst = 0;
+      inject_serial = serial_after(0);
       inject_beat = 0;
-      err_pass = c0.pass;
-      err_vector = list0[0].vector;
     end
     // A halted unit may stop taking commands, so the sends run beside the event wait
     fork
@@ -730,26 +889,16 @@ module tb_ksv_ntt_load;
         run_abandon();
       end
     join
-    inject_burst = -1;
+    inject_serial = -1;
     random_traffic(4, 50, 4);
     wait_quiet(400000);
   endtask
 
-  task automatic wait_event(input int unsigned limit);
-    int unsigned n = 0;
-    while (!event_seen && n < limit) begin
-      @(negedge clk);
-      n++;
-    end
-  endtask
-
-  // Scaled results of a tile meet the direct beats of the next. The results take the
-  // write ports and the beats wait, so no cycle writes two buffers.
+  // Scaled results of a tile meet the direct beats of the next, and only one buffer is written
+  // in a cycle
   task automatic mode_overlap();
-    ar_ready_pct = 100;
     latency_min = 20;
     latency_max = 20;
-    sc_ready_pct = 100;
     sc_latency_min = 40;
     sc_latency_max = 40;
     both_busy = 0;
@@ -761,8 +910,8 @@ module tb_ksv_ntt_load;
     expect_true(both_busy > 0, "scaled results never met direct beats");
   endtask
 
-  // An R error and the address error of the next burst in one cycle: the raised burst ranks
-  // first. The last good AR and the read data are held, then released together.
+  // An R error and the handshake of the AR before a burst past 2^64 in one cycle. The last good
+  // AR and the read data are held, then released together.
   function automatic ksv_ntt_xfer_cmd_t two_burst_cmd(buf_idx_t buffer);
     ksv_ntt_xfer_cmd_t c;
     c = random_cmd(T, buffer, 1'b0, 1);
@@ -779,31 +928,66 @@ module tb_ksv_ntt_load;
   task automatic mode_rank();
     ksv_ntt_xfer_cmd_t c0;
     ksv_ntt_xfer_cmd_t c1;
-    ar_ready_pct = 100;
     latency_min = 10;
     latency_max = 10;
     c0 = two_burst_cmd(take_buffer());
     c1 = random_cmd(T, take_buffer(), 1'b0, 2);
     c1.addr_carry = 1'b1;
-    inject_burst = 0;
+    inject_serial = serial_after(0);
     inject_beat = 0;
-    inject_resp = 2'b10;
-    err_pass = c0.pass;
-    err_vector = c0.vector;
+    inject_resp = AxiRespSlverr;
     hold_r = 1'b1;
     hold_last_ar = 1'b1;
     send(c0);
     send(c1);
     repeat (30) @(negedge clk);
-    expect_true(axi_req.ar_valid && exp_ar.size() == 1, "second AR not waiting");
+    expect_true(axi_req.ar_valid && raisable() == 1, "second AR not waiting");
     hold_last_ar = 1'b0;
     hold_r = 1'b0;
     wait_event(2000);
     expect_true(event_seen, "no event");
-    expect_true(last_ar_fire == last_r_error, "AR handshake and error beat not in one cycle");
+    expect_true(last_ar_hs == last_r_error, "AR handshake and error beat not in one cycle");
+    expect_true(resp_err_set, "error beat not seen");
     run_abandon();
-    inject_burst = -1;
+    inject_serial = -1;
     random_traffic(3, 50, 2);
+    wait_quiet(400000);
+  endtask
+
+  // A command offered while the unit is busy with the one before, then withdrawn as abandon
+  // rises. The unit must forget it, so the next job's commands run as the model expects.
+  task automatic mode_withdraw();
+    int unsigned taken = 0;
+    ar_ready_pct = 5;
+    latency_min = 50;
+    latency_max = 100;
+    for (int round = 0; round < 8 && withdrawals < 4; round++) begin
+      ksv_ntt_xfer_cmd_t c;
+      send(random_cmd(T, take_buffer(), $urandom_range(1), 4));
+      send(random_cmd(T, take_buffer(), $urandom_range(1), 4));
+      repeat ($urandom_range(20, 2)) @(negedge clk);
+      c = random_cmd(T, take_buffer(), $urandom_range(1), 4);
+      while (buf_busy[c.buffer]) begin
+        @(negedge clk);
+      end
+      cmd = c;
+      cmd_valid = 1'b1;
+      @(posedge clk);
+      if (cmd_ready) begin
+        expect_cmd(c);
+        taken++;
+        @(negedge clk);
+        cmd_valid = 1'b0;
+        run_abandon();
+      end else begin
+        run_abandon(1'b1);
+      end
+      cmd = '0;
+      wait_quiet(400000);
+    end
+    $display("withdraw: %0d commands withdrawn, %0d taken at once", withdrawals, taken);
+    expect_true(withdrawals != 0, "no command withdrawn");
+    random_traffic(4, 50, 4);
     wait_quiet(400000);
   endtask
 
@@ -822,19 +1006,13 @@ module tb_ksv_ntt_load;
   endtask
 
   task automatic mode_abandon();
-    ar_ready_pct = 70;
-    r_gap_pct = 20;
-    latency_min = 50;
-    latency_max = 300;
-    sc_ready_pct = 60;
+    busy_memory();
     // Abandon rises while commands are still being sent and bursts wait to be raised
-    ar_new_in_abandon = 0;
     for (int round = 0; round < 4; round++) begin
       stop = 1'b0;
       fork
         random_traffic(8, 50, 4);
         begin
-          // A few cycles after a command, while its bursts are being raised
           int unsigned start = sent_count + $urandom_range(5, 1);
           while (sent_count < start) begin
             @(negedge clk);
@@ -847,18 +1025,13 @@ module tb_ksv_ntt_load;
       stop = 1'b0;
       wait_quiet(400000);
     end
-    expect_true(ar_new_in_abandon == 0, "AR raised under abandon");
     random_traffic(4, 50, 4);
     wait_quiet(400000);
     $display("abandon: %0d offered commands withdrawn", withdrawals);
   endtask
 
   task automatic mode_reset();
-    ar_ready_pct = 70;
-    r_gap_pct = 20;
-    latency_min = 50;
-    latency_max = 300;
-    sc_ready_pct = 60;
+    busy_memory();
     traffic_then_stop();
     reset_dut();
     random_traffic(6, 50, 4);
@@ -880,24 +1053,28 @@ module tb_ksv_ntt_load;
         random_traffic(6, 0, 2);
         wait_quiet(400000);
       end
-      "random":      mode_random(0);
-      "factor":      mode_random(100);
-      "mixed":       mode_random(50);
-      "rate_ar":     mode_rate_ar();
-      "rate_r":      mode_rate_r();
-      "rate_factor": mode_rate_factor();
-      "range":       mode_range(1'b0);
-      "range_carry": mode_range(1'b1);
-      "read_error":  mode_read_error(1'b0);
+      "random":          mode_random(0);
+      "factor":          mode_random(100);
+      "mixed":           mode_random(50);
+      "rate_ar":         mode_rate_ar();
+      "rate_r":          mode_rate_r();
+      "rate_factor":     mode_rate_factor();
+      "in_flight":       mode_in_flight();
+      "range":           mode_range(1'b0);
+      "range_carry":     mode_range(1'b1);
+      "read_error":      mode_read_error(1'b0);
       "read_error_hold": mode_read_error(1'b1);
-      "abandon":     mode_abandon();
-      "reset":       mode_reset();
-      "overlap":     mode_overlap();
-      "rank":        mode_rank();
+      "withdraw":        mode_withdraw();
+      "abandon":         mode_abandon();
+      "reset":           mode_reset();
+      "overlap":         mode_overlap();
+      "rank":            mode_rank();
       default: expect_true(1'b0, {"unknown mode ", mode});
     endcase
-    $display("%0d checks, %0d errors, %0d tiles, %0d bursts, at most %0d in flight", checks,
-             errors, tiles_done, ar_count, max_in_flight);
+    $display("%0d checks, %0d errors, %0d tiles taken, %0d done, %0d bursts, at most %0d in flight",
+             checks, errors, tiles_taken, tiles_done, ar_count, max_in_flight);
+    $display("%0d commands withdrawn, latest AR %0d cycles after an event cycle", withdrawals,
+             rise_after_event);
     if (errors == 0 && checks > 100 && tiles_done > 0) begin
       $display("TEST PASSED");
     end else begin

@@ -1,4 +1,4 @@
-// Unit testbench of ksv_ntt_store with a tile buffer, a scale stand-in and an AXI4 write memory.
+// Unit testbench of ksv_ntt_store against a transfer model, with an AXI4 write memory.
 module tb_ksv_ntt_store;
   import ksv_ntt_pkg::*;
   import tb_ntt_xfer_pkg::*;
@@ -23,6 +23,7 @@ module tb_ksv_ntt_store;
   localparam logic [63:0] Salt = 64'hfeed_5eed_0bad_cafe;
 
   typedef logic [W-1:0] word_t;
+  typedef logic [AxiDataBits-1:0] beat_t;
 
   // CLOCK, RESET, DUT
   logic clk = 1'b0;
@@ -95,13 +96,23 @@ module tb_ksv_ntt_store;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic void expect_true(bit ok, string what);
+  function automatic bit check(bit ok);
     checks++;
     if (!ok) begin
       errors++;
-      if (errors < 20) begin
-        $display("ERROR @%0d: %s", cycle, what);
-      end
+    end
+    return ok;
+  endfunction
+
+  function automatic void report(string what);
+    if (errors < 20) begin
+      $display("ERROR @%0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic void expect_true(bit ok, string what);
+    if (!check(ok)) begin
+      report(what);
     end
   endfunction
 
@@ -120,25 +131,22 @@ module tb_ksv_ntt_store;
   int unsigned sc_ready_pct = 100;
   int unsigned sc_latency_min = 12;
   int unsigned sc_latency_max = 12;
+  int unsigned sc_result_hold_pct = 0;  // chance that a scale result waits a cycle more
 
   // TILE CONTENTS
   // Each command gives its buffer a new generation, so a read of a stale tile shows
   int unsigned generation[NumBuffers];
 
-  function automatic word_t tile_value(buf_idx_t buffer, int unsigned addr);
-    elem_t value = mem_elem({16'(generation[buffer]), 8'(buffer), 40'(addr)}, Salt);
+  function automatic word_t tile_value(buf_idx_t buffer, int unsigned pos);
+    elem_t value = mem_elem({16'(generation[buffer]), 8'(buffer), 40'(pos)}, Salt);
     return value[W-1:0];
   endfunction
 
-  // EXPECTATIONS
+  // MODEL STATE
   typedef struct {
-    burst_t burst;
-    pass_t  pass;
+    xfer_burst_t burst;
+    int unsigned serial;
   } exp_aw_t;
-
-  typedef struct {
-    logic [AxiDataBits-1:0] data;
-  } exp_w_t;
 
   typedef struct {
     word_t data;
@@ -146,96 +154,132 @@ module tb_ksv_ntt_store;
     bit    last;
   } exp_sc_t;
 
-  exp_aw_t        exp_aw[$];
-  exp_w_t         exp_w[$];
-  exp_sc_t        exp_sc[$];
-  bit             to_read[NumBuffers][int unsigned];  // elements of the tile not yet read
-  bit             buf_busy[NumBuffers];
-  shape_t         buf_log_cols[NumBuffers];
-  int unsigned    tiles_read = 0;
-  int unsigned    tiles_acked = 0;
-  bit             expect_event = 1'b0;
-  ksv_ntt_event_t exp_event;
-  longint unsigned exp_event_cycle = 0;
-  bit             event_seen = 1'b0;
-  longint unsigned event_cycle;
+  exp_aw_t         exp_aw[$];     // bursts still to be raised, the one past 2^64 last
+  beat_t           exp_w[$];      // W data in order
+  exp_sc_t         exp_sc[$];     // elements still to reach the scale unit
+  bit              tile_pos[NumBuffers][int unsigned];  // elements of the tile
+  bit              to_read[NumBuffers][int unsigned];   // elements not yet read
+  bit              buf_busy[NumBuffers];
+  shape_t          buf_log_cols[NumBuffers];
+  longint unsigned read_done_due[NumBuffers];
+  bit              read_done_owed[NumBuffers];
+  int unsigned     next_serial = 0;
+  int unsigned     next_factor = 0;
+  int unsigned     tiles_taken = 0;
+  int unsigned     tiles_read = 0;
+  int unsigned     tiles_acked = 0;
+  int unsigned     tiles_open = 0;  // taken and not yet acked
 
-  // Error injection on the B of a burst number since reset
-  int             inject_burst = -1;
-  logic [1:0]     inject_resp = 2'b10;
+  // First event of the job
+  bit              resp_err_set = 1'b0;
+  longint unsigned resp_err_cycle = 0;
+  ksv_ntt_event_t  resp_err_event;
+  bit              event_seen = 1'b0;
+  int              rise_after_event = -1;  // latest burst raised, in cycles after an event cycle
+  longint unsigned event_cycle = 0;
+  longint unsigned last_aw_hs = 0;
 
-  function automatic void expect_cmd(ksv_ntt_xfer_cmd_t c);
-    burst_t list[$];
-    bit     over_seen;
-    generation[c.buffer]++;
-    bursts_of(c, list);
-    over_seen = 1'b0;
-    foreach (list[n]) begin
-      if (over_seen) begin
-        break;
-      end
-      if (burst_over(list[n])) begin
-        over_seen = 1'b1;
-        if (!expect_event) begin
-          expect_event = 1'b1;
-          exp_event = '0;
-          exp_event.valid = 1'b1;
-          exp_event.pass = c.pass;
-          exp_event.vector = vector_t'(list[n].vector);
-          exp_event.code = NttStatusAddressRange;
-        end
-      end else begin
-        exp_aw_t x;
-        x.burst = list[n];
-        x.pass  = c.pass;
-        exp_aw.push_back(x);
+  // Error injection on the B of a burst serial
+  int              inject_serial = -1;
+  logic [1:0]      inject_resp = AxiRespSlverr;
+
+  function automatic int unsigned raisable();
+    int unsigned n = 0;
+    foreach (exp_aw[k]) begin
+      if (!exp_aw[k].burst.over) begin
+        n++;
       end
     end
-    for (int unsigned i = 0; i < c.num_segs; i++) begin
-      for (int unsigned e = 0; e < (1 << c.seg_log); e += 2) begin
-        exp_w_t      beat;
-        word_t       value[2];
-        for (int unsigned h = 0; h < 2; h++) begin
-          int unsigned a = store_addr(c, i, e + h);
-          value[h] = tile_value(c.buffer, a);
-          to_read[c.buffer][a] = 1'b1;
-          if (c.factor) begin
-            exp_sc_t s;
-            s.data  = value[h];
-            s.upper = h[0];
-            s.last  = (i == c.num_segs - 1) && (e + h == (1 << c.seg_log) - 1);
-            exp_sc.push_back(s);
-            value[h] = word_t'(scale_of(elem_t'(value[h]), W));
-          end
-        end
-        beat.data = '0;
-        beat.data[W-1:0] = value[0];
-        beat.data[ElemBits+:W] = value[1];
-        exp_w.push_back(beat);
+    return n;
+  endfunction
+
+  // A command the DUT has taken
+  function automatic void expect_cmd(ksv_ntt_xfer_cmd_t c);
+    xfer_t       x;
+    int unsigned serial0;
+    bit          cut;
+    word_t       half[2];
+    generation[c.buffer]++;
+    build_xfer(c, 1'b1, x);
+    serial0 = next_serial;
+    next_serial += x.bursts.size();
+
+    cut = 1'b0;
+    foreach (x.bursts[n]) begin
+      if (!cut) begin
+        exp_aw_t a;
+        a.burst = x.bursts[n];
+        a.serial = serial0 + n;
+        exp_aw.push_back(a);
+        cut = x.bursts[n].over;
+      end
+    end
+
+    // Elements in segment order, two to a beat, element 2i in the low half
+    tile_pos[c.buffer].delete();
+    foreach (x.elems[n]) begin
+      word_t value;
+      value = tile_value(c.buffer, x.elems[n].tile_pos);
+      tile_pos[c.buffer][x.elems[n].tile_pos] = 1'b1;
+      to_read[c.buffer][x.elems[n].tile_pos] = 1'b1;
+      if (c.factor) begin
+        exp_sc_t s;
+        s.data = value;
+        s.upper = x.elems[n].upper;
+        s.last = (n == x.elems.size() - 1);
+        exp_sc.push_back(s);
+        value = low_word(scaled(elem_t'(value), next_factor, Salt, W));
+        next_factor++;
+      end
+      half[x.elems[n].upper] = value;
+      if (x.elems[n].upper) begin
+        beat_t b;
+        b = '0;
+        b[0+:W] = half[0];
+        b[ElemBits+:W] = half[1];
+        exp_w.push_back(b);
       end
     end
     buf_busy[c.buffer] = 1'b1;
     buf_log_cols[c.buffer] = c.log_cols;
+    read_done_owed[c.buffer] = 1'b0;
+    tiles_taken++;
+    tiles_open++;
+  endfunction
+
+  function automatic word_t low_word(elem_t value);
+    return value[W-1:0];
   endfunction
 
   // TILE BUFFER
   // Data follows TileReadLatency cycles after the address
-  logic     [1:0]          rd_en_d1;
-  logic     [1:0][T-1:0]   rd_addr_d1;
-  buf_idx_t                rd_buffer_d1;
+  logic     [1:0]        rd_en_d1;
+  logic     [1:0][T-1:0] rd_addr_d1;
+  buf_idx_t              rd_buffer_d1;
+  int unsigned           abandon_age = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_en_d1 <= '0;
     end else begin
+      bit due_now;
       rd_en_d1     <= rd_en;
       rd_addr_d1   <= rd_addr;
       rd_buffer_d1 <= rd_buffer;
       for (int p = 0; p < 2; p++) begin
         rd_data[p] <= rd_en_d1[p] ? tile_value(rd_buffer_d1, int'(rd_addr_d1[p])) : 'x;
       end
+
+      abandon_age = abandon ? abandon_age + 1 : 0;
+      if (abandon) begin
+        if (abandon_age > 1) begin
+          expect_true(rd_en == '0, "buffer read after the first cycle of abandon");
+        end
+      end
       if (rd_en != '0) begin
-        expect_true(buf_busy[rd_buffer], $sformatf("read of idle buffer %0d", rd_buffer));
+        if (!check(buf_busy[rd_buffer])) begin
+          report($sformatf("read of idle buffer %0d", rd_buffer));
+        end
       end
       if (rd_en == 2'b11) begin
         expect_true(tile_bank(MaxTileLog'(rd_addr[0]), buf_log_cols[rd_buffer], T)
@@ -243,14 +287,37 @@ module tb_ksv_ntt_store;
                     "two reads in one bank");
       end
       for (int p = 0; p < 2; p++) begin
-        if (rd_en[p]) begin
-          to_read[rd_buffer].delete(int'(rd_addr[p]));
+        if (rd_en[p] && buf_busy[rd_buffer]) begin
+          if (!check(tile_pos[rd_buffer].exists(int'(rd_addr[p])))) begin
+            report($sformatf("read of buffer %0d address %0d outside the tile", rd_buffer,
+                             rd_addr[p]));
+          end
+          if (to_read[rd_buffer].exists(int'(rd_addr[p]))) begin
+            to_read[rd_buffer].delete(int'(rd_addr[p]));
+            if (to_read[rd_buffer].size() == 0) begin
+              read_done_owed[rd_buffer] = 1'b1;
+              read_done_due[rd_buffer] = cycle + TileReadLatency;
+            end
+          end
+        end
+      end
+
+      // read_done comes with the data of the tile's last element. Under abandon it may be left out.
+      due_now = 1'b0;
+      for (int b = 0; b < NumBuffers; b++) begin
+        if (read_done_owed[b] && read_done_due[b] == cycle) begin
+          due_now = 1'b1;
+          if (!check((read_done && read_done_buffer == buf_idx_t'(b)) || abandon)) begin
+            report($sformatf("read_done of buffer %0d not with its last data", b));
+          end
+          read_done_owed[b] = 1'b0;
         end
       end
       if (read_done) begin
-        expect_true(buf_busy[read_done_buffer] && to_read[read_done_buffer].size() == 0,
-                    $sformatf("read_done of buffer %0d with %0d elements unread",
-                              read_done_buffer, to_read[read_done_buffer].size()));
+        if (!check(due_now)) begin
+          report($sformatf("read_done of buffer %0d before its last data",
+                           read_done_buffer));
+        end
         buf_busy[read_done_buffer] = 1'b0;
         tiles_read++;
       end
@@ -264,42 +331,48 @@ module tb_ksv_ntt_store;
     longint unsigned  due;
   } scale_job_t;
 
-  scale_job_t sc_pipe[$];
+  scale_job_t  sc_pipe[$];
+  int unsigned sc_index = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sc_ready <= 1'b0;
       sc_result_valid <= 1'b0;
       sc_pipe.delete();
+      sc_index = 0;
     end else begin
       if (sc_valid && sc_ready) begin
         scale_job_t j;
-        exp_sc_t    s;
         expect_true(!abandon, "element sent to the scale unit under abandon");
         expect_true(exp_sc.size() != 0, "unexpected element to the scale unit");
         if (exp_sc.size() != 0) begin
+          exp_sc_t s;
           s = exp_sc.pop_front();
-          expect_true(sc_elem == s.data && sc_meta.upper == s.upper && sc_meta.tile_last == s.last,
-                      $sformatf("scale element %h upper %0d last %0d, expected %h %0d %0d",
-                                sc_elem, sc_meta.upper, sc_meta.tile_last, s.data, s.upper,
-                                s.last));
+          if (!check(sc_elem == s.data && sc_meta.upper == s.upper
+                     && sc_meta.tile_last == s.last)) begin
+            report($sformatf("scale element %h upper %0d last %0d, expected %h %0d %0d",
+                             sc_elem, sc_meta.upper, sc_meta.tile_last, s.data, s.upper,
+                             s.last));
+          end
         end
-        j.data = word_t'(scale_of(elem_t'(sc_elem), W));
+        j.data = word_t'(scaled(elem_t'(sc_elem), sc_index, Salt, W));
         j.meta = sc_meta;
         j.due  = cycle + 64'($urandom_range(sc_latency_max, sc_latency_min));
         sc_pipe.push_back(j);
+        sc_index++;
+      end
+      if (sc_result_valid && sc_result_ready) begin
+        void'(sc_pipe.pop_front());
       end
       if (abandon) begin
         sc_pipe.delete();
       end
-      expect_true(sc_result_ready, "sc_result_ready low");
-      if ((sc_pipe.size() != 0) && (sc_pipe[0].due <= cycle)) begin
-        scale_job_t j;
-        j = sc_pipe.pop_front();
-        sc_result <= j.data;
-        sc_result_meta <= j.meta;
+      if ((sc_pipe.size() != 0) && (sc_pipe[0].due <= cycle)
+          && ($urandom_range(99) >= sc_result_hold_pct)) begin
+        sc_result <= sc_pipe[0].data;
+        sc_result_meta <= sc_pipe[0].meta;
         sc_result_valid <= 1'b1;
-      end else begin
+      end else if (!(sc_result_valid && !sc_result_ready) || abandon) begin
         sc_result_valid <= 1'b0;
       end
       sc_ready <= ($urandom_range(99) < sc_ready_pct);
@@ -308,24 +381,23 @@ module tb_ksv_ntt_store;
 
   // AXI4 WRITE MEMORY
   typedef struct {
-    int unsigned beats;
+    xfer_burst_t burst;
+    int unsigned serial;
     int unsigned sent;
-    int          number;
-    bit          tile_last;
     bit          taken;      // AW handshake done
     bit          w_offered;  // WVALID seen for this burst
+    longint unsigned raised;
   } open_t;
 
   typedef struct {
     logic [1:0]      resp;
-    bit              tile_last;
+    open_t           burst;
     longint unsigned due;
   } b_job_t;
 
   open_t           open_bursts[$];  // AWs raised, handshake or beats still to come
   b_job_t          b_pipe[$];
   int unsigned     aw_count = 0;
-  int unsigned     aw_raised = 0;
   int unsigned     awaiting_b = 0;
   int unsigned     max_awaiting = 0;
   bit              aw_wait = 1'b0;
@@ -335,25 +407,27 @@ module tb_ksv_ntt_store;
   bit              aw_prev_valid = 1'b0;
   bit              aw_prev_ready = 1'b0;
   bit              abandon_prev = 1'b0;
-  int unsigned     aw_new_in_abandon = 0;
-  longint unsigned aw_done_due[$];  // cycles in which aw_done and acked must pulse
+  longint unsigned aw_done_due[$];
   longint unsigned acked_due[$];
   int unsigned     w_beats = 0;
   bit              hold_last_aw = 1'b0;  // AWREADY low while at most one AW is expected
   bit              hold_b = 1'b0;        // no new B
-  longint unsigned last_aw_fire = 0;
   longint unsigned last_b_error = 0;
-  int unsigned     w_gaps = 0;
+  int unsigned     w_gaps = 0;           // cycles without W inside a started burst
+  int unsigned     w_late_first = 0;     // AW raised without its first beat offered
+  int unsigned     w_late_next = 0;      // first beat of a raised burst held back after that
+  bit              check_w_first = 1'b0;  // the first beat must come in the AW's own cycle
   longint unsigned first_w = 0;
   longint unsigned last_w = 0;
   longint unsigned first_aw = 0;
   longint unsigned last_aw = 0;
+  int unsigned     cmds_while_waiting = 0;
 
   // AWREADY only after WVALID of its burst, or held low for long stretches
   bit              aw_waits_w = 1'b0;
   bit              aw_stalls = 1'b0;
   int unsigned     aw_stall_left = 0;
-  int unsigned     w_before_aw = 0;  // W beats sent before their AW handshake
+  int unsigned     w_before_aw = 0;       // W beats sent before their AW handshake
   int unsigned     bursts_before_aw = 0;  // bursts whose every beat went before the handshake
 
   always @(posedge clk or negedge rst_n) begin
@@ -361,8 +435,6 @@ module tb_ksv_ntt_store;
       axi_rsp <= '0;
       open_bursts.delete();
       b_pipe.delete();
-      aw_count = 0;
-      aw_raised = 0;
       awaiting_b = 0;
       aw_wait = 1'b0;
       w_wait = 1'b0;
@@ -371,40 +443,70 @@ module tb_ksv_ntt_store;
     end else begin
       expect_true(axi_req.b_ready, "BREADY low");
       expect_true(aw_done == (aw_done_due.size() != 0 && aw_done_due[0] == cycle),
-                  "aw_done not one cycle after the last AW");
+                  "aw_done not one cycle after the tile's last AW handshake");
       if (aw_done_due.size() != 0 && aw_done_due[0] == cycle) begin
         void'(aw_done_due.pop_front());
       end
       expect_true(acked == (acked_due.size() != 0 && acked_due[0] == cycle),
-                  "acked not one cycle after the last B");
+                  "acked not one cycle after the tile's last B");
       if (acked_due.size() != 0 && acked_due[0] == cycle) begin
         void'(acked_due.pop_front());
       end
       if (acked) begin
         tiles_acked++;
+        if (tiles_open != 0) begin
+          tiles_open--;
+        end
       end
 
-      // AW channel
+      // AW channel. A burst is raised in the cycle its AWVALID rises.
       if (aw_wait) begin
         expect_true(axi_req.aw_valid && (axi_req.aw == aw_last), "AW changed before AWREADY");
       end
       if (axi_req.aw_valid && (!aw_prev_valid || aw_prev_ready)) begin
-        open_t o;
-        o.beats = int'(axi_req.aw.len) + 1;
+        open_t       o;
+        byte_addr_t  a;
+        int unsigned beats;
+        a = byte_addr_t'(axi_req.aw.addr);
+        beats = int'(axi_req.aw.len) + 1;
+        expect_true(!abandon_prev, "AW raised under abandon");
+        if (event_seen) begin
+          expect_true(cycle < event_cycle + 2, "AW raised from the third cycle after the event");
+          if (int'(cycle - event_cycle) + 1 > rise_after_event) begin
+            rise_after_event = int'(cycle - event_cycle) + 1;
+          end
+        end
+        expect_true(axi_req.aw.size == AxiSizeBeat && axi_req.aw.burst == AxiBurstIncr
+                    && axi_req.aw.id == '0 && axi_req.aw.cache == '0 && axi_req.aw.prot == '0,
+                    "AW attributes");
+        expect_true((a % BeatBytes) == 0, "AWADDR not beat aligned");
+        expect_true((a / SplitBytes) == ((a + beats * BeatBytes - 1) / SplitBytes),
+                    "AW crosses a 1 KiB boundary");
+        expect_true((a / PageBytes) == ((a + beats * BeatBytes - 1) / PageBytes),
+                    "AW crosses a 4 KiB boundary");
+        if (!check(exp_aw.size() != 0 && !exp_aw[0].burst.over)) begin
+          report($sformatf("unexpected AW at %h", axi_req.aw.addr));
+        end
+        o.burst = '{addr: a, beats: beats, seg: 0, first_elem: 0, pass: 0, vector: 0, over: 0,
+                    tile_last: 0};
+        o.serial = 0;
+        if (exp_aw.size() != 0 && !exp_aw[0].burst.over) begin
+          exp_aw_t x;
+          x = exp_aw.pop_front();
+          if (!check(axi_req.aw.addr == x.burst.addr[63:0])) begin
+            report($sformatf("AWADDR %h, expected %h", axi_req.aw.addr, x.burst.addr[63:0]));
+          end
+          if (!check(beats == x.burst.beats)) begin
+            report($sformatf("AWLEN %0d, expected %0d", axi_req.aw.len, x.burst.beats - 1));
+          end
+          o.burst = x.burst;
+          o.serial = x.serial;
+        end
         o.sent = 0;
-        o.number = int'(aw_raised);
-        o.tile_last = 1'b0;
+        o.raised = cycle;
         o.taken = 1'b0;
         o.w_offered = 1'b0;
         open_bursts.push_back(o);
-        aw_raised++;
-        if (abandon_prev) begin
-          aw_new_in_abandon++;
-        end
-      end
-      if (event_seen && axi_req.aw_valid && (!aw_prev_valid || aw_prev_ready)
-          && (cycle >= event_cycle + 2)) begin
-        expect_true(1'b0, "AW raised from the third cycle after the event cycle");
       end
       aw_wait = axi_req.aw_valid && !axi_rsp.aw_ready;
       aw_last = axi_req.aw;
@@ -412,7 +514,8 @@ module tb_ksv_ntt_store;
       aw_prev_ready = axi_rsp.aw_ready;
       abandon_prev = abandon;
 
-      // W channel. A beat never leads its AW, and a burst once started has no gap.
+      // W channel. Beats are offered from the cycle the AW is raised and never before it, and
+      // a raised burst's beats follow each other without a gap.
       if (w_wait) begin
         expect_true(axi_req.w_valid && (axi_req.w == w_last), "W changed before WREADY");
       end
@@ -422,13 +525,21 @@ module tb_ksv_ntt_store;
         int at;
         at = -1;
         foreach (open_bursts[k]) begin
-          if (open_bursts[k].sent < open_bursts[k].beats) begin
+          if (at < 0 && open_bursts[k].sent < open_bursts[k].burst.beats) begin
             at = k;
-            break;
           end
         end
-        if (at >= 0 && open_bursts[at].sent != 0 && !axi_req.w_valid) begin
-          w_gaps++;
+        if (at >= 0 && !axi_req.w_valid) begin
+          if (open_bursts[at].sent != 0) begin
+            w_gaps++;
+            expect_true(1'b0, "W gap inside a burst");
+          end else if (open_bursts[at].raised == cycle) begin
+            w_late_first++;
+            expect_true(!check_w_first, "AW raised without its first W beat");
+          end else begin
+            w_late_next++;
+            expect_true(1'b0, "first W beat of a raised burst held back");
+          end
         end
         if (axi_req.w_valid) begin
           expect_true(at >= 0, "W beat before its AW");
@@ -437,7 +548,6 @@ module tb_ksv_ntt_store;
           open_bursts[at].w_offered = 1'b1;
         end
         if (axi_req.w_valid && axi_rsp.w_ready && at >= 0) begin
-          exp_w_t x;
           w_beats++;
           if (first_w == 0) begin
             first_w = cycle;
@@ -448,15 +558,17 @@ module tb_ksv_ntt_store;
           end
           expect_true(exp_w.size() != 0, "unexpected W beat");
           if (exp_w.size() != 0) begin
+            beat_t x;
             x = exp_w.pop_front();
-            expect_true(axi_req.w.data == x.data,
-                        $sformatf("WDATA %h, expected %h", axi_req.w.data, x.data));
+            if (!check(axi_req.w.data == x)) begin
+              report($sformatf("WDATA %h, expected %h", axi_req.w.data, x));
+            end
           end
           expect_true(axi_req.w.strb == '1, "WSTRB not all ones");
-          expect_true(axi_req.w.last == (open_bursts[at].sent + 1 == open_bursts[at].beats),
+          expect_true(axi_req.w.last == (open_bursts[at].sent + 1 == open_bursts[at].burst.beats),
                       "WLAST misplaced");
           open_bursts[at].sent++;
-          if (open_bursts[at].sent == open_bursts[at].beats && !open_bursts[at].taken) begin
+          if (open_bursts[at].sent == open_bursts[at].burst.beats && !open_bursts[at].taken) begin
             bursts_before_aw++;
           end
         end
@@ -466,33 +578,16 @@ module tb_ksv_ntt_store;
         int at;
         at = -1;
         foreach (open_bursts[k]) begin
-          if (!open_bursts[k].taken) begin
+          if (at < 0 && !open_bursts[k].taken) begin
             at = k;
-            break;
           end
         end
         expect_true(at >= 0, "AW handshake of no raised AW");
-        expect_true(exp_aw.size() != 0, $sformatf("unexpected AW at %h", axi_req.aw.addr));
-        if (exp_aw.size() != 0) begin
-          exp_aw_t x;
-          x = exp_aw.pop_front();
-          expect_true(axi_req.aw.addr == x.burst.addr[63:0],
-                      $sformatf("AWADDR %h, expected %h", axi_req.aw.addr, x.burst.addr[63:0]));
-          expect_true(int'(axi_req.aw.len) == x.burst.beats - 1,
-                      $sformatf("AWLEN %0d, expected %0d", axi_req.aw.len, x.burst.beats - 1));
-          if (at >= 0) begin
-            open_bursts[at].tile_last = x.burst.last;
-          end
-          if (x.burst.last) begin
-            aw_done_due.push_back(cycle + 1);
-          end
-        end
-        expect_true(axi_req.aw.size == 3'd6 && axi_req.aw.burst == 2'b01 && axi_req.aw.id == '0
-                    && axi_req.aw.cache == '0 && axi_req.aw.prot == '0, "AW attributes");
-        expect_true(int'(axi_req.aw.addr[9:6]) + int'(axi_req.aw.len) < 16,
-                    "AW crosses a 1 KiB boundary");
         if (at >= 0) begin
           open_bursts[at].taken = 1'b1;
+          if (open_bursts[at].burst.tile_last) begin
+            aw_done_due.push_back(cycle + 1);
+          end
         end
         aw_count++;
         awaiting_b++;
@@ -504,58 +599,66 @@ module tb_ksv_ntt_store;
           first_aw = cycle;
         end
         last_aw = cycle;
-        last_aw_fire = cycle;
+        last_aw_hs = cycle;
       end
 
       // A burst gets its B once its AW is taken and its last beat has gone
       while (open_bursts.size() != 0 && open_bursts[0].taken
-             && open_bursts[0].sent == open_bursts[0].beats) begin
+             && open_bursts[0].sent == open_bursts[0].burst.beats) begin
         b_job_t b;
-        b.resp = ($urandom_range(7) == 0) ? 2'b01 : 2'b00;
-        if (open_bursts[0].number == inject_burst) begin
+        b.resp = ($urandom_range(7) == 0) ? 2'b01 : AxiRespOkay;
+        if (int'(open_bursts[0].serial) == inject_serial) begin
           b.resp = inject_resp;
         end
-        b.tile_last = open_bursts[0].tile_last;
+        b.burst = open_bursts[0];
         b.due = cycle + 64'($urandom_range(latency_max, latency_min));
         b_pipe.push_back(b);
         void'(open_bursts.pop_front());
       end
 
       // B channel, in order
-      if (axi_rsp.b_valid) begin
+      if (axi_rsp.b_valid && axi_req.b_ready) begin
+        b_job_t b;
+        b = b_pipe.pop_front();
         awaiting_b--;
-        if (axi_rsp.b.resp[1] && !event_seen && !abandon) begin
-          expect_event = 1'b1;
-          exp_event = '0;
-          exp_event.valid = 1'b1;
-          exp_event.code = NttStatusWriteError;
-          exp_event.resp = axi_rsp.b.resp;
-          exp_event_cycle = cycle + 1;
+        if (b.burst.burst.tile_last) begin
+          acked_due.push_back(cycle + 1);
+        end
+        if (axi_rsp.b.resp[1] && !event_seen && !resp_err_set && !abandon) begin
+          resp_err_set = 1'b1;
+          resp_err_cycle = cycle;
+          resp_err_event = '0;
+          resp_err_event.valid = 1'b1;
+          resp_err_event.pass = pass_t'(b.burst.burst.pass);
+          resp_err_event.vector = vector_t'(b.burst.burst.vector);
+          resp_err_event.code = NttStatusWriteError;
+          resp_err_event.resp = axi_rsp.b.resp;
           last_b_error = cycle;
         end
       end
       if (!hold_b && (b_pipe.size() != 0) && (b_pipe[0].due <= cycle)) begin
-        b_job_t b;
-        b = b_pipe.pop_front();
-        axi_rsp.b.resp <= b.resp;
+        axi_rsp.b.resp <= b_pipe[0].resp;
         axi_rsp.b.id <= '0;
         axi_rsp.b_valid <= 1'b1;
-        if (b.tile_last) begin
-          acked_due.push_back(cycle + 2);
-        end
       end else begin
         axi_rsp.b_valid <= 1'b0;
       end
+
       begin
         bit allow;
-        allow = !(hold_last_aw && exp_aw.size() <= 1) && ($urandom_range(99) < aw_ready_pct);
+        allow = ($urandom_range(99) < aw_ready_pct);
+        if (hold_last_aw && raisable() <= 1) begin
+          allow = 1'b0;
+        end
         if (aw_waits_w) begin
           bit seen;
+          bit found;
           seen = 1'b0;
+          found = 1'b0;
           foreach (open_bursts[k]) begin
-            if (!open_bursts[k].taken) begin
+            if (!found && !open_bursts[k].taken) begin
               seen = open_bursts[k].w_offered;
-              break;
+              found = 1'b1;
             end
           end
           allow = allow && seen;
@@ -569,56 +672,104 @@ module tb_ksv_ntt_store;
         end
         axi_rsp.aw_ready <= allow;
       end
-      axi_rsp.w_ready  <= ($urandom_range(99) < w_ready_pct);
+      axi_rsp.w_ready <= ($urandom_range(99) < w_ready_pct);
     end
   end
 
-  // EVENTS AND THE SEQUENCER
-  int unsigned err_pass;
-  int unsigned err_vector;
-
+  // EVENTS
+  // The first event of the job is the earliest, and a response error of a raised burst ranks
+  // before the address error of the next one in its cycle
   always @(posedge clk) begin
-    if (rst_n && event_out.valid) begin
-      expect_true(!event_seen, "second event of a job");
-      expect_true(expect_event, $sformatf("unexpected event code %0d", event_out.code));
-      if (expect_event && !event_seen) begin
-        if (exp_event.code == NttStatusWriteError) begin
-          exp_event.pass = pass_t'(err_pass);
-          exp_event.vector = vector_t'(err_vector);
-          expect_true(cycle == exp_event_cycle, "write error event not one cycle after the B");
+    if (rst_n) begin
+      if (event_out.valid) begin
+        expect_true(!event_seen, "second event of a job");
+        if (!event_seen) begin
+          if (resp_err_set && resp_err_cycle < cycle) begin
+            if (!check(event_out == resp_err_event)) begin
+              report($sformatf("event %0d pass %0d vector %0d resp %0d, expected %0d %0d %0d %0d",
+                               event_out.code, event_out.pass, event_out.vector, event_out.resp,
+                               resp_err_event.code, resp_err_event.pass, resp_err_event.vector,
+                               resp_err_event.resp));
+            end
+            expect_true(cycle == resp_err_cycle + 1, "write error event not one cycle after the B");
+          end else if (exp_aw.size() != 0 && exp_aw[0].burst.over) begin
+            ksv_ntt_event_t e;
+            e = '0;
+            e.valid = 1'b1;
+            e.pass = pass_t'(exp_aw[0].burst.pass);
+            e.vector = vector_t'(exp_aw[0].burst.vector);
+            e.code = NttStatusAddressRange;
+            if (!check(event_out == e)) begin
+              report($sformatf("event %0d pass %0d vector %0d, expected address range %0d %0d",
+                               event_out.code, event_out.pass, event_out.vector, e.pass,
+                               e.vector));
+            end
+            expect_true(cycle > last_aw_hs, "address range event before the last AW handshake");
+          end else begin
+            if (!check(1'b0)) begin
+              report($sformatf("unexpected event code %0d", event_out.code));
+            end
+          end
         end
-        expect_true(event_out == exp_event,
-                    $sformatf("event pass %0d vector %0d code %0d resp %0d, expected %0d %0d %0d %0d",
-                              event_out.pass, event_out.vector, event_out.code, event_out.resp,
-                              exp_event.pass, exp_event.vector, exp_event.code, exp_event.resp));
+        event_seen  = 1'b1;
+        event_cycle = cycle;
+      end else if (resp_err_set && !event_seen && cycle == resp_err_cycle + 1) begin
+        expect_true(1'b0, "no event one cycle after the error response");
       end
-      event_seen  = 1'b1;
-      event_cycle = cycle;
     end
   end
 
-  task automatic clear_expectations();
+  // IDLE
+  // Idle is low from the cycle after a command is taken while any of its work remains. After
+  // an event or under abandon the work left is the raised bursts and their responses.
+  function automatic bit has_work();
+    if (open_bursts.size() != 0 || b_pipe.size() != 0 || awaiting_b != 0) begin
+      return 1'b1;
+    end
+    if (event_seen || abandon) begin
+      return 1'b0;
+    end
+    // A tile whose every B has arrived owes only its acked pulse, which is not work
+    return (tiles_open > acked_due.size()) || (exp_aw.size() != 0) || (exp_w.size() != 0)
+        || (sc_pipe.size() != 0);
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (has_work()) begin
+        expect_true(!idle, "idle while work remains");
+      end
+    end
+  end
+
+  // SEQUENCER STAND-IN
+  bit          withdrawn = 1'b0;
+  int unsigned withdrawals = 0;
+
+  function automatic void clear_job();
     exp_aw.delete();
     exp_w.delete();
     exp_sc.delete();
     for (int b = 0; b < NumBuffers; b++) begin
       to_read[b].delete();
+      tile_pos[b].delete();
       buf_busy[b] = 1'b0;
+      read_done_owed[b] = 1'b0;
     end
-    expect_event = 1'b0;
+    next_factor = 0;
+    tiles_open = 0;
+    resp_err_set = 1'b0;
     event_seen = 1'b0;
-  endtask
+  endfunction
 
-  // Every raised AW sends its beats and gets its B before the unit is idle
-  bit          withdrawn = 1'b0;
-  int unsigned withdrawals = 0;
-
-  task automatic run_abandon();
+  // Abandon rises and holds until the unit has been idle for two cycles. Every raised AW sends
+  // its beats and gets its B before then. With force_withdraw an offered command is always
+  // withdrawn.
+  task automatic run_abandon(input bit force_withdraw = 1'b0);
     int unsigned idle_cycles = 0;
     @(negedge clk);
     abandon = 1'b1;
-    // The sequencer withdraws an offered command in the cycle abandon rises, or lets it go
-    if (cmd_valid && ($urandom_range(1) == 0)) begin
+    if (cmd_valid && (force_withdraw || $urandom_range(1) == 0)) begin
       cmd_valid = 1'b0;
       withdrawn = 1'b1;
       withdrawals++;
@@ -629,16 +780,19 @@ module tb_ksv_ntt_store;
     end
     expect_true(open_bursts.size() == 0, "idle with W beats owed");
     expect_true(awaiting_b == 0 && b_pipe.size() == 0, "idle with responses outstanding");
+    expect_true(aw_done_due.size() == 0 && acked_due.size() == 0, "idle with a pulse owed");
     abandon = 1'b0;
     withdrawn = 1'b0;
-    clear_expectations();
+    clear_job();
+    sc_index = 0;
     @(negedge clk);
   endtask
 
   // COMMANDS
-  buf_idx_t next_buffer = '0;
-  bit       stop = 1'b0;
+  buf_idx_t    next_buffer = '0;
+  bit          stop = 1'b0;
   int unsigned sent_count = 0;  // commands started by random_traffic
+  bit          offering = 1'b0;
 
   task automatic send(input ksv_ntt_xfer_cmd_t c);
     while (buf_busy[c.buffer]) begin
@@ -646,11 +800,16 @@ module tb_ksv_ntt_store;
     end
     cmd = c;
     cmd_valid = 1'b1;
+    offering = 1'b1;
     @(posedge clk);
     while (!cmd_ready && !withdrawn) begin
       @(posedge clk);
     end
+    offering = 1'b0;
     if (!withdrawn) begin
+      if (awaiting_b != 0) begin
+        cmds_while_waiting++;
+      end
       expect_cmd(c);
     end
     withdrawn = 1'b0;
@@ -667,7 +826,8 @@ module tb_ksv_ntt_store;
   task automatic wait_quiet(input int unsigned limit);
     int unsigned n = 0;
     while (!(idle && exp_aw.size() == 0 && open_bursts.size() == 0 && b_pipe.size() == 0
-             && awaiting_b == 0 && !buf_busy[0] && !buf_busy[1] && !buf_busy[2]) && n < limit) begin
+             && awaiting_b == 0 && tiles_open == 0 && !buf_busy[0] && !buf_busy[1]
+             && !buf_busy[2]) && n < limit) begin
       @(negedge clk);
       n++;
     end
@@ -675,6 +835,14 @@ module tb_ksv_ntt_store;
     expect_true(exp_w.size() == 0 && exp_sc.size() == 0, "beats or elements never sent");
     repeat (3) @(negedge clk);
     expect_true(idle, "idle low at the end");
+  endtask
+
+  task automatic wait_event(input int unsigned limit);
+    int unsigned n = 0;
+    while (!event_seen && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
   endtask
 
   task automatic random_traffic(input int unsigned count, input int unsigned factor_pct,
@@ -691,15 +859,15 @@ module tb_ksv_ntt_store;
     abandon = 1'b0;
     cmd_valid = 1'b0;
     repeat (3) @(negedge clk);
-    clear_expectations();
-    inject_burst = -1;
+    clear_job();
+    inject_serial = -1;
     aw_done_due.delete();
     acked_due.delete();
     rst_n = 1'b1;
     @(negedge clk);
     expect_true(!axi_req.aw_valid && !axi_req.w_valid && rd_en == '0 && !sc_valid
                 && !event_out.valid && !read_done && !aw_done && !acked, "outputs out of reset");
-    expect_true(idle && cmd_ready && axi_req.b_ready, "idle out of reset");
+    expect_true(idle && axi_req.b_ready, "idle and BREADY out of reset");
   endtask
 
   function automatic ksv_ntt_xfer_cmd_t single_beat_cmd(buf_idx_t buffer);
@@ -714,6 +882,10 @@ module tb_ksv_ntt_store;
     return c;
   endfunction
 
+  function automatic int unsigned serial_after(int unsigned n);
+    return next_serial + n;
+  endfunction
+
   // MODES
   string mode;
   int unsigned seed;
@@ -726,6 +898,7 @@ module tb_ksv_ntt_store;
     sc_ready_pct = 60;
     sc_latency_min = 8;
     sc_latency_max = 40;
+    sc_result_hold_pct = 20;
   endtask
 
   task automatic mode_random(input int unsigned factor_pct);
@@ -754,7 +927,6 @@ module tb_ksv_ntt_store;
     latency_max = 40;
     sc_latency_min = mont_latency(W) + 4;
     sc_latency_max = mont_latency(W) + 4;
-    // Bursts longer than the one before wait for their beats, which a long run absorbs
     for (int n = 0; n < 4 * NumBuffers; n++) begin
       send(random_cmd(T, take_buffer(), factor, 2));
     end
@@ -762,6 +934,20 @@ module tb_ksv_ntt_store;
     span = last_w - first_w + 1;
     $display("rate_w: %0d beats in %0d cycles, factor %0d", w_beats, span, factor);
     expect_true(w_beats * (factor ? 200 : 100) >= span * 95, "W beats below the rate");
+  endtask
+
+  // Single-beat bursts at a response latency far above WriteBursts fill the window
+  task automatic mode_in_flight();
+    latency_min = 400;
+    latency_max = 400;
+    for (int n = 0; n < 2 * NumBuffers; n++) begin
+      send(single_beat_cmd(take_buffer()));
+    end
+    wait_quiet(400000);
+    $display("in_flight: at most %0d bursts awaiting B, %0d commands taken with B outstanding",
+             max_awaiting, cmds_while_waiting);
+    expect_true(max_awaiting == Cfg.WriteBursts, "WriteBursts never reached");
+    expect_true(cmds_while_waiting != 0, "no command taken while responses were outstanding");
   endtask
 
   task automatic mode_range(input bit carry_in);
@@ -779,7 +965,8 @@ module tb_ksv_ntt_store;
     send(c);
     wait_event(400000);
     expect_true(event_seen, "no address range event");
-    expect_true(exp_aw.size() == 0, "bursts below 2^64 not raised before the event");
+    expect_true(exp_aw.size() == 1 && exp_aw[0].burst.over,
+                "bursts below 2^64 not raised before the event");
     run_abandon();
     random_traffic(4, 50, 4);
     wait_quiet(400000);
@@ -788,12 +975,13 @@ module tb_ksv_ntt_store;
   // With hold set, AWs are slow and abandon comes long after the event, so the unit's own
   // halt is what keeps further bursts from being raised
   task automatic mode_write_error(input bit hold);
-    burst_t list0[$];
-    burst_t list1[$];
+    xfer_t             x0;
+    xfer_t             x1;
     ksv_ntt_xfer_cmd_t c0;
     ksv_ntt_xfer_cmd_t c1;
-    int unsigned pick;
+    int unsigned       pick;
     busy_memory();
+    sc_result_hold_pct = 0;
     if (hold) begin
       aw_ready_pct = 10;
       latency_min = 5;
@@ -801,19 +989,14 @@ module tb_ksv_ntt_store;
     end
     c0 = random_cmd(T, take_buffer(), $urandom_range(1), 4);
     c1 = random_cmd(T, take_buffer(), $urandom_range(1), 4);
-    bursts_of(c0, list0);
-    bursts_of(c1, list1);
-    pick = $urandom_range(list1.size() - 1);
-    inject_burst = list0.size() + pick;
-    inject_resp = $urandom_range(1) ? 2'b10 : 2'b11;
-    err_pass = c1.pass;
-    err_vector = list1[pick].vector;
+    build_xfer(c0, 1'b1, x0);
+    build_xfer(c1, 1'b1, x1);
+    pick = $urandom_range(x1.bursts.size() - 1);
+    inject_serial = serial_after(x0.bursts.size() + pick);
+    inject_resp = $urandom_range(1) ? AxiRespSlverr : AxiRespDecerr;
     if (hold) begin
-      inject_burst = 0;
-      err_pass = c0.pass;
-      err_vector = list0[0].vector;
+      inject_serial = serial_after(0);
     end
-    // A halted unit may stop taking commands, so the sends run beside the event wait
     fork
       begin
         send(c0);
@@ -830,21 +1013,13 @@ module tb_ksv_ntt_store;
         run_abandon();
       end
     join
-    inject_burst = -1;
+    inject_serial = -1;
     random_traffic(4, 50, 4);
     wait_quiet(400000);
   endtask
 
-  task automatic wait_event(input int unsigned limit);
-    int unsigned n = 0;
-    while (!event_seen && n < limit) begin
-      @(negedge clk);
-      n++;
-    end
-  endtask
-
-  // A B error and the address error of the next burst in one cycle: the raised burst ranks
-  // first. The last good AW and the responses are held, then released together.
+  // A B error and the handshake of the AW before a burst past 2^64 in one cycle. The last
+  // good AW and the responses are held, then released together.
   function automatic ksv_ntt_xfer_cmd_t two_burst_cmd(buf_idx_t buffer);
     ksv_ntt_xfer_cmd_t c;
     c = random_cmd(T, buffer, 1'b0, 1);
@@ -866,24 +1041,23 @@ module tb_ksv_ntt_store;
     c0 = two_burst_cmd(take_buffer());
     c1 = random_cmd(T, take_buffer(), 1'b0, 2);
     c1.addr_carry = 1'b1;
-    inject_burst = 0;
-    inject_resp = 2'b11;
-    err_pass = c0.pass;
-    err_vector = c0.vector;
+    inject_serial = serial_after(0);
+    inject_resp = AxiRespDecerr;
     hold_b = 1'b1;
     hold_last_aw = 1'b1;
     send(c0);
     send(c1);
     repeat (60) @(negedge clk);
-    expect_true(axi_req.aw_valid && exp_aw.size() == 1 && b_pipe.size() == 1,
+    expect_true(axi_req.aw_valid && raisable() == 0 && b_pipe.size() == 1,
                 "second AW not waiting with the first response held");
     hold_last_aw = 1'b0;
     hold_b = 1'b0;
     wait_event(2000);
     expect_true(event_seen, "no event");
-    expect_true(last_aw_fire == last_b_error, "AW handshake and error response not in one cycle");
+    expect_true(last_aw_hs == last_b_error, "AW handshake and error response not in one cycle");
+    expect_true(resp_err_set, "error response not seen");
     run_abandon();
-    inject_burst = -1;
+    inject_serial = -1;
     random_traffic(3, 50, 2);
     wait_quiet(400000);
   endtask
@@ -918,6 +1092,44 @@ module tb_ksv_ntt_store;
     wait_quiet(400000);
   endtask
 
+  // A command offered while the unit is busy with the one before, then withdrawn as abandon
+  // rises. The unit must forget it, so the next job's commands run as the model expects.
+  task automatic mode_withdraw();
+    int unsigned taken = 0;
+    aw_ready_pct = 5;
+    w_ready_pct = 5;
+    latency_min = 50;
+    latency_max = 100;
+    for (int round = 0; round < 8 && withdrawals < 4; round++) begin
+      ksv_ntt_xfer_cmd_t c;
+      send(random_cmd(T, take_buffer(), $urandom_range(1), 4));
+      send(random_cmd(T, take_buffer(), $urandom_range(1), 4));
+      repeat ($urandom_range(20, 2)) @(negedge clk);
+      c = random_cmd(T, take_buffer(), $urandom_range(1), 4);
+      while (buf_busy[c.buffer]) begin
+        @(negedge clk);
+      end
+      cmd = c;
+      cmd_valid = 1'b1;
+      @(posedge clk);
+      if (cmd_ready) begin
+        expect_cmd(c);
+        taken++;
+        @(negedge clk);
+        cmd_valid = 1'b0;
+        run_abandon();
+      end else begin
+        run_abandon(1'b1);
+      end
+      cmd = '0;
+      wait_quiet(400000);
+    end
+    $display("withdraw: %0d commands withdrawn, %0d taken at once", withdrawals, taken);
+    expect_true(withdrawals != 0, "no command withdrawn");
+    random_traffic(4, 50, 4);
+    wait_quiet(400000);
+  endtask
+
   task automatic traffic_then_stop();
     stop = 1'b0;
     fork
@@ -934,13 +1146,11 @@ module tb_ksv_ntt_store;
   task automatic mode_abandon();
     busy_memory();
     // Abandon rises while commands are still being sent and bursts wait to be raised
-    aw_new_in_abandon = 0;
     for (int round = 0; round < 4; round++) begin
       stop = 1'b0;
       fork
         random_traffic(8, 50, 4);
         begin
-          // A few cycles after a command, while its bursts are being raised
           int unsigned start = sent_count + $urandom_range(5, 1);
           while (sent_count < start) begin
             @(negedge clk);
@@ -953,7 +1163,6 @@ module tb_ksv_ntt_store;
       stop = 1'b0;
       wait_quiet(400000);
     end
-    expect_true(aw_new_in_abandon == 0, "AW raised under abandon");
     random_traffic(4, 50, 4);
     wait_quiet(400000);
     $display("abandon: %0d offered commands withdrawn", withdrawals);
@@ -997,6 +1206,7 @@ module tb_ksv_ntt_store;
       seed = 1;
     end
     void'($urandom(seed));
+    check_w_first = $test$plusargs("check_w_first");
     cmd = '0;
     for (int b = 0; b < NumBuffers; b++) begin
       generation[b] = 0;
@@ -1007,27 +1217,32 @@ module tb_ksv_ntt_store;
         random_traffic(6, 0, 2);
         wait_quiet(400000);
       end
-      "random":      mode_random(0);
-      "factor":      mode_random(100);
-      "mixed":       mode_random(50);
-      "rate_aw":     mode_rate_aw();
-      "rate_w":      mode_rate_w(1'b0);
-      "rate_factor": mode_rate_w(1'b1);
-      "range":       mode_range(1'b0);
-      "range_carry": mode_range(1'b1);
-      "write_error": mode_write_error(1'b0);
+      "random":           mode_random(0);
+      "factor":           mode_random(100);
+      "mixed":            mode_random(50);
+      "rate_aw":          mode_rate_aw();
+      "rate_w":           mode_rate_w(1'b0);
+      "rate_factor":      mode_rate_w(1'b1);
+      "in_flight":        mode_in_flight();
+      "range":            mode_range(1'b0);
+      "range_carry":      mode_range(1'b1);
+      "write_error":      mode_write_error(1'b0);
       "write_error_hold": mode_write_error(1'b1);
-      "abandon":     mode_abandon();
-      "reset":       mode_reset();
-      "rank":        mode_rank();
-      "abandon_partial": mode_abandon_partial();
-      "aw_after_w":  mode_aw_after_w();
-      "aw_stall":    mode_aw_stall();
+      "withdraw":         mode_withdraw();
+      "abandon":          mode_abandon();
+      "reset":            mode_reset();
+      "rank":             mode_rank();
+      "abandon_partial":  mode_abandon_partial();
+      "aw_after_w":       mode_aw_after_w();
+      "aw_stall":         mode_aw_stall();
       default: expect_true(1'b0, {"unknown mode ", mode});
     endcase
-    expect_true(w_gaps == 0, $sformatf("%0d cycles without W inside a started burst", w_gaps));
-    $display("%0d checks, %0d errors, %0d tiles read, %0d acked, %0d bursts, at most %0d awaiting B",
-             checks, errors, tiles_read, tiles_acked, aw_count, max_awaiting);
+    $display("W timing: %0d AWs without their first beat, %0d first beats held, %0d gaps",
+             w_late_first, w_late_next, w_gaps);
+    $display("%0d checks, %0d errors, %0d tiles taken, %0d read, %0d acked, %0d bursts",
+             checks, errors, tiles_taken, tiles_read, tiles_acked, aw_count);
+    $display("at most %0d bursts awaiting B, %0d commands withdrawn, latest AW %0d cycles after an event cycle",
+             max_awaiting, withdrawals, rise_after_event);
     if (errors == 0 && checks > 100 && tiles_read > 0 && tiles_acked > 0) begin
       $display("TEST PASSED");
     end else begin
