@@ -273,6 +273,7 @@ module tb_ksv_ntt_load;
   longint unsigned first_ar = 0;
   longint unsigned last_ar = 0;
   int unsigned     cmds_while_reading = 0;
+  int unsigned     beats_after_event = 0;  // beats whose data must be dropped
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,6 +365,9 @@ module tb_ksv_ntt_load;
         end
         last_r = cycle;
         beat_cycle[pending[0].serial*16+r_beat] = cycle;
+        if (event_seen && cycle > event_cycle) begin
+          beats_after_event++;
+        end
         if (axi_rsp.r.resp[1] && !event_seen && !resp_err_set && !abandon) begin
           resp_err_set = 1'b1;
           resp_err_cycle = cycle;
@@ -1075,6 +1079,7 @@ module tb_ksv_ntt_load;
              checks, errors, tiles_taken, tiles_done, ar_count, max_in_flight);
     $display("%0d commands withdrawn, latest AR %0d cycles after an event cycle", withdrawals,
              rise_after_event);
+    $display("%0d beats after an event", beats_after_event);
     if (errors == 0 && checks > 100 && tiles_done > 0) begin
       $display("TEST PASSED");
     end else begin

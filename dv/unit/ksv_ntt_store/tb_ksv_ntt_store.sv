@@ -1241,8 +1241,8 @@ module tb_ksv_ntt_store;
              w_late_first, w_late_next, w_gaps);
     $display("%0d checks, %0d errors, %0d tiles taken, %0d read, %0d acked, %0d bursts",
              checks, errors, tiles_taken, tiles_read, tiles_acked, aw_count);
-    $display("at most %0d bursts awaiting B, %0d commands withdrawn, latest AW %0d cycles after an event cycle",
-             max_awaiting, withdrawals, rise_after_event);
+    $display("at most %0d bursts awaiting B, %0d commands withdrawn", max_awaiting, withdrawals);
+    $display("latest AW %0d cycles after an event cycle", rise_after_event);
     if (errors == 0 && checks > 100 && tiles_read > 0 && tiles_acked > 0) begin
       $display("TEST PASSED");
     end else begin
