@@ -341,6 +341,7 @@ module ksv_ntt_store
   logic                     beat_valid;
   beat_count_t              beat_count;
   beat_count_t              avail_q;  // beats in the FIFO that no raised AW has claimed
+  logic                     avail_push_q;
   logic                     beat_clear;
   logic                     w_fire;
   logic                     aw_raise;
@@ -370,17 +371,22 @@ module ksv_ntt_store
       .count_o    (beat_count)
   );
 
+  // A beat reaches the FIFO output three cycles after its push, so it is counted as
+  // available one cycle late. The AW then reaches the port no earlier than its first beat.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_credit_q <= '0;
       avail_q       <= '0;
+      avail_push_q  <= 1'b0;
     end else if (beat_clear) begin
       beat_credit_q <= '0;
       avail_q       <= '0;
+      avail_push_q  <= 1'b0;
     end else begin
       beat_credit_q <= beat_credit_q + beat_count_t'(rd_go && starts_beat) - beat_count_t'(w_fire);
-      avail_q <= avail_q + beat_count_t'(beat_push)
+      avail_q <= avail_q + beat_count_t'(avail_push_q)
                  - (aw_raise ? beat_count_t'(burst_len) + 1'b1 : '0);
+      avail_push_q <= beat_push;
     end
   end
 
@@ -649,8 +655,7 @@ module ksv_ntt_store
   assert property (p_w_after_aw);
 
   property p_w_before_aw_ready;
-    @(posedge clk_i) disable iff (!rst_ni)
-      aw_valid_q && (w_bursts_q == aw_taken_q) |-> ##[0:2] w_valid;
+    @(posedge clk_i) disable iff (!rst_ni) aw_valid_q && (w_bursts_q == aw_taken_q) |-> w_valid;
   endproperty
   assert property (p_w_before_aw_ready);
 
