@@ -164,7 +164,8 @@ Results
 All figures were measured by one ``make formal JOBS=2`` on the present
 RTL, on the shared machine (8 cores at a load average of 12 to 16, so each
 run had less than one core). The time is the wall time of each run. The
-whole target took 4 min 30 s with two runs at a time. It was not measured
+whole target, before the NTT runs were added, took 4 min 30 s with two
+runs at a time. It was not measured
 on an idle machine or with 8 jobs. There its wall time is bounded below by
 the longest run, ``tags:fillcover``. The process time that sby reports over
 all 15 runs is 424 s, and 180 s of it is spent in the three fill runs.
@@ -471,3 +472,265 @@ faults it stops on ``p_wait_before_fill`` at 1,115 ns (DR14) and on
 generation fault stops first on the dispatcher's own ``p_fill_held``. A
 planted fault was not built into the top-level testbench, because one
 top-level build takes more than half an hour on the shared machine.
+
+NTT engine
+----------
+
+We check four parts of the NTT engine with SymbiYosys: the burst walk
+``ksv_ntt_bursts`` of the load and the store, the released queue
+``ksv_ntt_queue`` of the twiddle and scale units, the pass barrier of
+``ksv_ntt_seq`` and the modular subtractor ``ksv_modsub``. These are where
+simulation most easily misses an ordering, a lost or duplicated burst or
+entry, or a read that comes too early. The burst and queue checkers follow
+the SpMV pattern. Each keeps shadow state from the unit's own ports, holds
+every check once as an immediate assertion under ``FORMAL`` and once as a
+concurrent property for Verilator, and is instantiated by its harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - checker
+     - bound into
+     - properties
+   * - ``ksv_fv_bursts_check``
+     - ``ksv_ntt_bursts``
+     - ``p_burst_in_order``, ``p_burst_owned``, ``p_idle_empty``,
+       ``p_accept_fits``, ``p_burst_progress``, ``p_burst_held``
+   * - ``ksv_fv_queue_check``
+     - ``ksv_ntt_queue``
+     - ``p_out_in_order``, ``p_empty_exact``, ``p_out_progress``,
+       ``p_out_held``
+
+The burst checker keeps the commands accepted and not yet walked (at most
+three, one per stage of the unit) and the position of the walk in the
+oldest one: segment, beat, segment start address and its carry past 2^64,
+and vector. A burst that is offered must be the next piece of the oldest
+command. It carries that command, segment, beat, vector and address, and
+exactly as many beats as fit before the segment end or the next 1 KiB
+boundary, so it has 1 to 16 beats and never crosses a 1 KiB or 4 KiB
+boundary. ``burst_last`` is set exactly on the burst that ends the last
+segment. Because the walk advances only by the beats actually sent and the
+command leaves only on its last burst, the bursts of a segment cover it
+once, in address order, and nothing is lost or sent twice. The checker also
+requires ``idle_o`` exactly when no command is held, a burst only while a
+command is held, a burst held until taken, and at most 2 cycles in a row
+in which a command is held and no burst is offered.
+
+The queue checker keeps every entry pushed and not yet taken, oldest first,
+and the number released. The entry offered must be the oldest one held and
+must have been released. ``empty_o`` must be set exactly when nothing is
+held, an offered entry must stay offered until taken, and a released entry
+may wait at most 2 cycles before it is offered.
+
+The barrier harness drives ``ksv_ntt_seq`` with stand-ins for the other
+units. It checks the rule of the microarchitecture notes (the first load of
+vector v in pass p + 1 waits for every ack of vector v in pass p) in the
+form of the sequencer's own ``p_barrier``. When such a load issues, the
+acks counted since the job start must number at least the tiles of every
+pass before p and of vectors 0 to v of pass p. Because the store acks
+tiles in load order, this count is the rule. The concurrent form is
+``p_barrier`` in the assertion section of ``ksv_ntt_seq``, which every
+sequencer unit test runs.
+The subtractor harness compares every difference with (a - b) mod p from a
+reference, and ``p_diff_value`` in the assertion section of ``ksv_modsub``
+does the same in the unit tests.
+
+Concurrent forms
+~~~~~~~~~~~~~~~~
+
+``formal/ksv_fv_ntt_bind.sv`` binds both checkers into every instance of
+``ksv_ntt_bursts`` and ``ksv_ntt_queue``, and ``formal/ksv_fv_ntt.f``
+lists it with the checkers. ``dv/unit/ntt_formal`` runs them in three
+ways:
+
+- ``fv_ntt_bursts_random`` drives the burst harness for 40,000 cycles with
+  commands of 1 to 6 segments of up to 128 beats, starts near 1 KiB
+  boundaries and near 2^64, random strides and about one clear per 500
+  cycles, and fails unless at least 1,000 commands end, 1,000 bursts start
+  inside a segment, 100 lie past 2^64 and 20 clears happen.
+- ``fv_ntt_queue_random`` and ``fv_ntt_queue104_random`` drive the queue
+  harness at Depth 5 and at the default Depth 104 with rates redrawn every
+  2,000 cycles, and fail unless the queue was full, held back unreleased
+  entries and was cleared often enough.
+- ``fv_ntt_top_k10``, ``fv_ntt_top_read_error`` and ``fv_ntt_top_abort``
+  build the NTT top-level testbench with the bind file and rerun three
+  top-level cases (two passes at k = 10, a read error in the last pass, and
+  random aborts), so the checkers see the load, store, twiddle and scale
+  traffic of whole jobs.
+
+The unit testbenches of the load, store, scale and twiddle units and
+``dv/ntt/ntt.f`` do not include ``formal/ksv_fv_ntt.f``, so their own
+tests run without the checkers. In a scratch copy with it added, ``ntt_load_test_mixed`` (three seeds),
+``ntt_load_test_abandon`` (three seeds), the same store tests,
+``ntt_store_test_abandon_partial``, the five ``ntt_scale_w64`` tests and
+the top-level tests ``ntt_test_k10``, ``ntt_test_batch_k3``,
+``ntt_test_abort_random`` and ``ntt_test_read_error_last_pass`` passed.
+The twiddle unit tests were not run with it.
+
+Results
+~~~~~~~
+
+All figures were measured by one ``make formal JOBS=2`` of all 25 runs on
+the present RTL, on the shared machine at a load average of 9 to 23. The
+time is the wall time of each run, and the process time that sby reports
+is given after it. The ten NTT runs took 79 s of process time, and the
+whole target took 10 min 44 s of wall time and 584 s of process time. In
+an earlier run of the NTT runs alone, at a load average near 23, the
+longest wall times were 76 s (``seq:barrier``) and 96 s (``seq:cover``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - property
+     - engine
+     - depth
+     - result
+     - time
+   * - ``bursts:prove``
+     - every burst is the next piece of the oldest command, 1 to 16 beats
+       inside one 1 KiB block, ``burst_last`` exact, idle exact, held until
+       taken, at most 2 cycles without a burst while a command is held
+     - smtbmc bitwuzla
+     - unbounded, k-induction at k = 4
+     - pass
+     - 25 s (14 s)
+   * - ``queue:prove``
+     - the offered entry is the oldest held and released, empty exact,
+       held until taken, offered at most 2 cycles after its release, Depth 5
+     - smtbmc bitwuzla
+     - unbounded, k-induction at k = 4
+     - pass
+     - 3 s (1 s)
+   * - ``queue:prove2``
+     - the same at Depth 2, below the skid depth
+     - smtbmc bitwuzla
+     - unbounded, k-induction at k = 4
+     - pass
+     - 2 s (1 s)
+   * - ``seq:barrier``
+     - the first load of vector v in pass p + 1 issues only after every
+       ack up to vector v of pass p
+     - smtbmc bitwuzla
+     - BMC, depth 28
+     - pass
+     - 32 s (20 s)
+   * - ``modsub:prove8``
+     - every difference equals (a - b) mod p and the metadata follows it,
+       Width 8
+     - abc pdr
+     - unbounded
+     - pass
+     - 9 s (3 s)
+   * - ``modsub:prove16``
+     - the same at Width 16
+     - smtbmc yices
+     - unbounded, k-induction at k = 6
+     - pass
+     - 2 s (1 s)
+
+The cover runs took 7 s (bursts), 3 s (queue), 42 s (barrier, with
+yices) and 2 s (subtractor).
+
+- ``bursts:cover`` (depth 12): a 32-beat segment whose third burst starts
+  at beat 26, three commands held while the first issues, a burst of
+  segment 2 past 2^64 from a command without the carry, a 16-beat last
+  burst, a clear with two commands held, and the whole bound of 2 cycles.
+- ``queue:cover`` (depth 16): every place full with the oldest entry
+  offered, an entry taken while later ones wait for their release, the
+  whole bound of 2 cycles, and both pointers wrapped.
+- ``seq:cover`` (depth 28): a load held at the barrier (step 10), the
+  barrier load of vector 0 in pass 1 (step 19) and that of vector 1 (step
+  26).
+- ``modsub:cover`` (depth 6): a difference of p - 1 at the largest modulus,
+  a zero difference, and a difference that wraps.
+
+Harness sizes and assumptions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The burst harness runs the unit at its real widths. Commands are free
+  apart from ``p_cmd_shape`` (a nonzero segment count and size, beat-aligned
+  address and stride), so the proof holds for every segment count, every
+  segment size up to 2^14 beats, every address and stride and the carry
+  flag. A clear is free in every cycle and drops every held command. Its
+  strengthening assertions relate the command register, the segment stage
+  (address halves, carry, index, segments left, vector) and the split stage
+  to the shadow commands and walk position.
+- The queue harness uses a 4-bit entry, Depth 5 and Depth 2. The writer
+  pushes only into a free place and releases only what it has pushed, this
+  cycle's push included, which is the unit's own contract
+  (``p_push_fits``, ``p_release_held``). The strengthening assertions place
+  the shadow entries in the skid, the read in flight and the RAM in that
+  order and tie the released count to the unit's.
+- The barrier harness uses ``TileLog`` 3 and ``MaxLog`` 4, the smallest
+  legal tile, with jobs of any ``log_n`` from 0 to 7 and 0 to 3 vectors, so
+  single-pass jobs, two-pass jobs and bad descriptors all occur. The
+  stand-ins take commands when their free ready inputs say so and report
+  done only for tiles they took, in order, naming the buffers round robin.
+  The store acks a tile only after its AW. There are no events and no
+  abort, and the twiddle and scale units are always idle.
+- The subtractor harness is the adder's, with a - b for a + b. Operands are
+  below the modulus, and the run starts in reset.
+
+What is left out
+~~~~~~~~~~~~~~~~
+
+- The barrier is checked by BMC only. At depth 28 the run covers the first
+  job after reset up to the barrier load of vector 1 in pass 1. It does
+  not reach the barrier of a third vector or a second job. We did not write strengthening assertions for
+  the sequencer's buffer phases, generator and counters, and ``abc pdr`` on
+  the same harness had not finished after 6 minutes, so it was stopped.
+- The progress of the barrier is not proved. A load held at the barrier
+  waits on acks that the stand-ins may delay forever.
+- The job and completion queues of ``ksv_ntt_regs`` have no proof. The
+  completion queue is a ``ksv_fifo`` and the job queue is a RAM with
+  pointers inside the register block, and neither was isolated in this
+  work.
+- The bursts are checked against the walk of their own command. That the
+  load and the store hand ``ksv_ntt_bursts`` the right commands is left to
+  the sequencer and top-level tests.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+The NTT faults are lines 11 to 16 of ``formal/faults.txt``, run by
+``python3 formal/plant_faults.py 11 12 13 14 15 16`` as described above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - fault
+     - run
+     - caught by
+   * - ``ksv_modsub``
+     - the +1 of the two's complement of b dropped from the carry row
+     - ``modsub:prove16`` as BMC, depth 6
+     - the difference equals (a - b) mod p
+   * - ``ksv_ntt_bursts``
+     - a segment counts as ending only when fewer beats are left than
+       the block has room for
+     - ``bursts:prove`` as BMC, depth 12
+     - ``p_burst_in_order`` (immediate form)
+   * - ``ksv_ntt_bursts``
+     - the vector does not advance from one segment to the next
+     - ``bursts:prove`` as BMC, depth 12
+     - ``p_burst_in_order`` (immediate form)
+   * - ``ksv_ntt_queue``
+     - an entry is offered before its release
+     - ``queue:prove`` as BMC, depth 10
+     - ``p_out_in_order`` (immediate form)
+   * - ``ksv_ntt_queue``
+     - the RAM is read when the skid and the read in flight already fill
+       the skid, so an entry is lost
+     - ``queue:prove`` as BMC, depth 20
+     - ``p_out_in_order`` (immediate form)
+   * - ``ksv_ntt_seq``
+     - the barrier lets one more tile than allowed stay unacked
+     - ``seq:barrier``, depth 28
+     - the barrier check, at step 17
+
+The concurrent forms were tried the same way. In a scratch copy the burst
+vector fault stops ``fv_ntt_bursts_random`` on ``p_burst_in_order``, and
+the release fault stops ``fv_ntt_queue_random`` and
+``fv_ntt_queue104_random`` on ``p_out_in_order``.

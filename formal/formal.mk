@@ -7,7 +7,11 @@ FORMAL_TOOLS := sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla
 FORMAL_RUNS  := tags:prove tags:cache tags:cover tags:fill tags:fillcache tags:fillcover \
                 rows:order rows:values rows:release rows:cover \
                 out:prove out:cover \
-                modadd:prove8 modadd:prove16 modadd:cover
+                modadd:prove8 modadd:prove16 modadd:cover \
+                modsub:prove8 modsub:prove16 modsub:cover \
+                bursts:prove bursts:cover \
+                queue:prove queue:prove2 queue:cover \
+                seq:barrier seq:cover
 
 # What each run checks, for its line
 what_tags_prove    := tags read, returned and consumed once, bounded wait
@@ -25,6 +29,16 @@ what_out_cover     := output harness reachability
 what_modadd_prove8  := modular adder sum reduced, Width 8
 what_modadd_prove16 := modular adder sum reduced, Width 16
 what_modadd_cover   := modular adder reachability
+what_modsub_prove8  := modular subtractor difference reduced, Width 8
+what_modsub_prove16 := modular subtractor difference reduced, Width 16
+what_modsub_cover   := modular subtractor reachability
+what_bursts_prove   := NTT bursts cover each segment once, in order
+what_bursts_cover   := NTT burst harness reachability
+what_queue_prove    := NTT queue in order, once, after release, Depth 5
+what_queue_prove2   := the same at Depth 2
+what_queue_cover    := NTT queue harness reachability
+what_seq_barrier    := NTT pass p + 1 reads a vector after its pass p acks
+what_seq_cover      := NTT pass barrier reachability
 
 FORMAL_LINES := $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(subst :,_,$(run)).line)
 

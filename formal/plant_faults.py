@@ -47,7 +47,7 @@ def main():
         spec = sby.read_text()
         spec = re.sub(rf"^{task}: mode \w+$", f"{task}: mode bmc", spec, flags=re.M)
         spec = re.sub(rf"^{task}: depth \d+$", f"{task}: depth {depth}", spec, flags=re.M)
-        if harness != "modadd":
+        if "Strengthen" in (copy / "formal" / f"ksv_fv_{harness}.sv").read_text():
             spec = spec.replace("read_slang ", "read_slang -G Strengthen=0 ")
         sby.write_text(spec)
         start = time.time()

@@ -145,19 +145,32 @@ module ksv_modsub #(
   logic             contract_d;
   logic [      1:0] contract_q;
   logic [Width-1:0] modulus_q  [2];
+  logic [  Width:0] expect_sum;
+  logic [Width-1:0] expect_d;
+  logic [Width-1:0] expect_q   [2];
 
   assign contract_d = (a_i < modulus_i) && (b_i < modulus_i);
+  assign expect_sum = {1'b0, a_i} + {1'b0, modulus_i - b_i};
+  assign expect_d   = (expect_sum >= {1'b0, modulus_i}) ? Width'(expect_sum - {1'b0, modulus_i})
+                                                        : Width'(expect_sum);
 
   always_ff @(posedge clk_i) begin
     contract_q   <= {contract_q[0], contract_d};
     modulus_q[0] <= modulus_i;
     modulus_q[1] <= modulus_q[0];
+    expect_q[0]  <= expect_d;
+    expect_q[1]  <= expect_q[0];
   end
 
   property p_diff_below_modulus;
     @(posedge clk_i) disable iff (!rst_ni) out_valid_o && contract_q[1] |-> diff_o < modulus_q[1];
   endproperty
   assert property (p_diff_below_modulus);
+
+  property p_diff_value;
+    @(posedge clk_i) disable iff (!rst_ni) out_valid_o && contract_q[1] |-> diff_o == expect_q[1];
+  endproperty
+  assert property (p_diff_value);
 
   property p_fixed_latency;
     @(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##2 out_valid_o;

@@ -1,0 +1,2 @@
+-f dv/ntt/ntt.f
+-f formal/ksv_fv_ntt.f
