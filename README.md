@@ -84,7 +84,7 @@ The other targets run outside CI.
 | `make elab` | Yosys with `read_slang` on both SpMV builds and the NTT engine's shipped and test configurations, failing on a latch, combinational loop, undriven or multiply driven net, then `make elab-stops`, which builds every size stop of `rtl/` at an illegal size and at its legal neighbour |
 | `make test` | every testbench of a `dv/**/tests.txt` manifest, with coverage (`doc/verification.rst`) |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` against 90% (`doc/verification.rst`) |
-| `make formal` | the SymbiYosys proofs at 4 tags and 4 open rows (`doc/formal.rst`) |
+| `make formal` | the SymbiYosys proofs at 4 tags and 4 open rows, and of the NTT engine's burst walk, released queue, subtractor and pass barrier (`doc/formal.rst`) |
 | `make mutants` | 30 one-line RTL faults, each on a copy of the tree (`doc/mutants.rst`) |
 | `make model` | the Murphi models (`doc/models.rst`) |
 | `make synth` | synthesis and timing of the whole block or of one unit, `BUILD=full`, `lite` or `ntt` (`doc/synthesis.rst`) |
@@ -127,7 +127,7 @@ sinks.
 | line coverage of `rtl/`, both engines, unit and top-level tests of every build | at least 90% | 99.2% (3,723 of 3,752), on the present tree | `make coverage` |
 | branch coverage of `rtl/` | at least 90% | 98.7% (1,042 of 1,056), on the present tree | `make coverage` |
 | cover points of the test plan hit (SpMV engine) | all | 117 of 118, one excluded as unreachable with its reason | `make coverage` |
-| formal proofs | all pass | 15 of 15 runs pass: 7 proofs unbounded, 3 bounded (depth 12, 12 and 14), 5 cover runs | `make formal` |
+| formal proofs | all pass | 25 of 25 runs pass: 12 proofs unbounded, 4 bounded (depth 12, 12, 14 and 28), 9 cover runs | `make formal` |
 | Murphi models of the gather and fill protocols | no error or deadlock | none in any: 983,816 states (gather messages), 513,601 (lookup pipeline), 1,699,848 (fill messages) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
@@ -221,7 +221,8 @@ four-pass transforms in simulation time.
 
 The NTT engine came after release 1.0 and is not part of it. Its RTL runs
 in `make lint`, `make elab`, `make test` and `make coverage`, and
-`make synth BUILD=ntt` synthesizes it. `make formal`, `make mutants`,
+`make synth BUILD=ntt` synthesizes it. `make formal` proves its burst
+walk, released queue and subtractor and checks its pass barrier to a bound.
 `make gl` and `make pnr` do not cover it yet (see known issues).
 
 The rates count butterflies without padding, V (N / 2) k, over `CYCLES`,
@@ -299,6 +300,7 @@ is reported and does not fail `make test`.
 - The top-level testbench keeps its tasks out of line with Verilator's IMPURE warning off, and that this simulates correctly rests on unchanged suite results, not on the tool's documentation (`doc/verification.rst`).
 - Verible's formatter leaves 15 lines of `rtl/` over 100 columns and its `--verify` exits 0 on a syntax error, so `make lint` runs it file by file and fails on any message (`doc/verification.rst`).
 - The NTT engine has no formal proofs, mutants, cover points, gate-level test or layout, because only its simulation tests and synthesis have been built so far (`doc/verification.rst`).
+- The NTT pass barrier is checked by BMC at depth 28 only, which reaches the first job up to the barrier load of vector 1 in pass 1, and its progress and the job and completion queues of `ksv_ntt_regs` have no proof (`doc/formal.rst`).
 - The unit tests of `ksv_ntt_load` and `ksv_ntt_store` were written by the units' designer, so they are the NTT tests that are not independent of the RTL (`doc/verification.rst`).
 - The sequencer's unit test does not check `perf_tile_wait_o` at its edges or under abandon, and the scale unit's test does not check its output FIFO depth (`doc/verification.rst`).
 - The NTT top-level tests check `CYCLES` only within bounds and `TILE_WAITS` exactly only for a bad descriptor, because the start and record cycles are not seen at the ports (`doc/verification.rst`).
