@@ -138,7 +138,8 @@ holds it until the record. With ``abandon``:
   flight, and writes nothing more into a buffer;
 - the lanes issue no new butterfly. Butterflies in the pipeline finish and
   write their buffer, and no ``done`` is given for an abandoned tile;
-- the store raises no new AW and stops reading its buffer. A burst whose AW
+- the store raises no new AW and reads its buffer no more from the cycle
+  after ``abandon`` rises. A burst whose AW
   was raised sends all its beats, and every outstanding B is awaited. The
   beats of bursts whose AW was not raised, and the elements it still
   expects from the scale unit, are dropped;
@@ -149,15 +150,17 @@ holds it until the record. With ``abandon``:
 A command whose valid is up when the first event reaches the sequencer is
 withdrawn in the cycle ``abandon`` rises, without a handshake, so no unit
 may rely on its command input staying valid across the rise of ``abandon``.
-A unit that reports an event halts at once (no new burst, read data
-dropped) and reports nothing more until ``abandon`` has risen and fallen.
+A unit that reports an event halts. It raises no burst after the cycle of
+its report and writes no data from a beat that arrives after the report,
+and it reports nothing more until ``abandon`` has risen and fallen.
 An abort that arrives before the job runs (cycles S + 1 and S + 2) is held
 and ranked in S + 3, and one that arrives in the record cycle or later does
 nothing.
 
 Each of these units drops ``idle`` in the cycle after it accepts a command
 and keeps it low while it holds any work, until its last ``done``,
-``acked`` or event has been given. For every job, ended early or not, the
+``acked`` or event has been given. ``idle`` may rise in the cycle of that
+last signal. For every job, ended early or not, the
 sequencer writes the record in the first cycle c in which every unit was
 idle in cycles c - 2 and c - 1 and the last ``acked`` was given in c - 2 or
 earlier, so an event of the job's last B response, which arrives with that

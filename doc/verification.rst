@@ -1462,11 +1462,19 @@ Unit testbenches:
   order and meta on each side, pairing, turn-taking, ``idle``, one side held
   back while the other keeps its rate, and abandon. The depth of the output
   FIFO is not checked.
-- ``dv/unit/ksv_ntt_load`` and ``dv/unit/ksv_ntt_store`` were written by the
-  units' designer, with stand-ins for the units around them, so they are not
-  independent of the RTL. They compute their expected values in the
-  testbench (products by a wide-integer model, burst plans from the
-  transfer commands).
+- ``dv/unit/ksv_ntt_load`` and ``dv/unit/ksv_ntt_store`` check each unit
+  against a model of its contract written from the specification and the
+  unit notes. From every command taken the model gives the bursts (cut at
+  1 KiB and stopped before the first burst past 2^64), the address and tile
+  place of every element, the factor order and the beat packing. Every AR or
+  AW, R or W beat, buffer access, scale element, completion pulse and event
+  is checked against it, with the burst limits, the halt after an event, the
+  rules under abandon and the first W beat in the cycle of its AW
+  (``ntt_store_w_first``, ``ntt_store_test_w_first``). The scale stand-in
+  pairs the n-th element of a side with the n-th factor but does not
+  multiply, so the products are checked by the scale unit's own test and at
+  the top level. The cycle of an ``ADDRESS_RANGE`` event is checked only
+  against a lower bound.
 
 The top-level testbench (``dv/ntt``) drives ``ksv_ntt_top`` through the APB
 host of the SpMV testbench and an AXI memory with a read and a write port

@@ -301,7 +301,6 @@ is reported and does not fail `make test`.
 - Verible's formatter leaves 15 lines of `rtl/` over 100 columns and its `--verify` exits 0 on a syntax error, so `make lint` runs it file by file and fails on any message (`doc/verification.rst`).
 - The NTT engine has no formal proofs, mutants, cover points, gate-level test or layout, because only its simulation tests and synthesis have been built so far (`doc/verification.rst`).
 - The NTT pass barrier is checked by BMC at depth 28 only, which reaches the first job up to the barrier load of vector 1 in pass 1, and its progress and the job and completion queues of `ksv_ntt_regs` have no proof (`doc/formal.rst`).
-- The unit tests of `ksv_ntt_load` and `ksv_ntt_store` were written by the units' designer, so they are the NTT tests that are not independent of the RTL (`doc/verification.rst`).
 - The sequencer's unit test does not check `perf_tile_wait_o` at its edges or under abandon, and the scale unit's test does not check its output FIFO depth (`doc/verification.rst`).
 - The NTT top-level tests check `CYCLES` only within bounds and `TILE_WAITS` exactly only for a bad descriptor, because the start and record cycles are not seen at the ports (`doc/verification.rst`).
 - No top-level test runs a three- or four-pass transform in the shipped configuration, because one job of 2^23 elements takes about 50 million cycles, so those splits run only in the sequencer and twiddle unit tests (`doc/verification.rst`).
