@@ -510,7 +510,7 @@ NTT engine
 The plan of the NTT engine was reviewed before its design, by one reviewer
 with only the requirements and the plan. The pass decomposition was checked
 on N = 2^5 with a tile of 2^3 (passes of 2, 2 and 1 stages). DR15 to DR17
-are its findings. DR18 to DR28 were found later, while the specification
+are its findings. DR18 to DR30 were found later, while the specification
 and the unit contracts were written and the units were designed and tested,
 and the documents were fixed before the units were finished.
 
@@ -695,3 +695,28 @@ and the documents were fixed before the units were finished.
      - ``make elab-stops`` passes. slang stops at MaxLog 45 with
        "MaxLog 45 needs more than 4 passes" and elaborates at 44.
        ``make lint`` and ``make elab`` pass.
+   * - DR29
+     - The store offered W only after the AW handshake. A subordinate that
+       holds AWREADY until it sees WVALID, as AXI4 allows, then never takes
+       either, and the job hangs.
+     - high
+     - W is offered from the cycle in which its AW is raised and never
+       waits for AWREADY.
+     - ``ntt_store_aw_after_w`` and ``ntt_store_aw_stall`` in the store's
+       unit test, and ``ntt_test_aw_wait_first``, ``ntt_test_aw_wait_all``
+       and ``ntt_ship_aw_wait_all`` against a memory that holds AWREADY for
+       the first or every W beat.
+     - Every test passes (``make test``).
+   * - DR30
+     - A one-beat burst whose beat was pushed into the store's beat FIFO two
+       cycles earlier had its AW raised a cycle before the beat reached the
+       FIFO output, against the rule that W beats are offered from the AW's
+       cycle.
+     - low
+     - The store counts a beat as available for an AW one cycle after its
+       push, and ``p_w_before_aw_ready`` now requires WVALID in the AW's
+       first cycle.
+     - ``ntt_store_w_first`` and ``ntt_store_test_w_first`` (the first W
+       beat in the AW's cycle), written from the specification by a
+       verifier.
+     - Every test passes (``make test``).

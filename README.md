@@ -215,7 +215,7 @@ SpMV engine. Every twiddle is made on chip from the one root of the job.
 The specification is `doc/ntt_interface.rst`, with its generated register
 map `doc/ntt_registers.rst`, and `doc/ntt_microarchitecture.rst` gives the
 unit contracts. `doc/design_review.rst` lists the faults found in the plan
-and in the specification (DR15 to DR28) with their tests. A test
+and in the specification (DR15 to DR30) with their tests. A test
 configuration (`TileLog` 6, `ElemWidth` 64, `MaxLog` 16) runs three- and
 four-pass transforms in simulation time.
 
