@@ -140,9 +140,12 @@ def checking_lines(name, cache={}):
 
 
 def declared_covers():
+    """Cover labels of the bind files, each with its module, because two modules may share a label."""
     labels = set()
     for bind in sorted((ROOT / "dv" / "cover").glob("*.sv")):
-        labels.update(re.findall(r"^\s*(cov_\w+)\s*:\s*cover\s+property", bind.read_text(), re.M))
+        for module, body in re.findall(r"^module\s+(\w+)(.*?)^endmodule", bind.read_text(), re.M | re.S):
+            labels.update(f"{module}.{label}" for label in
+                          re.findall(r"^\s*(cov_\w+)\s*:\s*cover\s+property", body, re.M))
     return labels
 
 
@@ -214,7 +217,7 @@ def main():
                 print(f"cover {key}: not hit, excluded ({EXCLUSIONS.name}:{rule['where']})")
             else:
                 unhit.append(key)
-    seen = {key.rsplit(".", 1)[-1] for key in cover_hits}
+    seen = {f"{key.split('.', 1)[0]}.{key.rsplit('.', 1)[-1]}" for key in cover_hits}
     missing = sorted(declared_covers() - seen)
     hit = sum(1 for count in cover_hits.values() if count)
     print(f"cover points: {hit} of {len(cover_hits)} hit, from {len(files)} of {total_tests} tests")
