@@ -652,6 +652,112 @@ nonzero in any test of either build, counting the unit testbenches.
        ``cov_port0_contention``
      - ARREADY low on each read port, structure and fill requests meeting
        on port 0
+   * - ``ksv_cover_ntt_seq.sv``
+     - ``cov_passes_1`` to ``cov_passes_4``
+     - a job started with one, two, three and four passes
+   * -
+     - ``cov_packed_tile``, ``cov_packed_rest``, ``cov_packed_rest_one``
+     - a single-pass tile holding a full group of several vectors, a last
+       tile holding fewer vectors than a group but more than one, and a
+       last tile holding one vector where a group is larger
+   * -
+     - ``cov_status_<code>``, ``cov_range_on_read``, ``cov_range_on_write``
+     - a record with each status (``ok``, ``aborted``, ``bad_descriptor``,
+       ``address_range``, ``read_slverr``, ``read_decerr``,
+       ``write_slverr``, ``write_decerr``), and an address-range event
+       taken from the load and from the store
+   * -
+     - ``cov_abort_before_live``, ``cov_abort_loading``,
+       ``cov_abort_computing``, ``cov_abort_storing``,
+       ``cov_abort_at_barrier``
+     - an abort taken that arrived before the job was live, while tiles
+       only load, while a tile is in the lanes and none is stored, while a
+       tile is being stored, and while the next tile waits at the pass
+       barrier
+   * -
+     - ``cov_abort_at_last_aw``, ``cov_abort_after_last_aw``,
+       ``cov_abort_at_last_response``, ``cov_abort_after_last_response``,
+       ``cov_abort_in_record_cycle``
+     - an abort taken in the cycle of the last AW handshake, and an abort
+       ignored after it with responses outstanding, in the cycle of the
+       last response, after the last response and in the record cycle
+   * -
+     - ``cov_both_ports_error``, ``cov_both_ports_read_first``,
+       ``cov_both_ports_write_first``, ``cov_three_events``,
+       ``cov_error_before_abort``, ``cov_abort_before_error``
+     - a read and a write event in one cycle, ranked each way, both with an
+       abort, and an abort meeting an error and losing or winning the rank
+   * -
+     - ``cov_buffers_all_busy``, ``cov_barrier_wait``,
+       ``cov_lanes_wait_load``, ``cov_lanes_wait_table``,
+       ``cov_lanes_two_tiles``
+     - no free tile buffer, a tile held at the pass barrier, the lanes
+       without a tile while one loads, a computed tile held for the
+       twiddle table, and two tiles taken by the lanes
+   * - ``ksv_cover_ntt_regs.sv``
+     - ``cov_ntt_job_queue_full``, ``cov_ntt_push_refused``,
+       ``cov_ntt_push_refused_at_pop``, ``cov_ntt_push_during_job``,
+       ``cov_ntt_cmp_queue_full``, ``cov_ntt_job_waits_for_record_room``,
+       ``cov_ntt_pop_refused``
+     - the job queue full, a push refused, refused in the cycle a job
+       leaves the queue, a push accepted while a job runs, the completion
+       queue full, a queued job held for want of record room, a pop of an
+       empty completion queue
+   * -
+     - ``cov_ntt_context_refused``, ``cov_ntt_flush_queued``,
+       ``cov_ntt_disabled_queued``, ``cov_ntt_abort_other_job``,
+       ``cov_ntt_abort_no_job``, ``cov_ntt_irq``
+     - a context write refused, a flush of queued jobs, queued jobs held by
+       a low ``ENABLE``, an abort naming another job and one with no job
+       running, ``irq_o`` high
+   * - ``ksv_cover_ntt_load.sv``
+     - ``cov_read_split_1k``, ``cov_read_split_4k``, ``cov_ar_held``,
+       ``cov_read_slots_full``, ``cov_read_range``, ``cov_read_slverr``,
+       ``cov_read_decerr``, ``cov_read_dropped``, ``cov_prescale_held``,
+       ``cov_load_abandon_busy``
+     - a segment cut at a 1 KiB boundary inside a 4 KiB page and at a 4 KiB
+       boundary, ARREADY low, all 64 read bursts in flight, a burst at or
+       above 2^64, each error response, a beat dropped after an event, an
+       element held at the pre-scale, an abandon while busy
+   * - ``ksv_cover_ntt_store.sv``
+     - ``cov_write_split_1k``, ``cov_write_split_4k``,
+       ``cov_aw_wait_beats``, ``cov_aw_wait_response_slot``,
+       ``cov_aw_held``, ``cov_w_before_aw``, ``cov_write_range``,
+       ``cov_write_slverr``, ``cov_write_decerr``,
+       ``cov_response_after_event``, ``cov_postscale_held``,
+       ``cov_store_abandon_busy``
+     - the same cuts on the write side, a burst waiting for its beats and
+       for a response slot (64 awaiting their response), AWREADY low, a W
+       beat taken before its AW, each error response, a response after an
+       event, an element held at the post-scale, an abandon while busy
+   * - ``ksv_cover_ntt_scale.sv``
+     - ``cov_pre_wait_factor``, ``cov_pre_wait_element``,
+       ``cov_pre_no_credit``, ``cov_pre_result_held`` and the same four
+       ``cov_post_*``, ``cov_streams_meet``, ``cov_scale_abandon_busy``
+     - on each stream an element without its factor and the reverse, a pair
+       held for lack of output credit, a result held by its consumer, both
+       streams offering a pair in one cycle, an abandon while busy
+   * - ``ksv_cover_ntt_twiddle.sv``
+     - ``cov_pre_restart``, ``cov_pre_advance``, ``cov_post_restart``,
+       ``cov_post_advance``, ``cov_inter_restart``, ``cov_inter_advance``,
+       ``cov_pre_factor_held``, ``cov_post_factor_held``,
+       ``cov_twiddle_abandon_busy``
+     - a factor command of each kind that restarts and that advances, each
+       factor stream held, an abandon while busy
+   * - ``ksv_cover_ntt_bfly.sv``
+     - ``cov_cols_0`` to ``cov_cols_11``, ``cov_tile_padded``,
+       ``cov_tile_back_to_back``, ``cov_hazard_stall``,
+       ``cov_lanes_abandon_busy``
+     - a tile of 2^c columns for c from 0 to 11 (a build reaches c up to
+       TileLog - 1, so c of 6 or more come from the TileLog 12 builds), a
+       tile of fewer than 2^TileLog elements (a single-pass tile of fewer
+       vectors than it holds), a tile taken as the last one ends, a
+       butterfly held by the stage hazard, an abandon while busy
+   * - ``ksv_cover_ntt_top.sv``
+     - ``cov_port_errors_same_cycle``, ``cov_rready_low``,
+       ``cov_wready_low``
+     - an error beat on R and an error response on B in one cycle,
+       ``rready`` low, WREADY low
 
 Run time
 --------
@@ -1501,7 +1607,8 @@ The top-level tests cover every k of the test configuration (one to four
 passes), k = 1, 11, 12, 13 and 16 in the shipped configuration, both scales
 and round trips, batches up to 65,535 vectors, moduli of 64 to 255 bits in
 both domains, the source equal to the destination and to the scratch, read
-and write errors, DR16, aborts around the last AW and the last response,
+and write errors, a destination across 2^64 on the write side
+(``ntt_*_write_range``), DR16, aborts around the last AW and the last response,
 three events in one cycle (also in a tile shared by several vectors), an
 abort at the pass barrier, aborts from two cycles before the push of a job
 to four cycles past its first AR (except the setup cycle of the push and the

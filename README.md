@@ -300,6 +300,7 @@ is reported and does not fail `make test`.
 - The top-level testbench keeps its tasks out of line with Verilator's IMPURE warning off, and that this simulates correctly rests on unchanged suite results, not on the tool's documentation (`doc/verification.rst`).
 - Verible's formatter leaves 15 lines of `rtl/` over 100 columns and its `--verify` exits 0 on a syntax error, so `make lint` runs it file by file and fails on any message (`doc/verification.rst`).
 - The NTT engine has no formal proofs, mutants, cover points, gate-level test or layout, because only its simulation tests and synthesis have been built so far (`doc/verification.rst`).
+- The NTT cover points of single-pass tiles of 2^7 to 2^10 columns and of held scale results are reached only in the `ksv_ntt_bfly` and `ksv_ntt_scale` unit testbenches, because no shipped top-level test has such tiles and the load and store always take scale results (`doc/verification.rst`).
 - The NTT pass barrier is checked by BMC at depth 28 only, which reaches the first job up to the barrier load of vector 1 in pass 1, and its progress and the job and completion queues of `ksv_ntt_regs` have no proof (`doc/formal.rst`).
 - The sequencer's unit test does not check `perf_tile_wait_o` at its edges or under abandon, and the scale unit's test does not check its output FIFO depth (`doc/verification.rst`).
 - The NTT top-level tests check `CYCLES` only within bounds and `TILE_WAITS` exactly only for a bad descriptor, because the start and record cycles are not seen at the ports (`doc/verification.rst`).
