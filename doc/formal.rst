@@ -540,8 +540,11 @@ Concurrent forms
 
 ``formal/ksv_fv_ntt_bind.sv`` binds both checkers into every instance of
 ``ksv_ntt_bursts`` and ``ksv_ntt_queue``, and ``formal/ksv_fv_ntt.f``
-lists it with the checkers. ``dv/unit/ntt_formal`` runs them in three
-ways:
+lists it with the checkers. The NTT top-level testbench (``dv/ntt/ntt.f``)
+and the unit testbenches of the load, store, scale and twiddle units
+include it, so every one of their tests runs with the checkers on the
+traffic of whole jobs. ``dv/unit/ntt_formal`` also drives the harnesses
+alone:
 
 - ``fv_ntt_bursts_random`` drives the burst harness for 40,000 cycles with
   commands of 1 to 6 segments of up to 128 beats, starts near 1 KiB
@@ -552,20 +555,6 @@ ways:
   harness at Depth 5 and at the default Depth 104 with rates redrawn every
   2,000 cycles, and fail unless the queue was full, held back unreleased
   entries and was cleared often enough.
-- ``fv_ntt_top_k10``, ``fv_ntt_top_read_error`` and ``fv_ntt_top_abort``
-  build the NTT top-level testbench with the bind file and rerun three
-  top-level cases (two passes at k = 10, a read error in the last pass, and
-  random aborts), so the checkers see the load, store, twiddle and scale
-  traffic of whole jobs.
-
-The unit testbenches of the load, store, scale and twiddle units and
-``dv/ntt/ntt.f`` do not include ``formal/ksv_fv_ntt.f``, so their own
-tests run without the checkers. In a scratch copy with it added, ``ntt_load_test_mixed`` (three seeds),
-``ntt_load_test_abandon`` (three seeds), the same store tests,
-``ntt_store_test_abandon_partial``, the five ``ntt_scale_w64`` tests and
-the top-level tests ``ntt_test_k10``, ``ntt_test_batch_k3``,
-``ntt_test_abort_random`` and ``ntt_test_read_error_last_pass`` passed.
-The twiddle unit tests were not run with it.
 
 Results
 ~~~~~~~

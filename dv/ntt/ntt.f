@@ -9,3 +9,4 @@ dv/ntt/ksv_ntt_model.sv
 dv/ntt/ksv_ntt_tb_pkg.sv
 dv/tb/ksv_tb_ntt_mem.sv
 dv/ntt/ksv_ntt_tb_top.sv
+-f formal/ksv_fv_ntt.f

@@ -7,3 +7,4 @@ rtl/ksv_ntt_bursts.sv
 rtl/ksv_ntt_load.sv
 dv/unit/ksv_ntt_load/tb_ntt_xfer_pkg.sv
 dv/unit/ksv_ntt_load/tb_ksv_ntt_load.sv
+-f formal/ksv_fv_ntt.f

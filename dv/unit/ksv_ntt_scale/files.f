@@ -11,3 +11,4 @@ rtl/ksv_ntt_mul.sv
 rtl/ksv_ntt_scale.sv
 dv/unit/ksv_ntt_scale/tb_ksv_ntt_scale.sv
 -y rtl/macros
+-f formal/ksv_fv_ntt.f

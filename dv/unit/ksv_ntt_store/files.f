@@ -9,3 +9,4 @@ rtl/ksv_ntt_store.sv
 dv/unit/ksv_ntt_load/tb_ntt_xfer_pkg.sv
 dv/unit/ksv_ntt_store/tb_ksv_ntt_store.sv
 -y rtl/macros
+-f formal/ksv_fv_ntt.f

@@ -13,3 +13,4 @@ dv/tb/ksv_ntt_model_pkg.sv
 dv/unit/ksv_ntt_twiddle/tb_ksv_ntt_twiddle.sv
 -y rtl
 -y rtl/macros
+-f formal/ksv_fv_ntt.f

@@ -1,2 +1,0 @@
--f dv/ntt/ntt.f
--f formal/ksv_fv_ntt.f
