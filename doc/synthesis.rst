@@ -769,10 +769,10 @@ overrides the choice for any run.
      - +44.0
    * - ``ksv_ntt_store``
      - ``make synth UNIT=ksv_ntt_store BUILD=ntt``
-     - 32,691
-     - 6,356
+     - 32,268
+     - 6,352
      - 8
-     - +1,260.8
+     - +1,273.7
      - ``abandon_i`` to the segment register
      - +19.7
    * - ``ksv_ntt_tile``
@@ -807,6 +807,10 @@ overrides the choice for any run.
      - +814.8
      - inside the ``ksv_mont`` of the multiply stream
      - +18.6
+The ``ksv_ntt_store`` row is of the present RTL, in which a beat counts as
+available for an AW one cycle after its push. The whole-engine row and the
+other unit rows are of the RTL before that change of one flop.
+
 The unit runs give every port 500 ps of delay, and the thin margin of
 ``ksv_ntt_tile`` is on such an input. In the whole engine no path has less
 than +440.8 ps. The whole engine took 31 minutes of

@@ -239,7 +239,8 @@ always-ready ports in the shipped configuration.
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +440.8 ps for the whole engine (4,733,958 cells, 493 macros), and the unit rows below | `make synth BUILD=ntt`, `make synth UNIT=<unit> BUILD=ntt` |
 
 Synthesis figures are from the timing step after synthesis, with ideal
-clocks, on the present NTT RTL. The whole engine is timed in OpenSTA on
+clocks. The whole-engine row predates a one-flop change in `ksv_ntt_store`,
+whose own row is of the present RTL. The whole engine is timed in OpenSTA on
 its hierarchical netlist (`doc/synthesis.rst`).
 
 | unit | cells | macros | worst setup slack | make target |
@@ -248,7 +249,7 @@ its hierarchical netlist (`doc/synthesis.rst`).
 | `ksv_ntt_regs` | 39,839 | 35 | +687.7 ps | `make synth UNIT=ksv_ntt_regs BUILD=ntt` |
 | `ksv_ntt_seq` | 24,594 | 0 | +1,332.6 ps | `make synth UNIT=ksv_ntt_seq BUILD=ntt` |
 | `ksv_ntt_load` | 26,632 | 0 | +1,174.6 ps | `make synth UNIT=ksv_ntt_load BUILD=ntt` |
-| `ksv_ntt_store` | 32,691 | 8 | +1,260.8 ps | `make synth UNIT=ksv_ntt_store BUILD=ntt` |
+| `ksv_ntt_store` | 32,268 | 8 | +1,273.7 ps | `make synth UNIT=ksv_ntt_store BUILD=ntt` |
 | `ksv_ntt_tile` | 104,003 | 384 | +20.8 ps | `make synth UNIT=ksv_ntt_tile BUILD=ntt` |
 | `ksv_ntt_twiddle` | 1,146,324 | 56 | +614.5 ps | `make synth UNIT=ksv_ntt_twiddle BUILD=ntt` |
 | `ksv_ntt_bfly` | 2,267,161 | 0 | +789.3 ps | `make synth UNIT=ksv_ntt_bfly BUILD=ntt` |
