@@ -1,5 +1,8 @@
 # MUTANTS
+# make mutants ENGINE=spmv or ENGINE=ntt runs one engine's table
 .PHONY: mutants
 
+ENGINE ?= all
+
 mutants:
-	python3 dv/mutants/mutants.py run -j $(JOBS)
+	python3 dv/mutants/mutants.py run --engine $(ENGINE) -j $(JOBS)

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Draw, apply and run the RTL mutants listed in dv/mutants/mutants.txt.
+"""Draw, apply and run the RTL mutants of the SpMV engine (dv/mutants/mutants.txt) and of the
+NTT engine (dv/mutants/ntt_mutants.txt).
 
-  mutants.py candidates     print the logic lines of the units, one "file:line" a line
-  mutants.py run [-j N]     apply each mutant to its own copy under build/mutants/ and run its test
+  mutants.py candidates [--engine E]   print the logic lines of an engine's units, one "file:line" a line
+  mutants.py run [--engine E] [-j N]   apply each mutant to its own copy under build/mutants/ and run its test
 """
 
 import argparse
@@ -18,8 +19,13 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 WORK = ROOT / "build" / "mutants"
-TABLE = ROOT / "dv" / "mutants" / "mutants.txt"
 UNITS = ["regs", "struct", "coef", "gather", "mont", "small", "acc", "out"]
+
+# Each engine has its own table, and its mutants are named with its own prefix
+ENGINES = {
+    "spmv": dict(table=ROOT / "dv" / "mutants" / "mutants.txt", prefix="m"),
+    "ntt": dict(table=ROOT / "dv" / "mutants" / "ntt_mutants.txt", prefix="n"),
+}
 
 # Lines that hold no logic of their own
 DECLARATION = re.compile(
@@ -28,7 +34,12 @@ DECLARATION = re.compile(
 LOGIC = re.compile(r"=|\?|\bif\s*\(|\bcase\s*\(|\breturn\b|^(&&|\|\||[-+&|^])")
 
 
-def unit_files():
+def unit_files(engine):
+    if engine == "ntt":
+        # The synthesis wrapper only flattens ports, and no simulation test runs it
+        files = [path for path in sorted((ROOT / "rtl").glob("ksv_ntt_*.sv"))
+                 if path.name != "ksv_ntt_top_syn.sv"]
+        return files + [ROOT / "rtl" / "ksv_modsub.sv"]
     files = []
     for unit in UNITS:
         files += sorted((ROOT / "rtl").glob(f"ksv_{unit}*.sv"))
@@ -69,8 +80,8 @@ def logic_lines(path):
             yield number
 
 
-def candidates():
-    for path in unit_files():
+def candidates(engine):
+    for path in unit_files(engine):
         for number in logic_lines(path):
             print(f"{path.relative_to(ROOT)}:{number}")
     return 0
@@ -80,17 +91,19 @@ def candidates():
 ROW = re.compile(r"^\| (\d+) \| (ksv_\w+) \| (\S+) \| (\d+) \| (control|datapath) \| `(.+?)` \| `(.*?)` \| (\w+) \| (.+?) \|$")
 
 
-def read_table():
+def read_table(engine):
+    table = ENGINES[engine]["table"]
     mutants = []
-    for number, line in enumerate(TABLE.read_text().splitlines(), 1):
+    for number, line in enumerate(table.read_text().splitlines(), 1):
         if not line.startswith("| ") or line.startswith(("| id ", "|--", "| --")):
             continue
         match = ROW.match(line)
         if not match:
-            sys.exit(f"{TABLE.relative_to(ROOT)}:{number}: row not understood")
+            sys.exit(f"{table.relative_to(ROOT)}:{number}: row not understood")
         ident, unit, file, line_no, kind, old, new, test, result = match.groups()
-        mutants.append(dict(id=ident, unit=unit, file=file, line=int(line_no), kind=kind,
-                            old=old, new=new, test=test, result=result))
+        mutants.append(dict(id=ident, name=ENGINES[engine]["prefix"] + ident, engine=engine, unit=unit,
+                            file=file, line=int(line_no), kind=kind, old=old, new=new, test=test,
+                            result=result))
     return mutants
 
 
@@ -116,18 +129,10 @@ def apply(copy, mutant):
 
 
 # RUNS
-# The test runner is used as it stands, without coverage and with the C++ compiled
-# at -O0. That halves the compile time, which is most of a mutant's cost.
-RUNNER = (
-    "import sys; sys.path.insert(0, 'dv'); import run_tests; "
-    "run_tests.VERILATOR_FLAGS = ['-O0' if f == '-O1' else f for f in run_tests.VERILATOR_FLAGS]; "
-    "sys.exit(run_tests.main())"
-)
-
 def run_test(copy, test):
     """Run one test of the copy and name the outcome: pass, kill, unbuilt, timeout or crash."""
     env = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(WORK / "ccache"), TMPDIR="/tmp")
-    result = subprocess.run([sys.executable, "-c", RUNNER, "-j", "1", "--no-coverage", "--rerun", test],
+    result = subprocess.run([sys.executable, "dv/run_tests.py", "-j", "1", "--no-coverage", "--rerun", test],
                             cwd=copy, env=env, capture_output=True, text=True)
     out = result.stdout + result.stderr
     lines = [line for line in out.splitlines() if re.match(rf"^\S+\s+{re.escape(test)}\b", line)]
@@ -152,10 +157,10 @@ def run_proof(mutant):
     """Prove an equivalent mutant with the SymbiYosys file its table row names, prove and cover tasks."""
     sby = ROOT / "dv" / "mutants" / f"{mutant['test']}.sby"
     for task in ("prove", "cover"):
-        out = WORK / f"m{mutant['id']}_{task}"
+        out = WORK / f"{mutant['name']}_{task}"
         result = subprocess.run(["sby", "-f", "-d", str(out), sby.name, task], cwd=sby.parent,
                                 env=dict(os.environ, TMPDIR="/tmp"), capture_output=True, text=True)
-        (WORK / f"m{mutant['id']}_{task}.log").write_text(result.stdout + result.stderr)
+        (WORK / f"{mutant['name']}_{task}.log").write_text(result.stdout + result.stderr)
         if result.returncode != 0 or "DONE (PASS" not in result.stdout:
             return f"{task} failed"
     return "proved"
@@ -185,14 +190,21 @@ def verdict(mutant, outcome):
     return outcome.upper(), False
 
 
-def run(jobs):
+def run(engines, jobs):
     for tool in ("ccache", "sby"):
         if not shutil.which(tool):
             sys.exit(f"{tool} not found")
-    mutants = read_table()
-    waived = [m["id"] for m in mutants if m["result"].startswith("waived")]
-    if len(waived) > 2:
-        sys.exit(f"{len(waived)} mutants waived, at most 2 may be")
+    mutants = []
+    for engine in engines:
+        table = read_table(engine)
+        control = sum(m["kind"] == "control" for m in table)
+        if len(table) != 30 or control != 15:
+            sys.exit(f"{len(table)} {engine} mutants in the table with {control} in control logic, 30 and 15 expected")
+        waived = [m["name"] for m in table if m["result"].startswith("waived")]
+        if len(waived) > 2:
+            sys.exit(f"{len(waived)} {engine} mutants waived, at most 2 may be")
+        mutants += table
+    everything = list(mutants)
     builds = test_builds()
     proofs = [m for m in mutants if m["result"] == "equivalent"]
     mutants = [m for m in mutants if m["result"] != "equivalent"]
@@ -219,7 +231,7 @@ def run(jobs):
 
     def mutant_run(mutant):
         begin = time.time()
-        name = f"m{mutant['id']}"
+        name = mutant["name"]
         try:
             copy = make_copy(name)
             apply(copy, mutant)
@@ -237,7 +249,7 @@ def run(jobs):
     # Mutants of a build start once its clean run has filled the compiler cache
     bad_clean = []
     failures = 0
-    counts = {}
+    counts = {engine: {} for engine in engines}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         cleans = [pool.submit(clean_run, build) for build in per_build]
         runs = [pool.submit(mutant_run, m) for m in proofs]
@@ -253,18 +265,27 @@ def run(jobs):
             mutant, outcome, why, secs = future.result()
             word, ok = verdict(mutant, outcome)
             failures += not ok
-            counts[word] = counts.get(word, 0) + 1
-            print(f"{word:10s} m{mutant['id']} {mutant['unit']:10s} {mutant['kind']:8s} "
+            counts[mutant["engine"]][word] = counts[mutant["engine"]].get(word, 0) + 1
+            print(f"{word:10s} {mutant['name']} {mutant['unit']:15s} {mutant['kind']:8s} "
                   f"{mutant['file']}:{mutant['line']} {mutant['test']} ({secs:.0f} s)"
                   f"{' ' + why if why else ''}", flush=True)
-    summary = ", ".join(f"{n} {v.lower()}" for v, n in sorted(counts.items()))
-    print(f"mutants: {len(mutants) + len(proofs)}, {summary}, {len(bad_clean)} catching tests failed on the clean tree, "
-          f"{time.time() - start:.0f} s on {jobs} jobs")
+    for engine in engines:
+        total = sum(m["engine"] == engine for m in everything)
+        summary = ", ".join(f"{n} {v.lower()}" for v, n in sorted(counts[engine].items()))
+        print(f"{engine} mutants: {total}, {summary}")
+    print(f"{len(bad_clean)} catching tests failed on the clean tree, {time.time() - start:.0f} s on {jobs} jobs")
     return 1 if failures or bad_clean else 0
 
 if __name__ == "__main__":
     parser = argparse.ArgumentParser()
     parser.add_argument("command", choices=["candidates", "run"])
+    parser.add_argument("--engine", choices=["spmv", "ntt", "all"], default=None,
+                        help="spmv by default for candidates, all by default for run")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
-    sys.exit(candidates() if args.command == "candidates" else run(args.jobs))
+    if args.command == "candidates":
+        if args.engine == "all":
+            parser.error("candidates lists one engine")
+        sys.exit(candidates(args.engine or "spmv"))
+    engines = list(ENGINES) if args.engine in (None, "all") else [args.engine]
+    sys.exit(run(engines, args.jobs))

@@ -865,6 +865,34 @@ module ksv_ntt_tb_top;
     end
   endtask
 
+  // IRQ_STATUS CLEAR AGAINST A RECORD
+  // Job 0 runs alone, with the timing of record_meet. A write that clears DONE up to the record
+  // cycle leaves the DONE of the record set, because a cause raised in the cycle of its clear
+  // stays set. A clear after the record cycle removes it.
+  task automatic flow_irq_meet();
+    /*verilator no_inline_task*/
+    int from = knob("meet_from", -3);
+    int to = knob("meet_to", 2);
+    int record_at;
+    meet = "record";
+    meet_reference(1);
+    meet_status(from, to, 1);
+    meet_step(from, to, STATUS_CMPQ_COUNT_LSB, STATUS_CMPQ_COUNT_WIDTH, 0, 1, "record cycle", record_at);
+    for (int offset = from; offset <= to; offset++) begin
+      int base;
+      bit kept = offset <= record_at;
+      start_meet(base);
+      wait_meet(base, offset, "IRQ_STATUS clear");
+      reg_write(IRQ_STATUS_OFFSET, IRQ_STATUS_DONE_MASK);
+      check_placed(base, offset, "IRQ_STATUS clear");
+      wait_records(1, $sformatf("the record after the IRQ_STATUS clear at offset %0d", offset));
+      reg_expect(IRQ_STATUS_OFFSET, kept ? IRQ_STATUS_DONE_MASK : '0, '1,
+                 $sformatf("IRQ_STATUS after the clear at offset %0d", offset));
+      check_next(1'b0);
+      $display("IRQ_STATUS clear at offset %0d %s", offset, kept ? string'("left DONE set") : string'("cleared DONE"));
+    end
+  endtask
+
   // PUSH AGAINST A JOB START
   // Job 0 runs with a full queue behind it and the staging registers hold one more job. The
   // last cycle that counts a full queue is the cycle job 1 leaves it. A JOB_PUSH up to that
@@ -1720,6 +1748,7 @@ module ksv_ntt_tb_top;
       "enable_flush": flow_enable_flush();
       "flush_start": flow_flush_start();
       "record_meet": flow_record_meet();
+      "irq_meet": flow_irq_meet();
       "push_full": flow_push_full();
       "abort_random": flow_abort_random();
       "contexts": flow_contexts();
