@@ -1623,5 +1623,6 @@ Not run at the top level: a three- or four-pass transform in the shipped
 configuration (k of 23 or more), which runs only in the sequencer's and the
 twiddle unit's tests.
 
-Not run for the NTT engine: formal proofs, mutants, gate-level tests and
-layout. These are listed in the README's known issues.
+Not run for the NTT engine: gate-level tests and layout. These are listed
+in the README's known issues. Its proofs are described in ``doc/formal.rst``
+and its mutants in ``doc/mutants.rst``.

@@ -85,7 +85,7 @@ The other targets run outside CI.
 | `make test` | every testbench of a `dv/**/tests.txt` manifest, with coverage (`doc/verification.rst`) |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` against 90% (`doc/verification.rst`) |
 | `make formal` | the SymbiYosys proofs at 4 tags and 4 open rows, and of the NTT engine's burst walk, released queue, subtractor and pass barrier (`doc/formal.rst`) |
-| `make mutants` | 30 one-line RTL faults, each on a copy of the tree (`doc/mutants.rst`) |
+| `make mutants` | 30 one-line RTL faults per engine, each on a copy of the tree, `ENGINE=spmv` or `ENGINE=ntt` for one table (`doc/mutants.rst`) |
 | `make model` | the Murphi models (`doc/models.rst`) |
 | `make synth` | synthesis and timing of the whole block or of one unit, `BUILD=full`, `lite` or `ntt` (`doc/synthesis.rst`) |
 | `make pnr` | layout of every unit and the glue, each at the configuration of the layout table (`doc/layout.rst`) |
@@ -129,7 +129,7 @@ sinks.
 | cover points of the test plan hit (SpMV engine) | all | 117 of 118, one excluded as unreachable with its reason | `make coverage` |
 | formal proofs | all pass | 25 of 25 runs pass: 12 proofs unbounded, 4 bounded (depth 12, 12, 14 and 28), 9 cover runs | `make formal` |
 | Murphi models of the gather and fill protocols | no error or deadlock | none in any: 983,816 states (gather messages), 513,601 (lookup pipeline), 1,699,848 (fill messages) | `make model` |
-| mutants | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| mutants | every one killed, proved equivalent or waived (at most two per engine) | SpMV: 27 killed, 1 proved equivalent, 2 waived. NTT: 29 killed, 1 proved equivalent | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out` and `ksv_struct` pass. `ksv_acc` was run to global routing, `ksv_coef` into the first pass of detailed routing, where it was stopped, and `ksv_gather` to synthesis (see the layout table and known issues) | `make pnr UNIT=<unit>` |
 | gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles. Full: 13 of 13 known, and `tiny_check_standard` (a table coefficient and the checker) matches in 523 cycles. Both in Icarus, with compile peaks of 10,085 and 14,950 MiB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
@@ -220,9 +220,10 @@ configuration (`TileLog` 6, `ElemWidth` 64, `MaxLog` 16) runs three- and
 four-pass transforms in simulation time.
 
 The NTT engine came after release 1.0 and is not part of it. Its RTL runs
-in `make lint`, `make elab`, `make test` and `make coverage`, and
+in `make lint`, `make elab`, `make test` and `make coverage` (with its own cover points), and
 `make synth BUILD=ntt` synthesizes it. `make formal` proves its burst
-walk, released queue and subtractor and checks its pass barrier to a bound.
+walk, released queue and subtractor and checks its pass barrier to a bound,
+and `make mutants` runs its own 30 mutants.
 `make gl` and `make pnr` do not cover it yet (see known issues).
 
 The rates count butterflies without padding, V (N / 2) k, over `CYCLES`,
@@ -300,7 +301,8 @@ is reported and does not fail `make test`.
 - With several slots waiting to merge, `ksv_acc` merges only every other cycle, because the next candidate is chosen before the lane bits of the last merge are updated (`doc/ksv_acc.rst`).
 - The top-level testbench keeps its tasks out of line with Verilator's IMPURE warning off, and that this simulates correctly rests on unchanged suite results, not on the tool's documentation (`doc/verification.rst`).
 - Verible's formatter leaves 15 lines of `rtl/` over 100 columns and its `--verify` exits 0 on a syntax error, so `make lint` runs it file by file and fails on any message (`doc/verification.rst`).
-- The NTT engine has no formal proofs, mutants, cover points, gate-level test or layout, because only its simulation tests and synthesis have been built so far (`doc/verification.rst`).
+- The NTT engine has no gate-level test or layout, because its whole-engine netlist of 4.7 million cells is far past what a gate-level simulation or one layout run can take here, and no reduced layout configuration has been defined (`doc/verification.rst`).
+- NTT mutant n01 is shown equivalent by a SymbiYosys proof on the completion FIFO rather than by eqy, because eqy did not finish partitioning `ksv_ntt_regs` in 10 minutes, and n07 and n12 run against a top-level test because the sequencer unit test runs to its 4,000,000-cycle watchdog after an error (`doc/mutants.rst`).
 - The NTT cover points of single-pass tiles of 2^7 to 2^10 columns and of held scale results are reached only in the `ksv_ntt_bfly` and `ksv_ntt_scale` unit testbenches, because no shipped top-level test has such tiles and the load and store always take scale results (`doc/verification.rst`).
 - The NTT pass barrier is checked by BMC at depth 28 only, which reaches the first job up to the barrier load of vector 1 in pass 1, and its progress and the job and completion queues of `ksv_ntt_regs` have no proof (`doc/formal.rst`).
 - The sequencer's unit test does not check `perf_tile_wait_o` at its edges or under abandon, and the scale unit's test does not check its output FIFO depth (`doc/verification.rst`).
