@@ -21,6 +21,12 @@ GALOIS_LIMIT = 64
 
 ELEM_BYTES = 32
 
+TOP = 1 << 64
+
+# Completion record status codes
+STATUS = {"OK": 0, "ABORTED": 10, "BAD_DESCRIPTOR": 11, "ADDRESS_RANGE": 12, "READ_ERROR": 13,
+          "WRITE_ERROR": 14}
+
 
 # PRIMES AND ROOTS
 def is_prime(n):
@@ -84,6 +90,7 @@ class Case:
         self.ids = set()
         self.galois_fields = {}
         self.perf = None
+        self.aims = {}
         self.num_contexts = args.contexts
         gaps = args.gaps
         if gaps is None:
@@ -147,6 +154,11 @@ class Case:
         }
         self.jobs.append(job)
         return len(self.jobs) - 1
+
+    def aim(self, job, status, pass_=0, vector=0, resp=0):
+        """The record the specification gives for a job, which the testbench checks its own
+        expectation against."""
+        self.aims[job] = (STATUS[status], resp, pass_, vector)
 
     # galois results of a job whose inputs are written out
     def expected(self, job, vectors):
@@ -219,6 +231,8 @@ class Case:
                         lines.append(f"out {k} {v} " + " ".join(f"{e:x}" for e in x))
             elif data is not None:
                 lines.append(f"fill {k} {data}")
+        for k, (status, resp, pass_, vector) in sorted(self.aims.items()):
+            lines.append(f"aim {k} {status} {resp} {pass_} {vector}")
         lines += self.lines
         lines.append("end")
         out = pathlib.Path(out_dir)
@@ -364,26 +378,100 @@ def bad_desc(case, args):
     p = test_prime(case) if case.width == 64 else ntt_prime(255, 32, case.rng)
     case.context(0, p)
     case.context(2, p)
-    top = 1 << 64
     k = 5
     n_bytes = (1 << k) * ELEM_BYTES
-    case.add_job(0, 0, 1)
-    case.add_job(0, case.cfg["max_log"] + 1, 1, data=None)
-    case.add_job(0, k, 0, data=None)
+    bad = [case.add_job(0, 0, 1), case.add_job(0, case.cfg["max_log"] + 1, 1, data=None),
+           case.add_job(0, k, 0, data=None)]
     j = case.add_job(0, k, 1)
     case.jobs[j]["src"] += 32
+    bad.append(j)
     j = case.add_job(0, k, 1)
     case.jobs[j]["dst"] += 16
+    bad.append(j)
     j = case.add_job(0, case.tile_log + 1, 1)
     case.jobs[j]["scratch"] += 8
+    bad.append(j)
     j = case.add_job(0, k, 2)
     case.jobs[j]["stride"] += 32
-    case.add_job(2, k, 2)
-    # a region that ends exactly at 2^64 is legal, and one past it is not
-    case.add_job(0, k, 1, src=top - n_bytes)
-    case.add_job(0, k, 2, src=top - 2 * n_bytes - 1024, stride=n_bytes + 2048)
-    case.add_job(0, k, 1, dst=top - n_bytes + 1024)
-    case.add_job(2, k, 2)
+    bad.append(j)
+    for j in bad:
+        case.aim(j, "BAD_DESCRIPTOR")
+    case.aim(case.add_job(2, k, 2), "OK")
+
+    # A region that ends exactly at 2^64 is legal. One that crosses it is no bad descriptor,
+    # and the job ends at its first burst past 2^64.
+    case.aim(case.add_job(0, k, 1, src=TOP - n_bytes), "OK")
+    case.aim(case.add_job(0, k, 2, src=TOP - 2 * n_bytes - 1024, stride=n_bytes + 2048), "ADDRESS_RANGE", 0, 1)
+    case.aim(case.add_job(0, k, 1, dst=TOP - n_bytes // 2), "ADDRESS_RANGE", 0, 0)
+    case.aim(case.add_job(2, k, 2), "OK")
+
+
+def address_range(case, args):
+    """Regions that cross 2^64 with several bursts below it, each job followed by a clean one."""
+    p = test_prime(case) if case.width == 64 else ntt_prime(255, 32, case.rng)
+    case.context(0, p)
+    t = case.tile_log
+    two = t + 2
+    small = 6
+    small_bytes = (1 << small) * ELEM_BYTES
+    two_bytes = (1 << two) * ELEM_BYTES
+    group = 1 << (t - small)  # vectors of k = 6 in a tile
+
+    def clean():
+        case.aim(case.add_job(0, 4, 2), "OK")
+
+    # The regions near 2^64 overlap from job to job, so their sources get no galois results
+    def crossing(log_n, vectors, **regions):
+        return case.add_job(0, log_n, vectors, data="mixed", **regions)
+
+    # Vector 2 of four crosses, one vector a tile in the test build and one tile in the shipped
+    # one. In two passes the column segments of tile 0 of a region that crosses halfway lie on
+    # both sides, in pass 0 for the source and in the last pass for the destination.
+    if args.side == "read":
+        case.aim(crossing(small, 4, stride=small_bytes, src=TOP - 2 * small_bytes - small_bytes // 4),
+                 "ADDRESS_RANGE", 0, 2)
+        clean()
+        case.aim(crossing(two, 1, src=TOP - two_bytes // 2), "ADDRESS_RANGE", 0, 0)
+        clean()
+    elif args.side == "write":
+        case.aim(crossing(small, 4, stride=small_bytes, dst=TOP - 2 * small_bytes - small_bytes // 4),
+                 "ADDRESS_RANGE", 0, 2)
+        clean()
+        case.aim(crossing(two, 1, dst=TOP - two_bytes // 2), "ADDRESS_RANGE", 1, 0)
+        clean()
+    elif args.side == "both":
+        # A scratch across 2^64 stops the stores of pass 0, and the reads of pass 1 that would
+        # cross wait behind their barrier forever, so the write side ends the job.
+        case.aim(crossing(two, 1, scratch=TOP - two_bytes // 2), "ADDRESS_RANGE", 0, 0)
+        clean()
+        # Both cross in one tile. The write of vector 2 needs the tile loaded, so the read of
+        # vector 5 ends the job although its vector is the higher.
+        k = 3
+        n_bytes = (1 << k) * ELEM_BYTES
+        case.aim(crossing(k, 8, stride=n_bytes, src=TOP - 5 * n_bytes - n_bytes // 2,
+                          dst=TOP - 2 * n_bytes - n_bytes // 2), "ADDRESS_RANGE", 0, 5)
+        clean()
+        # The destination crosses in tile 0 and the source in tile 12, so the order of the two
+        # events depends on how far the loads run ahead, and the testbench takes it from the
+        # bursts the engine raised. No aim is given because the order is one of timing. With
+        # three tile buffers the loads stop two tiles ahead of a store that never starts.
+        far = 12 * group
+        crossing(small, far + 2, stride=small_bytes, src=TOP - far * small_bytes - small_bytes // 2,
+                 dst=TOP - small_bytes // 2)
+        clean()
+    elif args.side == "errors":
+        # A read error in the tile whose store would cross comes first
+        j = crossing(small, 2, stride=small_bytes, dst=TOP - small_bytes // 2)
+        case.lines.append(f"rerr {j} burst 1 2")
+        case.aim(j, "READ_ERROR", 0, 0, resp=2)
+        clean()
+        # A write error in pass 0 comes before a last-pass store behind its barrier
+        j = crossing(two, 1, dst=TOP - two_bytes // 2)
+        case.lines.append(f"werr {j} burst 0 2")
+        case.aim(j, "WRITE_ERROR", 0, 0, resp=2)
+        clean()
+    else:
+        sys.exit(f"unknown side {args.side}")
 
 
 def absent_job(case, ctx, log_n, vectors):
@@ -670,6 +758,7 @@ def main():
     parser.add_argument("--werr", action="store_true")
     parser.add_argument("--order", default="write")
     parser.add_argument("--part", default="values")
+    parser.add_argument("--side", default="read")
     parser.add_argument("--workload", default="one")
     parser.add_argument("--file")
     parser.add_argument("--contexts", type=int, help="NumContexts of the build the case is for")
@@ -678,7 +767,8 @@ def main():
     case = Case(args)
     scenarios = {
         "sizes": sizes, "scales": scales, "batch": batch, "edges": edges, "moduli": moduli,
-        "overlap": overlap, "errors": errors, "bad_desc": bad_desc, "abort": abort,
+        "overlap": overlap, "errors": errors, "bad_desc": bad_desc, "address_range": address_range,
+        "abort": abort,
         "abort_start": abort_start, "irq_timing": irq_timing,
         "same_cycle": same_cycle, "barrier": barrier, "reset_traffic": reset_traffic,
         "regs": regs, "enable_flush": enable_flush, "flush_start": flush_start,

@@ -319,6 +319,16 @@ package ksv_ntt_tb_pkg;
   inject_t     injects[$];
   string       fills[int];
 
+  typedef struct {
+    int unsigned status;
+    int unsigned resp;
+    int unsigned pass;
+    int unsigned vector;
+    bit          abort_ignored;
+  } expect_t;
+
+  expect_t     aims[int];  // record the builder derived, by job
+
   function automatic void load_case();
     int    fd;
     int    code;
@@ -403,6 +413,12 @@ package ksv_ntt_tb_pkg;
           else code = $fscanf(fd, "%d %s %d %d", inj.job, inj.how, inj.n, inj.resp);
           inj.write = word == "werr";
           injects.push_back(inj);
+        end
+        "aim": begin
+          int      k;
+          expect_t a = '{default: 0};
+          code = $fscanf(fd, "%d %d %d %d %d", k, a.status, a.resp, a.pass, a.vector);
+          aims[k] = a;
         end
         "roundtrip": begin
           int a;
@@ -560,27 +576,122 @@ package ksv_ntt_tb_pkg;
   endfunction
 
   // EXPECTED RECORD
-  typedef struct {
-    int unsigned status;
-    int unsigned resp;
-    int unsigned pass;
-    int unsigned vector;
-    bit          abort_ignored;
-  } expect_t;
+  // Address events follow the read error, write error and abort kinds of the ports. In one
+  // cycle a read ranks before a write before an abort, and on one side a response error ranks
+  // before an address error.
+  localparam int unsigned KindReadRange = 3;
+  localparam int unsigned KindWriteRange = 4;
+
+  function automatic int unsigned event_side(int unsigned kind);
+    return kind >= KindReadRange ? kind - KindReadRange : kind;
+  endfunction
 
   function automatic bit event_before(event_t a, event_t b);
     if (a.cycle != b.cycle) return a.cycle < b.cycle;
     if (a.pass != b.pass) return a.pass < b.pass;
     if (a.vector != b.vector) return a.vector < b.vector;
+    if (event_side(a.kind) != event_side(b.kind)) return event_side(a.kind) < event_side(b.kind);
     return a.kind < b.kind;
+  endfunction
+
+  // ADDRESS EVENTS
+  // A burst past 2^64 is never raised, so the cycle of its event is not seen at the ports. It is
+  // ranked by what the memory order rules out, by whether the engine raised every burst that
+  // must come before it, and by the earliest cycle it can have. When these leave the order open
+  // the record cannot be predicted, and the case is reported instead of guessed.
+
+  // The first read of (pass + 1, vector) waits for every response of (pass, vector), and every
+  // later read is raised after it
+  function automatic bit behind_barrier(int unsigned pass, int unsigned vector, burst_t b);
+    return b.pass > pass + 1 || (b.pass == pass + 1 && b.vector >= vector);
+  endfunction
+
+  function automatic int unsigned reads_through(job_plan plan, int unsigned tile);
+    int unsigned count = 0;
+    foreach (plan.rd[i]) if (plan.rd[i].tile <= tile) count++;
+    return count;
+  endfunction
+
+  function automatic int unsigned last_tile(job_plan plan, int unsigned pass, int unsigned vector);
+    int unsigned found = 0;
+    foreach (plan.tiles[t]) if (plan.tiles[t].pass == pass && plan.tiles[t].vector <= vector) found = t;
+    return found;
+  endfunction
+
+  // A read past 2^64 behind the barrier of the write past 2^64 is never raised
+  function automatic bit read_range_blocked(job_plan plan);
+    return plan.wr_range && behind_barrier(plan.wr_range_burst.pass, plan.wr_range_burst.vector, plan.rd_range_burst);
+  endfunction
+
+  // The write past 2^64 needs its tile loaded, which a read past 2^64 in that tile or an earlier
+  // one prevents
+  function automatic bit write_range_blocked(job_plan plan);
+    return plan.rd_range && plan.rd_range_burst.tile <= plan.wr_range_burst.tile;
+  endfunction
+
+  function automatic bit range_reached(run_t r, bit write);
+    job_plan plan = r.plan;
+    if (!write) begin
+      burst_t      b = plan.rd_range_burst;
+      int unsigned barrier = 0;
+      if (!plan.rd_range || read_range_blocked(plan) || r.rd_next != plan.rd.size()) return 1'b0;
+      if (b.pass == 0) return 1'b1;
+      if (plan.rd.size() != 0 && plan.rd[$].pass == b.pass && plan.rd[$].vector == b.vector) return 1'b1;
+      foreach (plan.wr[i]) if (plan.wr[i].pass + 1 == b.pass && plan.wr[i].vector == b.vector) barrier = i + 1;
+      return r.wr_next >= barrier;
+    end
+    if (!plan.wr_range || write_range_blocked(plan)) return 1'b0;
+    if (plan.wr.size() != 0 && !r.all_aw) return 1'b0;
+    return r.rd_next >= reads_through(plan, plan.wr_range_burst.tile);
+  endfunction
+
+  // The event at the earliest cycle it can have. ARs are raised one at a time, and an AW waits
+  // for the AW ahead of it.
+  function automatic event_t range_event(run_t r, bit write);
+    event_t      e;
+    burst_t      b = write ? r.plan.wr_range_burst : r.plan.rd_range_burst;
+    int unsigned ahead = write ? reads_through(r.plan, b.tile) : r.plan.rd.size();
+    e.pass = b.pass;
+    e.vector = b.vector;
+    e.kind = write ? KindWriteRange : KindReadRange;
+    e.resp = 2'b00;
+    e.cycle = ahead == 0 ? 0 : r.first_ar_cycle + ahead;
+    if (write && r.plan.wr.size() != 0 && r.last_aw_cycle + 1 > e.cycle) e.cycle = r.last_aw_cycle + 1;
+    return e;
+  endfunction
+
+  // A port event that the address event must follow whatever the timing
+  function automatic bit port_event_first(job_plan plan, event_t x, event_t range_ev);
+    burst_t b = range_ev.kind == KindWriteRange ? plan.wr_range_burst : plan.rd_range_burst;
+    if (x.kind == 1 && behind_barrier(x.pass, x.vector, b)) return 1'b1;
+    return x.kind == 0 && range_ev.kind == KindWriteRange && last_tile(plan, x.pass, x.vector) <= b.tile;
+  endfunction
+
+  function automatic string status_name(int unsigned code);
+    ntt_status_e s = ntt_status_e'(code);
+    return s.name();
+  endfunction
+
+  function automatic void check_aim(run_t r, expect_t e);
+    expect_t a;
+    if (!aims.exists(r.job)) return;
+    a = aims[r.job];
+    if (a.status != e.status || a.resp != e.resp || a.pass != e.pass || a.vector != e.vector) begin
+      ksv_tb_pkg::tb_error($sformatf("job %0d: the testbench expects %s resp %0d pass %0d vector %0d, the case was built for %s resp %0d pass %0d vector %0d",
+                                     jobs[r.job].job_id, status_name(e.status), e.resp, e.pass, e.vector,
+                                     status_name(a.status), a.resp, a.pass, a.vector));
+    end
   endfunction
 
   function automatic expect_t expect_record(run_t r);
     expect_t e = '{default: 0};
     event_t  first;
+    event_t  ranges[$];
     bit      have = 1'b0;
+    string   what = $sformatf("job %0d", jobs[r.job].job_id);
     if (r.plan.bad_desc) begin
       e.status = NttStatusBadDescriptor;
+      check_aim(r, e);
       return e;
     end
     foreach (r.events[i]) begin
@@ -611,23 +722,45 @@ package ksv_ntt_tb_pkg;
       end
     end
 
+    // An address event that was not reached did not take place
+    for (int side = 0; side < 2; side++) begin
+      if (range_reached(r, side[0])) ranges.push_back(range_event(r, side[0]));
+    end
+    if (ranges.size() == 2) begin
+      ksv_tb_pkg::tb_error({what, ": the engine reached the read and the write past 2^64, so the order of the two events is not known"});
+      if (event_before(ranges[1], ranges[0])) begin
+        event_t swap = ranges[0];
+        ranges[0] = ranges[1];
+        ranges[1] = swap;
+      end
+    end
+    if (ranges.size() != 0) begin
+      if (!have) begin
+        first = ranges[0];
+        have = 1'b1;
+      end else if (!event_before(first, ranges[0]) && !port_event_first(r.plan, first, ranges[0])) begin
+        ksv_tb_pkg::tb_error($sformatf("%s: a port event in cycle %0d and an address event from cycle %0d on, so their order is not known",
+                                       what, first.cycle, ranges[0].cycle));
+      end
+    end else if (!have && (r.plan.rd_range || r.plan.wr_range)) begin
+      ksv_tb_pkg::tb_error({what, ": the record came with no event, and no burst past 2^64 was reached"});
+      first = range_event(r, !r.plan.rd_range || read_range_blocked(r.plan));
+      have = 1'b1;
+    end
+
     if (have) begin
-      e.status = first.kind == 0 ? NttStatusReadError : first.kind == 1 ? NttStatusWriteError : NttStatusAborted;
-      e.resp = first.kind == 2 ? 0 : first.resp;
+      case (first.kind)
+        0: e.status = NttStatusReadError;
+        1: e.status = NttStatusWriteError;
+        2: e.status = NttStatusAborted;
+        default: e.status = NttStatusAddressRange;
+      endcase
+      e.resp = first.kind == 0 || first.kind == 1 ? first.resp : 0;
       e.pass = first.pass;
       e.vector = first.vector;
-    end else if (r.plan.rd_range || r.plan.wr_range) begin
-      burst_t b = r.plan.rd_range ? r.plan.rd_range_burst : r.plan.wr_range_burst;
-      e.status = NttStatusAddressRange;
-      e.pass = b.pass;
-      e.vector = b.vector;
     end
+    check_aim(r, e);
     return e;
-  endfunction
-
-  function automatic string status_name(int unsigned code);
-    ntt_status_e s = ntt_status_e'(code);
-    return s.name();
   endfunction
 
   // MODEL RESULTS
@@ -674,21 +807,23 @@ package ksv_ntt_tb_pkg;
     end
   endfunction
 
-  // Every planned burst lies inside the region of its vector that its pass may touch
+  // Every planned burst lies below 2^64, inside the region of its vector that its pass may touch
   function automatic void check_plan_regions();
     foreach (plans[k]) begin
-      job_t            d = jobs[k];
-      longint unsigned bytes = (64'd1 << d.log_n) * ElemBytes;
+      job_t         d = jobs[k];
+      logic [127:0] bytes = 128'((64'd1 << d.log_n) * ElemBytes);
       for (int side = 0; side < 2; side++) begin
         int size = side ? plans[k].wr.size() : plans[k].rd.size();
         for (int i = 0; i < size; i++) begin
-          burst_t      b = side ? plans[k].wr[i] : plans[k].rd[i];
-          logic [63:0] base;
-          if (side == 0) base = (b.pass == 0) ? d.src : d.scratch;
-          else base = (b.pass == plans[k].passes - 1) ? d.dst : d.scratch;
-          base = 64'(region(base, d, b.vector, 0));
-          if (b.addr < base || b.addr + 64'(b.beats * LineBytes) > base + bytes ||
-              b.beats == 0 || b.beats > BurstMaxBeats) begin
+          burst_t       b = side ? plans[k].wr[i] : plans[k].rd[i];
+          logic [63:0]  from;
+          logic [127:0] base;
+          logic [127:0] stop = 128'(b.addr) + 128'(b.beats * LineBytes);
+          if (side == 0) from = (b.pass == 0) ? d.src : d.scratch;
+          else from = (b.pass == plans[k].passes - 1) ? d.dst : d.scratch;
+          base = region(from, d, b.vector, 0);
+          if (128'(b.addr) < base || stop > base + bytes || stop > (128'(1) << 64) || b.beats == 0 ||
+              b.beats > BurstMaxBeats) begin
             ksv_tb_pkg::tb_error($sformatf("plan of job %0d: %s burst %0d at %0h of %0d beats outside its region at %0h",
                                            k, side ? string'("write") : string'("read"), i, b.addr, b.beats, base));
             break;
