@@ -31,9 +31,7 @@ def write_range(case):
     case.add_job(0, k, 3, stride=stride, dst=TOP - 2 * stride - 512)
     case.add_job(0, 4, 2)
 
-    # two passes, where only the first segment of the last pass lies below 2^64. The region
-    # check of the testbench plan adds at 64 bits, so below 2^64 a crossing region may hold one
-    # burst only, and that burst must end at 2^64.
+    # two passes, where only the first segment of the last pass lies below 2^64
     k = t + 2
     segment = (1 << (t - (k + 1) // 2)) * elem
     case.add_job(0, k, 1, dst=TOP - segment)
