@@ -163,7 +163,9 @@ def build_inputs_time(name, opts):
 
 def test_inputs_time(opts):
     """Newest file a test's input generation can read: the case builder, the cases and its own folder's scripts."""
-    files = [f for d in ("dv/gen", "dv/tests") for f in (ROOT / d).rglob("*") if f.is_file()]
+    # Python's byte-code caches are written while tests run, so they are no input.
+    files = [f for d in ("dv/gen", "dv/tests") for f in (ROOT / d).rglob("*")
+             if f.is_file() and "__pycache__" not in f.parts and f.suffix != ".pyc"]
     files += [f for f in pathlib.Path(opts["dir"]).glob("*.py")]
     return max((f.stat().st_mtime for f in files), default=0.0)
 

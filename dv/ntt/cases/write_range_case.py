@@ -3,10 +3,12 @@
 import argparse
 import importlib.util
 import pathlib
+import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent.parent
 TOP = 1 << 64
 
+sys.dont_write_bytecode = True
 spec = importlib.util.spec_from_file_location("build_ntt_case", ROOT / "dv" / "gen" / "build_ntt_case.py")
 build = importlib.util.module_from_spec(spec)
 spec.loader.exec_module(build)
