@@ -883,14 +883,21 @@ total CPU time over two cores.
        against limits of 30 min and 2 hours
 
 The table is the estimate made before the targets were complete, and
-before the NTT engine's 266 tests. The README gives the latest clean
-``.ci/run``. On the present tree, from an empty compiler cache on 8 cores
-beside two unit syntheses and a layout router (load about 15 to 29), it
-took 31 min 5 s of wall time and 187 minutes of CPU time, with ``test``
-1,643 s (4,889 s of build and 4,387 s of test CPU time), ``formal``
-1,029 s and ``mutants`` 435 s beside it, ``elab`` 150 s, ``lint`` 40 s and
-``coverage`` 22 s. No 2-core run was
-made on this tree, and its CPU time over two cores gives about 94 minutes. On the released tree, run with
+before the NTT engine's tests. The README gives the latest clean
+``.ci/run``. On the present tree, from an empty compiler cache on 8 cores,
+with a stopped layout router holding 15 GB of memory and nothing else
+running, it took 30 min 44 s of wall time and 216 minutes of CPU time
+(202 user and 14 system), with ``test`` 1,632 s (4,877 s of build and
+4,470 s of test CPU time), ``formal`` 1,014 s and ``mutants`` 906 s beside
+it, ``elab`` 138 s, ``lint`` 39 s and ``coverage`` 22 s. (``make elab-stops``
+alone took 36 s of wall time and 27 s of CPU time from an empty compiler
+cache on two pinned cores at a load of 18.) It left about 4 GB
+in ``build/``, because the runner deletes the precompiled headers and
+objects of each build once it is linked. No 2-core run was made on this
+tree, and its CPU time over two cores gives about 108 minutes. An earlier
+tree, before the NTT engine's proofs and mutants, took 31 min 5 s and 187
+CPU minutes on 8 cores beside two unit syntheses and a layout router.
+On the released tree, run with
 two CPUs (``taskset``, so ``make ci`` ran two jobs) beside a six-thread
 layout router, it took 58 min 31 s of wall time and 114 minutes of CPU
 time, with ``test`` 3,360 s, ``formal`` 2,412 s and ``mutants`` 1,216 s

@@ -124,16 +124,16 @@ sinks.
 | nonzeros per cycle, one entry per row in A, B and C, 300 cycles | at least 0.75 | 0.758 (full), 0.757 (lite) | `make test` (`top_full_rate_one_entry`, `top_lite_rate_one_entry`) |
 | the same at 200 cycles | at least 0.85 | 0.933 (full and lite) | `make test` (`top_full_rate_one_entry_200`, `top_lite_rate_one_entry_200`) |
 | nonzeros per cycle, 2^16 rows of one entry in A only, 200 cycles | at least 0.85 | 0.912 (full and lite) | `make test` (`top_full_rate_one_a_200`, `top_lite_rate_one_a_200`) |
-| line coverage of `rtl/`, both engines, unit and top-level tests of every build | at least 90% | 99.2% (3,723 of 3,752), on the present tree | `make coverage` |
+| line coverage of `rtl/`, both engines, unit and top-level tests of every build | at least 90% | 99.2% (3,726 of 3,755), on the present tree | `make coverage` |
 | branch coverage of `rtl/` | at least 90% | 98.7% (1,042 of 1,056), on the present tree | `make coverage` |
-| cover points of the test plan hit (SpMV engine) | all | 117 of 118, one excluded as unreachable with its reason | `make coverage` |
+| cover points of the test plan hit (both engines) | all | 228 of 229, one excluded as unreachable with its reason | `make coverage` |
 | formal proofs | all pass | 25 of 25 runs pass: 12 proofs unbounded, 4 bounded (depth 12, 12, 14 and 28), 9 cover runs | `make formal` |
 | Murphi models of the gather and fill protocols | no error or deadlock | none in any: 983,816 states (gather messages), 513,601 (lookup pipeline), 1,699,848 (fill messages) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two per engine) | SpMV: 27 killed, 1 proved equivalent, 2 waived. NTT: 29 killed, 1 proved equivalent | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out` and `ksv_struct` pass. `ksv_acc` was run to global routing, `ksv_coef` into the first pass of detailed routing, where it was stopped, and `ksv_gather` to synthesis (see the layout table and known issues) | `make pnr UNIT=<unit>` |
 | gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles. Full: 13 of 13 known, and `tiny_check_standard` (a table coefficient and the checker) matches in 523 cycles. Both in Icarus, with compile peaks of 10,085 and 14,950 MiB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
-| `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On the present tree, on 8 cores beside two unit syntheses and a layout router (load about 15 to 29): 31 min 5 s of wall time and 187 minutes of CPU time from an empty compiler cache, where the one test not yet listed in the known issues failed (`coef_layout_kill_drain`), and after it was listed, 20 min 53 s and 115 CPU minutes with the cache of that run, 763 tests passed and the 2 listed failed. No 2-core run was made. The 187 CPU minutes over two cores give about 94 minutes | `.ci/run` |
+| `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On the present tree, on 8 cores with an empty compiler cache and a stopped layout router holding 15 GB: 30 min 44 s of wall time (`test` 1,632 s, with `formal` 1,014 s and `mutants` 906 s beside it) and 216 minutes of CPU time, 794 tests passed and the 1 listed failed, about 4 GB left in `build/`. No 2-core run was made, and the CPU time over two cores gives about 108 minutes | `.ci/run` |
 
 Synthesis figures are from the timing step after synthesis, with ideal
 clocks. The units left out of this table were last synthesized on earlier
@@ -236,7 +236,7 @@ always-ready ports in the shipped configuration.
 | the same, 8 vectors of 2^12 with the pre-scale (coset) | at least 1.7 (0.85 x 2) | 1.832 | `make test` (`ntt_ship_perf_coset`) |
 | the same, 32 vectors of 2^10 with the post-scale (inverse) | at least 1.7 (0.85 x 2) | 1.843 | `make test` (`ntt_ship_perf_inverse`) |
 | the same, one two-pass coset transform of 2^16 with the pre-scale | reported only | 1.886 | `make test` (`ntt_ship_perf_coset_two_pass`) |
-| NTT tests | all pass | 266 of 266 pass | `make test` |
+| NTT tests | all pass | 295 of 295 pass | `make test` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +440.8 ps for the whole engine (4,733,958 cells, 493 macros), and the unit rows below | `make synth BUILD=ntt`, `make synth UNIT=<unit> BUILD=ntt` |
 
 Synthesis figures are from the timing step after synthesis, with ideal
@@ -301,6 +301,7 @@ is reported and does not fail `make test`.
 - With several slots waiting to merge, `ksv_acc` merges only every other cycle, because the next candidate is chosen before the lane bits of the last merge are updated (`doc/ksv_acc.rst`).
 - The top-level testbench keeps its tasks out of line with Verilator's IMPURE warning off, and that this simulates correctly rests on unchanged suite results, not on the tool's documentation (`doc/verification.rst`).
 - Verible's formatter leaves 15 lines of `rtl/` over 100 columns and its `--verify` exits 0 on a syntax error, so `make lint` runs it file by file and fails on any message (`doc/verification.rst`).
+- The CPU time of a clean `make ci` over two cores is about 108 minutes, inside the 2-hour limit but not well inside it, and no 2-core run was made on this tree, because the NTT engine's mutants and proofs added about 30 CPU minutes (`doc/verification.rst`).
 - The NTT engine has no gate-level test or layout, because its whole-engine netlist of 4.7 million cells is far past what a gate-level simulation or one layout run can take here, and no reduced layout configuration has been defined (`doc/verification.rst`).
 - NTT mutant n01 is shown equivalent by a SymbiYosys proof on the completion FIFO rather than by eqy, because eqy did not finish partitioning `ksv_ntt_regs` in 10 minutes, and n07 and n12 run against a top-level test because the sequencer unit test runs to its 4,000,000-cycle watchdog after an error (`doc/mutants.rst`).
 - The NTT cover points of single-pass tiles of 2^7 to 2^10 columns and of held scale results are reached only in the `ksv_ntt_bfly` and `ksv_ntt_scale` unit testbenches, because no shipped top-level test has such tiles and the load and store always take scale results (`doc/verification.rst`).
