@@ -502,8 +502,9 @@ simulation or other layout runs.
      - not routed
      - not measured
      - not measured
-     - 82 min / 1.3 GB to global routing
-     - global routing done, detailed routing not run
+     - 82 min / 1.3 GB to global routing, then more than 100 min / 14.1 GB
+       of detailed routing
+     - stopped in the second pass of detailed routing
    * - ``ksv_coef``
      - 28,661 / 4 after synthesis
      - not routed
@@ -516,8 +517,8 @@ simulation or other layout runs.
      - not routed
      - not measured
      - not measured
-     - 3 min / 0.35 GB to synthesis
-     - synthesis done, the rest of the flow not run
+     - 3 min / 0.35 GB to synthesis, then 80 min / 1.2 GB to global routing
+     - global routing done, detailed routing not run
 
 The glue and ``ksv_mont`` rows ran with ``PNR_CORES=2``. The ``ksv_small``
 row is from ``make pnr-resume UNIT=ksv_small PNR_CORES=6`` on an otherwise
@@ -608,8 +609,18 @@ to 14 GB, so no detailed router ran beside them. Once the machine was free,
 ``make pnr-resume UNIT=ksv_coef PNR_CORES=6`` was started on the smallest
 of the three. Its pin access took 24 minutes, and the first pass of the
 router reached 60% with 2,857 violations (1,364 at 30% to 50%) when the
-run was stopped after 53 minutes, at 8,523 MB. None of the three has passed
-``make pnr``.
+run was stopped after 53 minutes, at 8,523 MB.
+
+Later, with the machine free of syntheses, ``make pnr-resume UNIT=ksv_acc
+PNR_CORES=4`` ran the router of ``ksv_acc`` from its global route, beside
+the simulation builds of other work (load up to 25) and paused for 32
+minutes while a clean ``.ci/run`` took the machine. Its pin access took 6
+minutes. The first pass took 75 minutes at up to 13.1 GB and left 12,177
+violations, and the second pass had brought them to 7,236 at 60% of its
+progress, at 14.1 GB, when the run was stopped. That is 0.36 MB per
+instance, as for ``ksv_struct``. Beside it, ``ksv_gather`` was run from
+synthesis to the end of global routing (the flow target ``grt``) in 80
+minutes at up to 1.2 GB. None of the three has passed ``make pnr``.
 
 .. list-table::
    :header-rows: 1
@@ -623,17 +634,17 @@ run was stopped after 53 minutes, at 8,523 MB. None of the three has passed
      - 24,956 / 30%
      - 39,472, 366, +442.54 / +20.11
      - 39,474, +364.18 / +24.07
-     - detailed routing not run
+     - stopped in the second pass of detailed routing
    * - ``ksv_coef``
      - 11,217 / 40%
      - 30,114, 0, +402.14 / +35.38
      - 30,114, +313.18 / +34.42
      - stopped in the first pass of detailed routing
    * - ``ksv_gather``
-     - not run
-     - not run
-     - not run
-     - synthesis only
+     - 18,602 / 30%
+     - 33,589, 143, +801.79 / +20.10
+     - 33,589, +740.78 / +25.25
+     - detailed routing not run
 
 The slacks of this table are the flow's worst over both corners
 (``logs/asap7/<unit>/base/4_1_cts.json`` and ``5_1_grt.json``), before the
@@ -644,11 +655,9 @@ since changed in its coefficient miss event and in the fill register match
 behind it (``doc/synthesis.rst``), and its synthesis step now gives 28,661
 cells against 28,067 before.
 
-An earlier run of the ``ksv_gather`` configuration, on the same RTL, reached
-+801.79 / +20.10 after the clock tree (33,589 instances, 143 hold buffers,
-a die of 18,602 um2 at 30%) and +740.78 / +25.25 after global routing. It
-was stopped in detailed routing with about 2,800 violations at 60% of the
-router's progress, and its folder is gone.
+The ``ksv_gather`` figures equal those of an earlier run of the same RTL and
+configuration, which was stopped in detailed routing with about 2,800
+violations at 60% of the router's first pass.
 
 ``ksv_acc`` and its hold slack
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
