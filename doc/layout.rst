@@ -705,7 +705,7 @@ at +20.11 ps. The repair after global routing found no endpoint below the
 margin, and the worst hold after global routing is +24.07 ps at ``BC``,
 on a register to register path inside ``ksv_modadd``. The clock is 2.5 ns, as
 before. The hold slack after detailed routing is not known, because the
-detailed router has not run on this configuration.
+detailed router has not finished on this configuration.
 
 The bank tiles are still packed with only their halos between them, and
 the clock tree step still legalizes over the whole die
