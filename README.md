@@ -302,7 +302,7 @@ is reported and does not fail `make test`.
 - The top-level testbench keeps its tasks out of line with Verilator's IMPURE warning off, and that this simulates correctly rests on unchanged suite results, not on the tool's documentation (`doc/verification.rst`).
 - Verible's formatter leaves 15 lines of `rtl/` over 100 columns and its `--verify` exits 0 on a syntax error, so `make lint` runs it file by file and fails on any message (`doc/verification.rst`).
 - The CPU time of a clean `make ci` over two cores is about 108 minutes, inside the 2-hour limit but not well inside it, and no 2-core run was made on this tree, because the NTT engine's mutants and proofs added about 30 CPU minutes (`doc/verification.rst`).
-- The NTT engine has no gate-level test or layout, because its whole-engine netlist of 4.7 million cells is far past what a gate-level simulation or one layout run can take here, and no reduced layout configuration has been defined (`doc/verification.rst`).
+- The NTT engine has no gate-level test or layout, because its netlist of 4.7 million cells would need about twice the 15 GiB that the full SpMV build's gate-level compile took at 2.4 million, and no reduced layout configuration of its units has been defined yet (`doc/verification.rst`).
 - NTT mutant n01 is shown equivalent by a SymbiYosys proof on the completion FIFO rather than by eqy, because eqy did not finish partitioning `ksv_ntt_regs` in 10 minutes, and n07 and n12 run against a top-level test because the sequencer unit test runs to its 4,000,000-cycle watchdog after an error (`doc/mutants.rst`).
 - The NTT cover points of single-pass tiles of 2^7 to 2^10 columns and of held scale results are reached only in the `ksv_ntt_bfly` and `ksv_ntt_scale` unit testbenches, because no shipped top-level test has such tiles and the load and store always take scale results (`doc/verification.rst`).
 - The NTT top-level testbench cannot see the cycle of an `ADDRESS_RANGE` event, because its burst is never raised, so it ranks the event by the memory order, the bursts raised and the event's earliest cycle, and a case that these leave open fails rather than being predicted, so every address-range case is built with its order fixed (`doc/verification.rst`).
