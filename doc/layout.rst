@@ -498,13 +498,12 @@ simulation or other layout runs.
      - 153 min / 14.6 GB
      - pass
    * - ``ksv_acc``
-     - 32,103 / 29 after synthesis
-     - not routed
-     - not measured
-     - not measured
-     - 82 min / 1.3 GB to global routing, then more than 100 min / 14.1 GB
-       of detailed routing
-     - stopped in the second pass of detailed routing
+     - 39,445 / 29
+     - 0 / 0
+     - +330.75 / +61.79
+     - +1126.82 / +23.68
+     - 304 min / 14.5 GB
+     - pass
    * - ``ksv_coef``
      - 28,661 / 4 after synthesis
      - not routed
@@ -612,15 +611,16 @@ router reached 60% with 2,857 violations (1,364 at 30% to 50%) when the
 run was stopped after 53 minutes, at 8,523 MB.
 
 Later, with the machine free of syntheses, ``make pnr-resume UNIT=ksv_acc
-PNR_CORES=4`` ran the router of ``ksv_acc`` from its global route, beside
-the simulation builds of other work (load up to 25) and paused for 32
-minutes while a clean ``.ci/run`` took the machine. Its pin access took 6
-minutes. The first pass took 75 minutes at up to 13.1 GB and left 12,177
-violations, and the second pass had brought them to 7,236 at 60% of its
-progress, at 14.1 GB, when the run was stopped. That is 0.36 MB per
-instance, as for ``ksv_struct``. Beside it, ``ksv_gather`` was run from
-synthesis to the end of global routing (the flow target ``grt``) in 80
-minutes at up to 1.2 GB. None of the three has passed ``make pnr``.
+PNR_CORES=4`` ran the rest of the ``ksv_acc`` flow from its global route,
+beside the simulation builds of other work (load up to 25) and paused for
+32 minutes while a clean ``.ci/run`` took the machine. Its pin access took
+6 minutes. The first router pass took 75 minutes at up to 13.1 GB and left
+12,177 violations, and the next passes left 2,372, 1,956, 64, 2 and then
+none, at a peak of 14,899 MB, 0.38 MB per instance. The run then passed
+``make pnr`` (the row of ``ksv_acc`` in Results), and its 304 minutes
+include the pause. Beside it, ``ksv_gather`` was run from synthesis to the
+end of global routing (the flow target ``grt``) in 80 minutes at up to
+1.2 GB. ``ksv_coef`` and ``ksv_gather`` have not passed ``make pnr``.
 
 .. list-table::
    :header-rows: 1
@@ -634,7 +634,7 @@ minutes at up to 1.2 GB. None of the three has passed ``make pnr``.
      - 24,956 / 30%
      - 39,472, 366, +442.54 / +20.11
      - 39,474, +364.18 / +24.07
-     - stopped in the second pass of detailed routing
+     - passed ``make pnr``
    * - ``ksv_coef``
      - 11,217 / 40%
      - 30,114, 0, +402.14 / +35.38
@@ -704,8 +704,9 @@ added 366 buffers against 383 endpoints below the 20 ps margin and ended
 at +20.11 ps. The repair after global routing found no endpoint below the
 margin, and the worst hold after global routing is +24.07 ps at ``BC``,
 on a register to register path inside ``ksv_modadd``. The clock is 2.5 ns, as
-before. The hold slack after detailed routing is not known, because the
-detailed router has not finished on this configuration.
+before. After detailed routing the worst hold is +23.68 ps at ``BC`` and +61.79 ps
+at ``WC`` (``6_corners.rpt``), so the hold miss of the earlier
+configuration is closed without relaxing the clock.
 
 The bank tiles are still packed with only their halos between them, and
 the clock tree step still legalizes over the whole die
