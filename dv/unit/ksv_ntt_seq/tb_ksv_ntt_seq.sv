@@ -129,17 +129,18 @@ module tb_ksv_ntt_seq;
   );
 
   // CHECKING
-  int unsigned errors = 0;
   int unsigned checks = 0;
   longint      cyc = 0;
 
+  // Stop at the first failed check, because the jobs behind a failure may never be recorded and
+  // the test would otherwise run to the watchdog
   function automatic void expect_true(bit ok, string what);
     checks++;
     if (!ok) begin
-      errors++;
-      if (errors < 30) begin
-        $display("ERROR @%0d: %s", cyc, what);
-      end
+      $display("ERROR @%0d: %s", cyc, what);
+      $display("%0d checks before the first error", checks);
+      $display("TEST FAILED");
+      $fatal(1, "check failed");
     end
   endfunction
 
@@ -618,6 +619,21 @@ module tb_ksv_ntt_seq;
   ksv_ntt_factor_cmd_t tws_prev;
   bit abandon_prev;
 
+  // Tiles in the lanes: handshakes before this cycle less dones up to it
+  int lane_tiles;
+  bit lanes_drained;  // bf_idle seen high since abandon rose
+  bit check_wait_edges = 1'b1;
+  bit check_wait_done = 1'b0;  // the lanes' last done cycle, +wait_done
+  longint wait_high_cycles = 0;
+  longint wait_low_cycles = 0;
+  longint wait_open_cycles = 0;  // abandoned tiles in the lanes, bf_idle not yet seen high
+  longint wait_done_open = 0;  // last done cycles left unchecked
+  longint wait_handoffs = 0;
+  longint wait_records = 0;
+  longint wait_last_dones = 0;
+  longint wait_first_takes = 0;
+  longint wait_drained = 0;
+
   // Idle and lanes history, index 0 the current cycle
   bit idle_hist[3];
   int lanes_hist[3];
@@ -708,6 +724,8 @@ module tb_ksv_ntt_seq;
     last_aw_pin = -1;
     last_ack_seen = -1;
     first_eligible = -1;
+    lane_tiles = 0;
+    lanes_drained = 1'b0;
     late_reported = 1'b0;
     sched.delete();
   endfunction
@@ -1215,6 +1233,16 @@ module tb_ksv_ntt_seq;
       end
       if (!active) expect_true(!tile_wait, "perf_tile_wait_o without a job");
 
+      // TILE WAIT IN EVERY JOB CYCLE
+      // Every cycle from the hand-off to the record is a job cycle. A tile is in the lanes from
+      // the cycle after its handshake until its done, and not in the done cycle, where bf_idle
+      // may rise. An abandoned tile gets no done, so under abandon the lanes are taken to hold
+      // nothing only once bf_idle has been high.
+      if (bf_done && lane_tiles > 0) lane_tiles--;
+      if (active && ev_taken && c > ev_arrival && bf_idle) lanes_drained = 1'b1;
+      if (active && check_wait_edges) check_wait(c);
+      if (bf_cmd_valid && bf_cmd_ready) lane_tiles++;
+
       // RECORD
       check_record(c);
 
@@ -1222,6 +1250,48 @@ module tb_ksv_ntt_seq;
     end
   endtask
 
+
+  function automatic string wait_place(longint c);
+    string place = $sformatf("S + %0d", c - hand_off);
+    if (c == hand_off) place = {place, ", the hand-off cycle"};
+    if (record_valid) place = {place, ", the record cycle"};
+    if (bf_done) place = {place, ", a lanes done cycle"};
+    if (bf_cmd_valid && bf_cmd_ready) place = {place, ", a compute handshake cycle"};
+    if (ev_taken && c > ev_arrival) place = {place, ", abandoned"};
+    return place;
+  endfunction
+
+  // Messages are formatted only on a mismatch, because this runs every cycle
+  task automatic check_wait(longint c);
+    bit none_held = (lane_tiles == 0) || lanes_drained;
+    bit abandoned = ev_taken && c > ev_arrival;
+    checks++;
+    if (bf_done && lane_tiles == 0 && !lanes_drained && !check_wait_done) begin
+      wait_done_open++;
+    end else if (none_held) begin
+      wait_high_cycles++;
+      if (c == hand_off) wait_handoffs++;
+      if (record_valid) wait_records++;
+      if (bf_done && lane_tiles == 0) wait_last_dones++;
+      if (lanes_drained && lane_tiles > 0) wait_drained++;
+      if (bf_cmd_valid && bf_cmd_ready && lane_tiles == 0) wait_first_takes++;
+      if (!tile_wait) begin
+        expect_true(1'b0, $sformatf(
+                    "perf_tile_wait_o low in %s with no tile in the lanes", wait_place(c)));
+      end
+    end else if (!abandoned) begin
+      wait_low_cycles++;
+      if (tile_wait) begin
+        expect_true(1'b0, $sformatf(
+                    "perf_tile_wait_o high in %s with %0d tiles in the lanes",
+                    wait_place(c),
+                    lane_tiles
+                    ));
+      end
+    end else begin
+      wait_open_cycles++;
+    end
+  endtask
 
   task automatic check_phases(longint c);
     for (int b = 0; b < NumBuffers; b++) begin
@@ -1351,6 +1421,7 @@ module tb_ksv_ntt_seq;
     scale_busy = 0;
     sched.delete();
     job_valid_from = c + 1 + longint'($urandom_range(job_gap_max, 0));
+    lane_tiles = 0;
   endtask
 
   // STAND-INS
@@ -2024,6 +2095,55 @@ module tb_ksv_ntt_seq;
     $display("%0d load dones out of command order", load_overtakes);
   endtask
 
+  // Tile wait at the job's edges and with tiles in the lanes under abandon
+  task automatic case_tile_wait();
+    ksv_ntt_desc_t d;
+    int ks[$] = '{1, 2, TileLog, TileLog + 1};
+    // One tile, then a few, so the first handshake and the last done are the job's edges
+    foreach (ks[i]) begin
+      for (int v = 1; v <= 3; v++) push_job(make_desc(ks[i], v, 1'b0, v == 2));
+      wait_all();
+    end
+
+    // One tile per unit, so a done and the next handshake meet
+    ready_pct = 100;
+    in_flight = 1;
+    work_max  = 4;
+    push_job(make_desc(TileLog, 6, 1'b0, 1'b0));
+    push_job(make_desc(TileLog + 1, 2, 1'b0, 1'b0));
+    wait_all();
+    ready_pct = 70;
+    in_flight = NumBuffers;
+
+    // Bad descriptors, whose job is the hand-off cycle to the record
+    for (int i = 0; i < 3; i++) begin
+      d = make_desc(2, 2, 1'b0, 1'b0);
+      d.num_vectors = '0;
+      push_job(d, '{}, 1'b1, NttStatusBadDescriptor);
+      push_job(make_desc(2, 2, 1'b0, 1'b0));
+      wait_all();
+    end
+
+    // Slow lanes, so that tiles are in the lanes when the event is taken
+    work_min = 15;
+    work_max = 40;
+    for (int at = 10; at <= 130; at += 8) begin
+      ev_kind_e kind = (at % 3 == 0) ? EvRead : EvAbort;
+      push_job(make_desc(TileLog + 1, 2, 1'b0, 1'b0), '{ev_at(kind, at, 0, 0)});
+      wait_all();
+    end
+    work_min = 2;
+    work_max = 12;
+
+    $display(
+        "tile wait: %0d cycles high, %0d low, %0d open under abandon, %0d last done cycles open, high at %0d hand-offs, %0d records, %0d last dones, %0d first handshakes, %0d drained",
+        wait_high_cycles, wait_low_cycles, wait_open_cycles, wait_done_open, wait_handoffs,
+        wait_records, wait_last_dones, wait_first_takes, wait_drained);
+    expect_true(wait_handoffs > 0 && wait_records > 0 && (wait_last_dones > 0 || !check_wait_done)
+                && wait_first_takes > 0 && wait_drained > 0 && wait_low_cycles > 0,
+                "an edge of perf_tile_wait_o was never reached");
+  endtask
+
   // Reset in mid-job, then clean jobs
   task automatic case_reset();
     for (int i = 0; i < 4; i++) begin
@@ -2066,6 +2186,7 @@ module tb_ksv_ntt_seq;
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("work_max=%d", work_max));
     verbose = $test$plusargs("verbose");
+    check_wait_done = $test$plusargs("wait_done");
     trace   = $test$plusargs("trace");
     void'($value$plusargs("in_flight=%d", in_flight));
     check_model_tables();
@@ -2096,11 +2217,12 @@ module tb_ksv_ntt_seq;
       "abort_end": case_abort_end();
       "load_order": case_load_order();
       "last_b_error": case_last_b_error();
+      "tile_wait": case_tile_wait();
       default: $fatal(1, "unknown case %s", name);
     endcase
     wait_all();
-    $display("%0d jobs, %0d checks, %0d errors", records, checks, errors);
-    if (errors == 0 && records > 0 && checks > 0) begin
+    $display("%0d jobs, %0d checks", records, checks);
+    if (records > 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED");
