@@ -19,6 +19,7 @@ module tb_ksv_ntt_seq;
   localparam int TileLog = int'(Cfg.TileLog);
   localparam int MaxLog = int'(Cfg.MaxLog);
   localparam longint WatchdogCycles = 4000000;
+  localparam longint StallCycles = 10000;
   localparam int NumUnits = 5;
   localparam int UnitLoad = 0;
   localparam int UnitLanes = 1;
@@ -682,6 +683,7 @@ module tb_ksv_ntt_seq;
   longint   last_aw_pin;  // committed cycle of the last tile's aw_done, -1 before
   longint   last_ack_seen;  // cycle of the last tile's acked, -1 before
   longint   job_valid_from;
+  longint   last_progress = 0;
   ev_t      sched                                                                       [       $];
 
   function automatic void clear_job_state();
@@ -1243,6 +1245,19 @@ module tb_ksv_ntt_seq;
       if (active && check_wait_edges) check_wait(c);
       if (bf_cmd_valid && bf_cmd_ready) lane_tiles++;
 
+      // PROGRESS
+      // Every stand-in answers within a few hundred cycles, so a running or queued job that
+      // shows no handshake, completion, event or record for StallCycles has hung
+      if ((ld_cmd_valid && ld_cmd_ready) || (bf_cmd_valid && bf_cmd_ready)
+          || (st_cmd_valid && st_cmd_ready) || (tw_ld_cmd_valid && tw_ld_cmd_ready)
+          || (tw_st_cmd_valid && tw_st_cmd_ready) || ld_done || bf_done || st_read_done
+          || st_aw_done || st_acked || ld_event.valid || st_event.valid || record_valid
+          || job_start || (job_valid && job_ready) || !(active || pending.size() > 0)) begin
+        last_progress = c;
+      end else if (c - last_progress >= StallCycles) begin
+        expect_true(1'b0, $sformatf("no progress for %0d cycles: %s", StallCycles, stall_state()));
+      end
+
       // RECORD
       check_record(c);
 
@@ -1250,6 +1265,15 @@ module tb_ksv_ntt_seq;
     end
   endtask
 
+
+  function automatic string stall_state();
+    return $sformatf(
+        "job %0d active %0d, %0d tiles, load %0d/%0d compute %0d/%0d store %0d/%0d raised/taken, dones %0d %0d %0d, acks %0d, phases %p, valid %0d%0d%0d ready %0d%0d%0d, table %0d, idle %0d%0d%0d%0d%0d",
+        job_serial, active, n_tiles, ld_raised, ld_taken, bf_raised, bf_taken, st_raised, st_taken,
+        ld_done_n, bf_done_n, rd_done_n, ack_n, buf_phase, ld_cmd_valid, bf_cmd_valid,
+        st_cmd_valid, ld_cmd_ready, bf_cmd_ready, st_cmd_ready, tw_table_ready, ld_idle, bf_idle,
+        st_idle, tw_idle, sc_idle);
+  endfunction
 
   function automatic string wait_place(longint c);
     string place = $sformatf("S + %0d", c - hand_off);
