@@ -249,10 +249,24 @@ module tb_ksv_ntt_scale;
   int unsigned flow_checks = 0;
   longint last_busy = -1;  // last cycle with a pair outstanding
 
+  // Output backpressure. The pairs a side holds (taken, result not yet left) have reserved
+  // their output space, so the most a side holds is its output FIFO depth.
+  bit          hold_prev   [2];  // result valid and not taken in the last cycle
+  elem_w_t     result_prev [2];
+  meta_bits_t  meta_prev   [2];
+  int          full_side = -1;  // side whose output is full and held back
+  int unsigned capacity    [2];  // pairs held when the side stopped taking, 0 before
+  int unsigned max_held    [2];
+  int unsigned full_checks = 0;
+  int unsigned hold_checks = 0;
+
   initial begin
     for (int s = 0; s < 2; s++) begin
       ready_pct[s]  = 50;
       check_flow[s] = 1'b0;
+      hold_prev[s]  = 1'b0;
+      capacity[s]   = 0;
+      max_held[s]   = 0;
     end
   end
 
@@ -333,6 +347,29 @@ module tb_ksv_ntt_scale;
           end
         end
 
+        // A result not taken stays valid and unchanged
+        for (int s = 0; s < 2; s++) begin
+          if (hold_prev[s]) begin
+            hold_checks++;
+            expect_true(result_valid[s] && result[s] == result_prev[s]
+                        && result_meta[s] == meta_prev[s], $sformatf(
+                        "%s result dropped or changed before it was taken", side_name(s)));
+          end
+          hold_prev[s]   = result_valid[s] && !result_ready[s];
+          result_prev[s] = result[s];
+          meta_prev[s]   = result_meta[s];
+        end
+
+        // A full side offers its results and takes no pair until one leaves
+        if (full_side >= 0) begin
+          full_checks++;
+          expect_true(offered[full_side] && !took[full_side], $sformatf(
+                      "%s side took a pair with its output full", side_name(full_side)));
+          expect_true(result_valid[full_side], $sformatf(
+                      "%s side offers no result with %0d pairs held", side_name(full_side),
+                      outstanding[full_side].size()));
+        end
+
         // Results leaving
         for (int s = 0; s < 2; s++) begin
           if (result_valid[s] && result_ready[s]) begin
@@ -368,7 +405,11 @@ module tb_ksv_ntt_scale;
             end
           end
         end
+        for (int s = 0; s < 2; s++) begin
+          if (outstanding[s].size() > max_held[s]) max_held[s] = outstanding[s].size();
+        end
       end else begin
+        for (int s = 0; s < 2; s++) hold_prev[s] = 1'b0;
         // Abandoned: results are dropped and nothing is handed out
         expect_true(!result_valid[Load] && !result_valid[Store], "result valid while abandoned");
         for (int s = 0; s < 2; s++) begin
@@ -538,11 +579,17 @@ module tb_ksv_ntt_scale;
       repeat (8 * Latency + 64) @(posedge clk);
       @(negedge clk);
       stalled_taken = taken_count[stalled];
+      capacity[stalled] = outstanding[stalled].size();
       flow_before = flow_checks;
       check_flow[flowing] = 1'b1;
+      full_side = stalled;
       repeat (200) @(posedge clk);
       @(negedge clk);
+      full_side = -1;
       check_flow[flowing] = 1'b0;
+      expect_true(capacity[stalled] > 0 && outstanding[stalled].size() == capacity[stalled],
+                  $sformatf("%s side held %0d pairs, then %0d", side_name(stalled),
+                            capacity[stalled], outstanding[stalled].size()));
       expect_true(flow_checks - flow_before > 100, $sformatf(
                   "%s side offered a pair in only %0d of 200 cycles",
                   side_name(
@@ -565,6 +612,16 @@ module tb_ksv_ntt_scale;
                   "results left over");
       expect_true(idle, "not idle after the last result");
     end
+    // No side ever held more pairs than it held when full
+    for (int s = 0; s < 2; s++) begin
+      expect_true(max_held[s] <= capacity[s], $sformatf(
+                  "%s side held %0d pairs, %0d when its output was full", side_name(s),
+                  max_held[s], capacity[s]));
+    end
+    expect_true(full_checks >= 400, $sformatf("only %0d cycles with a full output", full_checks));
+    expect_true(hold_checks >= 400, $sformatf("only %0d cycles with a result held", hold_checks));
+    $display("output FIFO: load side full at %0d pairs, store side at %0d, mont latency %0d",
+             capacity[Load], capacity[Store], Latency);
   endtask
 
   // Abandon in mid-traffic, a drain to idle, then clean traffic
