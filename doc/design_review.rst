@@ -510,7 +510,7 @@ NTT engine
 The plan of the NTT engine was reviewed before its design, by one reviewer
 with only the requirements and the plan. The pass decomposition was checked
 on N = 2^5 with a tile of 2^3 (passes of 2, 2 and 1 stages). DR15 to DR17
-are its findings. DR18 to DR30 were found later, while the specification
+are its findings. DR18 to DR31 were found later, while the specification
 and the unit contracts were written and the units were designed and tested,
 and the documents were fixed before the units were finished.
 
@@ -719,4 +719,15 @@ and the documents were fixed before the units were finished.
      - ``ntt_store_w_first`` and ``ntt_store_test_w_first`` (the first W
        beat in the AW's cycle), written from the specification by a
        verifier.
+     - Every test passes (``make test``).
+   * - DR31
+     - In the cycle of the lanes' last ``done``, which comes after the
+       tile's last write, the sequencer still counted the tile as held, so
+       ``TILE_WAITS`` missed one cycle of every gap in the lanes' work.
+     - low
+     - The sequencer counts a tile as held up to the cycle before its
+       ``done``, and the unit contract states the rule.
+     - ``ntt_seq_tile_wait``, ``ntt_seq_tile_wait_done`` and
+       ``ntt_seq_shipped_tile_wait`` check the tile-wait event in every
+       cycle of every job, written from the documents by a verifier.
      - Every test passes (``make test``).

@@ -143,19 +143,20 @@ order ``ntt_test_k01``, ``enable_flush``, ``bad_desc``, ``irq_timing``,
 ``regs`` and ``push_full``. n29 passed all six and is caught by
 ``ntt_test_moduli``, the first test we tried that runs a job on context 3.
 
-Three sequencer mutants were moved off the first test that killed them,
-because the sequencer testbench keeps running after an error until its
-watchdog of 4,000,000 cycles, which took 140 CPU seconds and at a higher
-load can pass the runner's wall-clock limit of 300 s:
+The sequencer testbench stops at its first failed check and fails a job
+that shows no handshake, completion, event or record for 10,000 cycles, so
+its mutants end within seconds:
 
-- n21 is caught by the checks of ``ntt_seq_abort_last`` in about a second,
-  where ``ntt_seq_rank``, the first test to fail, took about 150 s;
-- n07 and n12 stop the sequencer's jobs. ``ntt_seq_bad`` failed on both
-  only at the watchdog, and ``ntt_seq_carry`` passed the wall-clock limit
-  on n12. They run against ``ntt_test_k01`` instead, whose testbench reports
-  the hang after 50,000 cycles without an AXI transfer. In the run below
-  each of the two took about 70 s with its build, where ``ntt_seq_bad`` had
-  taken about 160 s.
+- n21 is caught by the checks of ``ntt_seq_abort_last`` in about a second;
+- n07 fails every test of the ``ntt_seq_test`` build by cycle 75, and is
+  caught by ``ntt_seq_rank``, the cheapest of them on the clean tree;
+- n12 hangs the first compute and fails 11 of the 14 tests at about cycle
+  10,020. It is caught by ``ntt_seq_abort_end``, the cheapest of the 11.
+
+Each of n07 and n12 was applied by hand to a copy of the tree and run
+against the 14 tests of the build. Earlier they ran against
+``ntt_test_k01``, because the testbench then ran to its watchdog of
+4,000,000 cycles after an error.
 
 SpMV engine results
 -------------------
@@ -419,6 +420,9 @@ time, because each one rebuilds the changed part of the ``ntt_test`` model
 (60 to 100 s each). The unit-level mutants took 5 to 64 s each, and the
 proof of n01 took 3 s. Every catching test simulates for less than 10 s on
 the clean tree.
+These figures were measured while n07 and n12 still ran against
+``ntt_test_k01``, and were not measured again after they moved to the
+sequencer unit tests.
 
 .. list-table::
    :header-rows: 1

@@ -175,6 +175,13 @@ the cycle the last element's data returns from the buffer, and
 ``done`` follows the tile's last write by one cycle and is suppressed under
 ``abandon``.
 
+The sequencer's tile-wait event (``TILE_WAITS``) is high in every cycle of
+the job, from the hand-off to the record, in which the lanes hold no tile.
+A tile is held from the cycle after its compute handshake to the cycle
+before its ``done``, because the ``done`` comes after its last write. Under
+``abandon`` an abandoned tile gets no ``done``, and the lanes hold nothing
+from the first cycle in which their ``idle`` is high.
+
 An abort is ignored when the store's ``aw_done`` for the job's last tile
 shows that its last AW handshake took place before the abort cycle.
 

@@ -1568,13 +1568,23 @@ Unit testbenches:
   checked against the split tables for every k of the build at time 0), the
   buffer phases, the barrier, the job-start and record cycles, event
   ranking, abort and drain. Its stand-ins for the other units follow the
-  unit contracts, including load dones out of command order. It does not
-  check ``perf_tile_wait_o`` at its edges or while a job is abandoned, and
-  it assumes that buffers in the load phase go to tiles in command order.
+  unit contracts, including load dones out of command order. A test ends at
+  its first failed check, and a job that shows no handshake, completion,
+  event or record for 10,000 cycles fails as hung. ``perf_tile_wait_o`` is
+  checked in every cycle from the hand-off to the record against the rule
+  of the unit contract. Under abandon the cycles before ``bf_idle`` is first
+  high are not checked, because the contract does not say when an abandoned
+  tile leaves the lanes. The testbench assumes that buffers in the load phase
+  go to tiles in command order.
 - ``dv/unit/ksv_ntt_scale`` checks every product against a b R^-1 mod p, the
   order and meta on each side, pairing, turn-taking, ``idle``, one side held
-  back while the other keeps its rate, and abandon. The depth of the output
-  FIFO is not checked.
+  back while the other keeps its rate, and abandon. A result that is not
+  taken must stay valid and unchanged. In the stall tests a side whose
+  results are held back must take no pair and must offer a result for 200
+  cycles, and no side may hold more pairs than it held then. That count is
+  44 pairs at 256 bits and 20 at 64 bits (``make test``,
+  ``ntt_scale_w256_stall`` and ``ntt_scale_w64_stall``). It is not checked
+  against a depth, because the unit notes give none.
 - ``dv/unit/ksv_ntt_load`` and ``dv/unit/ksv_ntt_store`` check each unit
   against a model of its contract written from the specification and the
   unit notes. From every command taken the model gives the bursts (cut at

@@ -543,6 +543,7 @@ module ksv_ntt_seq
 
   // OUTPUTS
   logic job_cycle;
+  logic lanes_empty;  // a done follows the tile's last write, so its cycle holds no tile
 
   assign job_cycle        = take_job || (state_q != StIdle);
   assign job_ready_o      = (state_q == StIdle);
@@ -552,7 +553,8 @@ module ksv_ntt_seq
   assign plan_o           = plan_q;
   assign job_start_o      = start_q;
   assign abandon_o        = event_seen_q;
-  assign perf_tile_wait_o = job_cycle && ((lane_tiles_q == '0) || (event_seen_q && bf_idle_i));
+  assign lanes_empty      = (lane_tiles_q == 2'(bf_done_i));
+  assign perf_tile_wait_o = job_cycle && (lanes_empty || (event_seen_q && bf_idle_i));
 
   // ASSERTIONS
 `ifndef SYNTHESIS

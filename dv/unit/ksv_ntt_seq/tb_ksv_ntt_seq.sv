@@ -623,11 +623,9 @@ module tb_ksv_ntt_seq;
   // Tiles in the lanes: handshakes before this cycle less dones up to it
   int lane_tiles;
   bit lanes_drained;  // bf_idle seen high since abandon rose
-  bit check_wait_done = 1'b0;  // the lanes' last done cycle, +wait_done
   longint wait_high_cycles = 0;
   longint wait_low_cycles = 0;
   longint wait_open_cycles = 0;  // abandoned tiles in the lanes, bf_idle not yet seen high
-  longint wait_done_open = 0;  // last done cycles left unchecked
   longint wait_handoffs = 0;
   longint wait_records = 0;
   longint wait_last_dones = 0;
@@ -1237,10 +1235,8 @@ module tb_ksv_ntt_seq;
 
       // TILE WAIT IN EVERY JOB CYCLE
       // Every cycle from the hand-off to the record is a job cycle. A tile is in the lanes from
-      // the cycle after its handshake to the cycle before its done. The cycle of the last done,
-      // where bf_idle may already be high, is checked only with +wait_done, because the RTL
-      // holds perf_tile_wait_o low in it. An abandoned tile gets no done, so under abandon the
-      // lanes are taken to hold nothing only once bf_idle has been high.
+      // the cycle after its handshake to the cycle before its done. An abandoned tile gets no
+      // done, so under abandon the lanes hold nothing once bf_idle has been high.
       if (bf_done && lane_tiles > 0) lane_tiles--;
       if (active && ev_taken && c > ev_arrival && bf_idle) lanes_drained = 1'b1;
       if (active) check_wait(c);
@@ -1294,9 +1290,7 @@ module tb_ksv_ntt_seq;
     checks++;
     if (last_done) wait_last_dones++;
     if (last_done && bf_cmd_valid && bf_cmd_ready) wait_done_takes++;
-    if (last_done && !check_wait_done) begin
-      wait_done_open++;
-    end else if (none_held) begin
+    if (none_held) begin
       wait_high_cycles++;
       if (c == hand_off) wait_handoffs++;
       if (record_valid) wait_records++;
@@ -2164,8 +2158,8 @@ module tb_ksv_ntt_seq;
     work_max = 12;
 
     $display(
-        "tile wait: %0d cycles high, %0d low, %0d open under abandon, %0d last done cycles open, high at %0d hand-offs, %0d records, %0d first handshakes, %0d drained, %0d last dones, %0d of them with a handshake",
-        wait_high_cycles, wait_low_cycles, wait_open_cycles, wait_done_open, wait_handoffs,
+        "tile wait: %0d cycles high, %0d low, %0d open under abandon, high at %0d hand-offs, %0d records, %0d first handshakes, %0d drained, %0d last dones, %0d of them with a handshake",
+        wait_high_cycles, wait_low_cycles, wait_open_cycles, wait_handoffs,
         wait_records, wait_first_takes, wait_drained, wait_last_dones, wait_done_takes);
     expect_true(wait_handoffs > 0 && wait_records > 0 && wait_last_dones > 0 && wait_done_takes > 0
                 && wait_first_takes > 0 && wait_drained > 0 && wait_low_cycles > 0,
@@ -2214,7 +2208,6 @@ module tb_ksv_ntt_seq;
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("work_max=%d", work_max));
     verbose = $test$plusargs("verbose");
-    check_wait_done = $test$plusargs("wait_done");
     trace   = $test$plusargs("trace");
     void'($value$plusargs("in_flight=%d", in_flight));
     check_model_tables();

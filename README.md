@@ -215,7 +215,7 @@ SpMV engine. Every twiddle is made on chip from the one root of the job.
 The specification is `doc/ntt_interface.rst`, with its generated register
 map `doc/ntt_registers.rst`, and `doc/ntt_microarchitecture.rst` gives the
 unit contracts. `doc/design_review.rst` lists the faults found in the plan
-and in the specification (DR15 to DR30) with their tests. A test
+and in the specification (DR15 to DR31) with their tests. A test
 configuration (`TileLog` 6, `ElemWidth` 64, `MaxLog` 16) runs three- and
 four-pass transforms in simulation time.
 
@@ -303,11 +303,11 @@ is reported and does not fail `make test`.
 - Verible's formatter leaves 15 lines of `rtl/` over 100 columns and its `--verify` exits 0 on a syntax error, so `make lint` runs it file by file and fails on any message (`doc/verification.rst`).
 - The CPU time of a clean `make ci` over two cores is about 108 minutes, inside the 2-hour limit but not well inside it, and no 2-core run was made on this tree, because the NTT engine's mutants and proofs added about 30 CPU minutes (`doc/verification.rst`).
 - The NTT engine has no gate-level test or layout, because its netlist of 4.7 million cells would need about twice the 15 GiB that the full SpMV build's gate-level compile took at 2.4 million, and no reduced layout configuration of its units has been defined yet (`doc/verification.rst`).
-- NTT mutant n01 is shown equivalent by a SymbiYosys proof on the completion FIFO rather than by eqy, because eqy did not finish partitioning `ksv_ntt_regs` in 10 minutes, and n07 and n12 run against a top-level test because the sequencer unit test runs to its 4,000,000-cycle watchdog after an error (`doc/mutants.rst`).
+- NTT mutant n01 is shown equivalent by a SymbiYosys proof on the completion FIFO rather than by eqy, because eqy did not finish partitioning `ksv_ntt_regs` in 10 minutes (`doc/mutants.rst`).
 - The NTT cover points of single-pass tiles of 2^7 to 2^10 columns and of held scale results are reached only in the `ksv_ntt_bfly` and `ksv_ntt_scale` unit testbenches, because no shipped top-level test has such tiles and the load and store always take scale results (`doc/verification.rst`).
 - The NTT top-level testbench cannot see the cycle of an `ADDRESS_RANGE` event, because its burst is never raised, so it ranks the event by the memory order, the bursts raised and the event's earliest cycle, and a case that these leave open fails rather than being predicted, so every address-range case is built with its order fixed (`doc/verification.rst`).
 - The NTT pass barrier is checked by BMC at depth 28 only, which reaches the first job up to the barrier load of vector 1 in pass 1, and its progress and the job and completion queues of `ksv_ntt_regs` have no proof (`doc/formal.rst`).
-- The sequencer's unit test does not check `perf_tile_wait_o` at its edges or under abandon, and the scale unit's test does not check its output FIFO depth (`doc/verification.rst`).
+- The sequencer's unit test does not check `perf_tile_wait_o` while an abandoned tile may still be in the lanes, and the scale unit's output FIFO depth is measured but not checked, because the unit notes state neither (`doc/verification.rst`).
 - The NTT top-level tests check `CYCLES` only within bounds and `TILE_WAITS` exactly only for a bad descriptor, because the start and record cycles are not seen at the ports (`doc/verification.rst`).
 - No top-level test runs a three- or four-pass transform in the shipped configuration, because one job of 2^23 elements takes about 50 million cycles, so those splits run only in the sequencer and twiddle unit tests (`doc/verification.rst`).
 - The shipped-size sequencer test skips k = 27 and 29 to 31 and runs k = 28 and 32 only up to an abort, and the lane and twiddle tests at `TileLog` 12 run a sample of tiles and shapes, to keep CI inside its time (`doc/verification.rst`).
