@@ -128,7 +128,12 @@ package ksv_ntt_tb_pkg;
     longint unsigned useful;           // V * (N / 2) * k
     longint unsigned rd_beats;
     longint unsigned wr_beats;
+    int unsigned     last_write[longint unsigned];  // (pass, vector) to its last write burst
   endclass
+
+  function automatic longint unsigned pass_vector(int unsigned pass, int unsigned vector);
+    return (longint'(pass) << 32) | longint'(vector);
+  endfunction
 
   job_plan plans[$];
 
@@ -279,6 +284,7 @@ package ksv_ntt_tb_pkg;
         end
       end
     end
+    if (plan.passes > 1) foreach (plan.wr[i]) plan.last_write[pass_vector(plan.wr[i].pass, plan.wr[i].vector)] = i;
     return plan;
   endfunction
 

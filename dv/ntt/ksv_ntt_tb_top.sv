@@ -34,7 +34,20 @@ module ksv_ntt_tb_top;
   ksv_pkg::axi_rd_rsp_t rd_rsp;
   axi_wr_req_t          wr_req;
   axi_wr_rsp_t          wr_rsp;
+  ksv_pkg::axi_rd_rsp_t rd_rsp_dut;
+  axi_wr_rsp_t          wr_rsp_dut;
   logic                 irq;
+
+  // With the exokay knob every OKAY on R and B reaches the engine as EXOKAY, which it must take
+  // as success. The memory model keeps its own view of the responses.
+  bit exokay;
+
+  always_comb begin
+    rd_rsp_dut = rd_rsp;
+    wr_rsp_dut = wr_rsp;
+    if (exokay && rd_rsp.r.resp == 2'b00) rd_rsp_dut.r.resp = 2'b01;
+    if (exokay && wr_rsp.b.resp == 2'b00) wr_rsp_dut.b.resp = 2'b01;
+  end
 
 `ifdef KSV_NTT_SELFTEST
   assign apb_if.rsp = '{prdata: '0, pready: 1'b1, pslverr: 1'b1};
@@ -51,9 +64,9 @@ module ksv_ntt_tb_top;
     .apb_rsp_o    (apb_if.rsp),
     .irq_o        (irq),
     .axi_rd_req_o (rd_req),
-    .axi_rd_rsp_i (rd_rsp),
+    .axi_rd_rsp_i (rd_rsp_dut),
     .axi_wr_req_o (wr_req),
-    .axi_wr_rsp_i (wr_rsp)
+    .axi_wr_rsp_i (wr_rsp_dut)
   );
 `endif
 
@@ -69,10 +82,22 @@ module ksv_ntt_tb_top;
 
   // PORT CHECKS
   longint unsigned reset_cycle;
+  bit              loaded;  // case read and plans made
 
   always @(posedge clk) begin
     if (!rst_n) reset_cycle <= ksv_tb_pkg::cycle;
     else if (ksv_tb_pkg::cycle > reset_cycle + 3 && $isunknown(irq)) tb_error("irq_o unknown");
+  end
+
+  // AXI4 wants ARVALID, AWVALID and WVALID low while reset is asserted. Only the flows that set
+  // reset_watch check it, from the first clock edge in reset on.
+  bit reset_watch;
+
+  always @(posedge clk) begin
+    if (reset_watch && !rst_n && (rd_req.ar_valid || wr_req.aw_valid || wr_req.w_valid || irq)) begin
+      ksv_tb_pkg::tb_rule_error("resetvalid", $sformatf("ARVALID %0b AWVALID %0b WVALID %0b irq_o %0b while reset is asserted",
+                                                       rd_req.ar_valid, wr_req.aw_valid, wr_req.w_valid, irq));
+    end
   end
 
   a_apb_ready : assert property (@(posedge clk) disable iff (!rst_n)
@@ -98,7 +123,9 @@ module ksv_ntt_tb_top;
       if (apb_if.req.paddr[11:2] == CTRL_OFFSET[11:2] && apb_if.req.pwdata[CTRL_ABORT_LSB] &&
           apb_if.req.pstrb[0]) begin
         abort_seen = ksv_tb_pkg::cycle + 1;
-        abort_id = apb_if.req.pwdata[CTRL_ABORT_JOB_LSB+:16];
+        // a byte of ABORT_JOB without its strobe is taken as 0
+        abort_id = {apb_if.req.pstrb[3] ? apb_if.req.pwdata[31:24] : 8'h00,
+                    apb_if.req.pstrb[2] ? apb_if.req.pwdata[23:16] : 8'h00};
         if (cur_run < runs.size()) begin
           run_t r;
           r = runs[cur_run];
@@ -124,6 +151,48 @@ module ksv_ntt_tb_top;
     if (rd_req.ar_valid && rd_rsp.ar_ready) ar_handshakes++;
     if (wr_req.aw_valid && wr_rsp.aw_ready) aw_handshakes++;
     if (wr_req.w_valid && wr_rsp.w_ready) w_handshakes++;
+  end
+
+  // PASS BARRIER AND W LEAD
+  // Checked at the falling edge, after the memory model has taken every handshake of the cycle
+  // before. A read of pass p + 1 and vector v may be raised only when every write of (p, v) has
+  // had its B, and a W beat may be offered only beside its raised AW.
+  longint unsigned barrier_checks;
+  longint unsigned barrier_slack = '1;  // fewest Bs beyond the barrier at a checked AR
+
+  function automatic void check_barrier(int i);
+    run_t            r = runs[i];
+    burst_t          b;
+    longint unsigned key;
+    int unsigned     unaccepted = 0;
+    int unsigned     answered;
+    if (r.ended || r.rd_next >= r.plan.rd.size()) return;
+    b = r.plan.rd[r.rd_next];
+    if (b.pass == 0 || rd_req.ar.addr != b.addr) return;
+    key = pass_vector(b.pass - 1, b.vector);
+    if (!r.plan.last_write.exists(key)) return;
+    foreach (u_mem.writes[w]) if (u_mem.writes[w].run == i && !u_mem.writes[w].accepted) unaccepted++;
+    answered = r.wr_next - unaccepted - r.wr_flight;
+    barrier_checks++;
+    if (answered > r.plan.last_write[key] && answered - r.plan.last_write[key] - 1 < barrier_slack) begin
+      barrier_slack = answered - r.plan.last_write[key] - 1;
+    end
+    if (answered <= r.plan.last_write[key]) begin
+      ksv_tb_pkg::tb_rule_error("barrier", $sformatf("rd: AR at %0h of job %0d, pass %0d vector %0d, raised when %0d writes had their B, but pass %0d of the vector ends at write %0d",
+                                                   b.addr, jobs[r.job].job_id, b.pass, b.vector, answered, b.pass - 1,
+                                                   r.plan.last_write[key]));
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && loaded && ksv_tb_pkg::cycle > reset_cycle + 4) begin
+      if (rd_req.ar_valid && cur_run < runs.size()) check_barrier(cur_run);
+      if (wr_req.w_valid && !wr_req.aw_valid) begin
+        bit waiting = 1'b0;
+        foreach (u_mem.writes[w]) if (u_mem.writes[w].got < u_mem.writes[w].beats) waiting = 1'b1;
+        if (!waiting) ksv_tb_pkg::tb_rule_error("wearly", "wr: WVALID high with no raised AW waiting for beats");
+      end
+    end
   end
 
   // REGISTER ACCESS
@@ -235,8 +304,13 @@ module ksv_ntt_tb_top;
     if (!expect_err) r.push_cycle = push_setup;
   endtask
 
-  task automatic reset_dut(int cycles = 8);
+  // With mid_cycle set the reset falls between clock edges, as an asynchronous reset may
+  task automatic reset_dut(int cycles = 8, bit mid_cycle = 1'b0);
     /*verilator no_inline_task*/
+    if (mid_cycle) begin
+      @(negedge clk);
+      #0.4;
+    end
     rst_n = 1'b0;
     repeat (cycles) @(posedge clk);
     foreach (runs[i]) runs[i].ended = 1'b1;
@@ -465,6 +539,10 @@ module ksv_ntt_tb_top;
     repeat (200) @(posedge clk);
     if (u_mem.reads.size() != 0 || u_mem.writes.size() != 0) begin
       tb_error($sformatf("%0d reads and %0d writes still in flight at the end", u_mem.reads.size(), u_mem.writes.size()));
+    end
+    if (barrier_checks != 0) begin
+      $display("pass barrier checked in %0d cycles of a raised AR, down to %0d B responses to spare", barrier_checks,
+               barrier_slack);
     end
     if (ksv_tb_pkg::errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", ksv_tb_pkg::errors);
@@ -1711,9 +1789,555 @@ module ksv_ntt_tb_top;
     if (data[CMP_INFO_VALID_LSB]) tb_error("CMP_INFO.VALID high with an empty completion queue");
   endtask
 
-  // MAIN
-  bit loaded;
+  // START AND RECORD CYCLES
+  // A job pushed with setup P to an idle engine with an empty queue leaves the queue in P + 1
+  // and starts in P + 3. A bad descriptor writes its record in P + 5, so IRQ_STATUS shows it
+  // from P + 6 and irq_o from P + 7. A read returns the state of its setup cycle, so STATUS
+  // shows BUSY from P + 2 through the record cycle.
+  // A write with setup W, then a read with setup W + offset. One APB host reaches W + 2 with
+  // the two back to back, and every offset from 3 on.
+  task automatic write_then_read(logic [11:0] waddr, logic [31:0] wdata, int offset, logic [11:0] raddr,
+                                 output logic [31:0] data, output longint unsigned setup);
+    /*verilator no_inline_task*/
+    ksv_tb_apb_pkg::apb_op_t write_op = '{addr: waddr, write: 1'b1, wdata: wdata, strb: 4'hF, rdata: '0, err: 1'b0};
+    ksv_tb_apb_pkg::apb_op_t read_op = '{addr: raddr, write: 1'b0, wdata: '0, strb: 4'h0, rdata: '0, err: 1'b0};
+    if (offset == 2) begin
+      host.batch.delete();
+      host.batch.push_back(write_op);
+      host.batch.push_back(read_op);
+      host.run_batch();
+      foreach (host.batch[i]) if (host.batch[i].err !== 1'b0) tb_error($sformatf("PSLVERR at %03h", host.batch[i].addr));
+      data = host.batch[1].rdata;
+      setup = host.last_access_cycle - 3;
+    end else begin
+      reg_write(waddr, wdata);
+      setup = host.last_access_cycle - 1;
+      while (ksv_tb_pkg::cycle + 2 < setup + longint'(offset)) @(posedge clk);
+      reg_read(raddr, data);
+    end
+    if (host.last_access_cycle != setup + longint'(offset) + 1) begin
+      tb_error($sformatf("read meant for W+%0d had its setup at W+%0d", offset, host.last_access_cycle - 1 - setup));
+    end
+  endtask
 
+  task automatic push_and_read(int k, int offset, logic [11:0] addr, output logic [31:0] data);
+    /*verilator no_inline_task*/
+    run_t            r = new(k);
+    longint unsigned setup;
+    write_desc(jobs[k]);
+    runs.push_back(r);
+    write_then_read(JOB_PUSH_OFFSET, 32'h1, offset, addr, data, setup);
+    r.push_cycle = push_setup;
+    if (setup != push_setup) tb_error($sformatf("JOB_PUSH setup in cycle %0d, the monitor saw %0d", setup, push_setup));
+  endtask
+
+  // Two bad descriptors queued, then ENABLE set with setup E. The first leaves in E + 1, starts
+  // in E + 3 and writes its record in E + 5, and the second leaves in E + 6, the cycle after.
+  function automatic logic [31:0] status_after_enable(int offset);
+    int unsigned jobq = offset <= 6 ? 1 : 0;
+    int unsigned cmpq = offset >= 11 ? 2 : offset >= 6 ? 1 : 0;
+    bit          busy = offset >= 2 && offset <= 5 || offset >= 7 && offset <= 10;
+    return 32'(busy) | (jobq << STATUS_JOBQ_COUNT_LSB) | (jobq == 0 ? STATUS_JOBQ_EMPTY_MASK : 0) |
+        (cmpq << STATUS_CMPQ_COUNT_LSB) | (cmpq == 0 ? STATUS_CMPQ_EMPTY_MASK : 0);
+  endfunction
+
+  function automatic logic [31:0] status_after_push(bit bad, int offset);
+    if (!bad || offset <= 5) return STATUS_BUSY_MASK | STATUS_JOBQ_EMPTY_MASK | STATUS_CMPQ_EMPTY_MASK;
+    return (1 << STATUS_CMPQ_COUNT_LSB) | STATUS_JOBQ_EMPTY_MASK;
+  endfunction
+
+  task automatic flow_start_timing();
+    /*verilator no_inline_task*/
+    start_engine();
+    if (!plans[0].bad_desc || !plans[1].bad_desc) begin
+      tb_error("the case needs two bad descriptors first");
+      return;
+    end
+    foreach (jobs[k]) begin
+      run_t  r;
+      bit    bad = plans[k].bad_desc;
+      string what = $sformatf("job %0d (%s)", jobs[k].job_id, bad ? string'("bad descriptor") : string'("runs"));
+      push_job(k);
+      r = runs[$];
+      wait_records(1, what);
+      check_next(1'b1);
+      if (!r.irq_seen) begin
+        tb_error({what, ": irq_o did not rise"});
+        continue;
+      end
+      if (bad) begin
+        expect_count(what, "CYCLES", last_counters.cycles, 3);
+        if (r.irq_cycle != r.push_cycle + 7) begin
+          tb_error($sformatf("%s: irq_o rose at %s, expected P+7", what, offset_text(int'(r.irq_cycle - r.push_cycle))));
+        end else $display("%s: irq_o rose at P+7", what);
+      end else begin
+        // irq_o rises two cycles after the record cycle, which is CYCLES - 1 after the start
+        int start = int'(longint'(r.irq_cycle) - 1 - longint'(last_counters.cycles) - longint'(r.push_cycle));
+        if (start != 3) tb_error($sformatf("%s: PERF_CYCLES %0d and irq_o at %s give the start at %s, expected P+3", what,
+                                           last_counters.cycles, offset_text(int'(r.irq_cycle - r.push_cycle)),
+                                           offset_text(start)));
+        else $display("%s: started at P+3", what);
+      end
+
+      // STATUS and IRQ_STATUS on the cycles after the push
+      for (int offset = 2; offset <= (bad ? 8 : 6); offset++) begin
+        logic [31:0] data;
+        logic [31:0] want = status_after_push(bad, offset);
+        push_and_read(k, offset, STATUS_OFFSET, data);
+        if (data !== want) tb_error($sformatf("%s: STATUS read at %s is %08h, expected %08h", what, offset_text(offset), data, want));
+        wait_records(1, what);
+        check_next(1'b1);
+        if (bad) begin
+          push_and_read(k, offset, IRQ_STATUS_OFFSET, data);
+          want = offset <= 5 ? 32'h0 : IRQ_STATUS_DONE_MASK | IRQ_STATUS_ERROR_MASK;
+          if (data !== want) begin
+            tb_error($sformatf("%s: IRQ_STATUS read at %s is %08h, expected %08h", what, offset_text(offset), data, want));
+          end
+          wait_records(1, what);
+          check_next(1'b1);
+        end
+      end
+    end
+
+    // the next job leaves the queue in the cycle after the record
+    for (int offset = 2; offset <= 12; offset++) begin
+      logic [31:0]     data;
+      longint unsigned setup;
+      reg_write(CTRL_OFFSET, 32'h0);
+      push_job(0);
+      push_job(1);
+      write_then_read(CTRL_OFFSET, CTRL_ENABLE_MASK, offset, STATUS_OFFSET, data, setup);
+      if (data !== status_after_enable(offset)) begin
+        tb_error($sformatf("two bad descriptors: STATUS read at E+%0d is %08h, expected %08h", offset, data,
+                           status_after_enable(offset)));
+      end
+      wait_records(2, "two bad descriptors");
+      check_next(1'b0);
+      check_next(1'b1);
+    end
+    $display("STATUS checked after the push of a job to an idle engine and after ENABLE with two jobs queued");
+  endtask
+
+  // IRQ_ENABLE AGAINST PENDING CAUSES
+  // irq_o follows IRQ_ENABLE one cycle late, so a write that disables the last enabled cause
+  // drops it, and one that enables a pending cause raises it, in the second cycle after the
+  // write's setup
+  longint unsigned irq_high_from;
+
+  always @(posedge clk) if (irq_watch && irq && irq_high_from == 0) irq_high_from = ksv_tb_pkg::cycle;
+
+  task automatic flow_irq_enable();
+    /*verilator no_inline_task*/
+    longint unsigned setup;
+    start_engine();
+    push_job(0);
+    wait_records(1, "the bad descriptor");
+    reg_expect(IRQ_STATUS_OFFSET, IRQ_STATUS_DONE_MASK | IRQ_STATUS_ERROR_MASK, '1, "IRQ_STATUS after the record");
+    if (irq !== 1'b1) tb_error("irq_o low with both causes pending and enabled");
+
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_ERROR_MASK);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b1) tb_error("irq_o low with ERROR pending and enabled");
+
+    irq_low_from = 0;
+    irq_watch = 1'b1;
+    @(posedge clk);
+    setup = ksv_tb_pkg::cycle + 2;
+    reg_write(IRQ_ENABLE_OFFSET, 32'h0);
+    repeat (4) @(posedge clk);
+    irq_watch = 1'b0;
+    if (irq_low_from == 0) tb_error("irq_o stayed high after IRQ_ENABLE was cleared");
+    else if (irq_low_from != setup + 2) begin
+      tb_error($sformatf("irq_o fell %0d cycles after the setup of the IRQ_ENABLE write, expected 2", irq_low_from - setup));
+    end else $display("irq_o fell in the second cycle after the setup of the IRQ_ENABLE write");
+
+    irq_high_from = 0;
+    irq_watch = 1'b1;
+    @(posedge clk);
+    setup = ksv_tb_pkg::cycle + 2;
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK);
+    repeat (4) @(posedge clk);
+    irq_watch = 1'b0;
+    if (irq_high_from == 0) tb_error("irq_o stayed low after DONE was enabled with DONE pending");
+    else if (irq_high_from != setup + 2) begin
+      tb_error($sformatf("irq_o rose %0d cycles after the setup of the IRQ_ENABLE write, expected 2", irq_high_from - setup));
+    end else $display("irq_o rose in the second cycle after the setup of the IRQ_ENABLE write");
+
+    // disabling one of two pending causes leaves irq_o high
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK | IRQ_ENABLE_ERROR_MASK);
+    reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b1) tb_error("irq_o low with DONE pending and enabled");
+    irq_pending = IRQ_STATUS_DONE_MASK | IRQ_STATUS_ERROR_MASK;
+    check_next(1'b1);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b0) tb_error("irq_o high after IRQ_STATUS was cleared");
+  endtask
+
+  // ACCESS RULES OF EVERY REGISTER
+  // Every RW register takes a full write and a write of each byte alone, reads back only its
+  // fields, ignores a write without strobes and ignores PADDR[1:0] and PPROT. RO registers
+  // refuse writes of any strobes. Writes without strobes push, pop, clear and refuse nothing.
+  task automatic read_check(logic [11:0] addr, logic [31:0] want, string what);
+    /*verilator no_inline_task*/
+    logic [31:0] data;
+    logic        err;
+    host.read(addr, data, err);
+    if (err !== 1'b0 || data !== want) tb_error($sformatf("%s: %03h reads %08h with PSLVERR %0b, expected %08h without", what, addr, data, err, want));
+  endtask
+
+  task automatic write_check(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, bit expect_err, string what);
+    /*verilator no_inline_task*/
+    logic err;
+    host.write(addr, data, strb, err);
+    if (err !== expect_err) tb_error($sformatf("%s: write %03h = %08h with strobes %04b gave PSLVERR %0b, expected %0b", what, addr, data, strb, err, expect_err));
+  endtask
+
+  function automatic logic [11:0] any_byte(logic [11:0] offset);
+    return offset | 12'($urandom_range(3));
+  endfunction
+
+  task automatic check_staging(job_t d, string what);
+    /*verilator no_inline_task*/
+    logic [11:0] words[10] = '{SRC_LO_OFFSET, SRC_HI_OFFSET, DST_LO_OFFSET, DST_HI_OFFSET, SCR_LO_OFFSET, SCR_HI_OFFSET,
+                               STRIDE_LO_OFFSET, STRIDE_HI_OFFSET, JOB_CFG_OFFSET, NUM_VECTORS_OFFSET};
+    logic [31:0] values[10] = '{d.src[31:0], d.src[63:32], d.dst[31:0], d.dst[63:32], d.scratch[31:0], d.scratch[63:32],
+                                d.stride[31:0], d.stride[63:32], job_cfg(d), 32'(d.num_vectors)};
+    value_t      elems[5] = '{d.root, d.pre_mul, d.pre_ratio, d.post_mul, d.post_ratio};
+    logic [11:0] bases[5] = '{ROOT_0_OFFSET, PRE_MUL_0_OFFSET, PRE_RATIO_0_OFFSET, POST_MUL_0_OFFSET, POST_RATIO_0_OFFSET};
+    for (int i = 0; i < 10; i++) read_check(words[i], values[i], {"staging register ", what});
+    for (int e = 0; e < 5; e++) begin
+      for (int w = 0; w < 8; w++) read_check(bases[e] + 12'(4 * w), elems[e][32*w+:32], {"staging element ", what});
+    end
+  endtask
+
+  task automatic flow_reg_access();
+    /*verilator no_inline_task*/
+    int unsigned rw = 0;
+    int unsigned ro = 0;
+    int unsigned errors_before = ksv_tb_pkg::errors;
+    logic [31:0] data;
+    run_t        r;
+    for (int i = 0; i < NUM_REGS; i++) begin
+      reg_info_t   info = REGS[i];
+      string       name = reg_name(i);
+      logic [31:0] want;
+      logic [31:0] value;
+      if (context_of(i) >= int'(Cfg.NumContexts)) continue;
+      host.pprot = 3'($urandom());
+      if (info.access == AccessRO) begin
+        reg_read(info.offset, want);
+        write_check(any_byte(info.offset), ~want, 4'hF, 1'b1, name);
+        write_check(any_byte(info.offset), ~want, 4'h0, 1'b1, name);
+        read_check(any_byte(info.offset), want, {name, " after refused writes"});
+        ro++;
+      end
+      if (info.access != AccessRW || info.offset == CTRL_OFFSET) continue;
+      value = $urandom();
+      write_check(any_byte(info.offset), value, 4'hF, 1'b0, name);
+      want = value & info.field_mask;
+      read_check(any_byte(info.offset), want, {name, " after a full write"});
+      for (int b = 0; b < 4; b++) begin
+        logic [31:0] lane = 32'hFF << (8 * b);
+        value = $urandom();
+        write_check(any_byte(info.offset), value, 4'(1 << b), 1'b0, name);
+        want = ((want & ~lane) | (value & lane)) & info.field_mask;
+        read_check(any_byte(info.offset), want, $sformatf("%s after a write of byte %0d", name, b));
+      end
+      write_check(any_byte(info.offset), ~want, 4'h0, 1'b0, name);
+      read_check(info.offset, want, {name, " after a write without strobes"});
+      write_check(info.offset, TestBuild ? info.reset_test : info.reset_shipped, 4'hF, 1'b0, name);
+      rw++;
+    end
+    host.pprot = 3'b000;
+    $display("access rules of %0d RW and %0d RO registers checked", rw, ro);
+    if (rw == 0 || ro == 0) tb_error("no RW or no RO register in the table");
+
+    // CTRL: ABORT, FLUSH and ABORT_JOB read 0, and ENABLE lies in byte 0
+    write_check(CTRL_OFFSET, 32'hFFFF_FFFB, 4'hF, 1'b0, "CTRL");
+    read_check(CTRL_OFFSET, CTRL_ENABLE_MASK, "CTRL after an idle abort");
+    write_check(CTRL_OFFSET, 32'hFFFF_FFF8, 4'b1110, 1'b0, "CTRL");
+    read_check(CTRL_OFFSET, CTRL_ENABLE_MASK, "CTRL after a write without byte 0");
+    write_check(CTRL_OFFSET, CTRL_FLUSH_MASK, 4'h1, 1'b0, "CTRL");
+    read_check(CTRL_OFFSET, 32'h0, "CTRL after a FLUSH");
+    reg_expect(STATUS_OFFSET, STATUS_RESET_SHIPPED, '1, "STATUS after the CTRL writes");
+
+    // JOB_PUSH and CMP_POP without strobes, then with one strobe
+    start_engine();
+    write_desc(jobs[0]);
+    write_check(JOB_PUSH_OFFSET, 32'h1, 4'h0, 1'b0, "JOB_PUSH without strobes");
+    write_check(CMP_POP_OFFSET, 32'h1, 4'h0, 1'b0, "CMP_POP without strobes on an empty queue");
+    repeat (50) @(posedge clk);
+    reg_expect(STATUS_OFFSET, STATUS_RESET_SHIPPED, '1, "STATUS after a JOB_PUSH without strobes");
+    r = new(0);
+    runs.push_back(r);
+    write_check(JOB_PUSH_OFFSET, 32'h0, 4'b0100, 1'b0, "JOB_PUSH with byte 2 only");
+    r.push_cycle = push_setup;
+    check_staging(jobs[0], "after the push");
+    wait_records(1, "the job pushed with byte 2 only");
+    write_check(CMP_POP_OFFSET, 32'h1, 4'h0, 1'b0, "CMP_POP without strobes");
+    reg_expect(STATUS_OFFSET, (1 << STATUS_CMPQ_COUNT_LSB) | STATUS_JOBQ_EMPTY_MASK, '1, "STATUS after a CMP_POP without strobes");
+
+    // IRQ_STATUS clears only bits written as 1 with byte 0
+    write_check(IRQ_STATUS_OFFSET, 32'h0, 4'hF, 1'b0, "IRQ_STATUS");
+    write_check(IRQ_STATUS_OFFSET, 32'hFFFF_FFFF, 4'b1110, 1'b0, "IRQ_STATUS");
+    write_check(IRQ_STATUS_OFFSET, 32'hFFFF_FFFC, 4'hF, 1'b0, "IRQ_STATUS");
+    read_check(IRQ_STATUS_OFFSET, IRQ_STATUS_DONE_MASK | IRQ_STATUS_ERROR_MASK, "IRQ_STATUS after writes that clear nothing");
+    check_next(1'b1);
+    next_pop = runs.size();
+
+    // A named context refuses a write with strobes but not one without
+    reg_write(CTRL_OFFSET, 32'h0);
+    push_job(0);
+    data = contexts[jobs[0].context_idx].ninv[31:0];
+    write_check(ctx_offset(jobs[0].context_idx) + 12'h20, ~data, 4'h0, 1'b0, "named context without strobes");
+    write_check(ctx_offset(jobs[0].context_idx) + 12'h20, ~data, 4'b0010, 1'b1, "named context with byte 1");
+    read_check(ctx_offset(jobs[0].context_idx) + 12'h20, data, "named context after its writes");
+
+    // a write without strobes to a full job queue is no refused push
+    for (int i = 1; i < JobDepth; i++) push_job(0);
+    write_check(JOB_PUSH_OFFSET, 32'h1, 4'h0, 1'b0, "JOB_PUSH without strobes to a full queue");
+    reg_expect(STATUS_OFFSET, (JobDepth << STATUS_JOBQ_COUNT_LSB) | STATUS_JOBQ_FULL_MASK | STATUS_CMPQ_EMPTY_MASK, '1,
+               "STATUS after a JOB_PUSH without strobes to a full queue");
+    reg_write(CTRL_OFFSET, CTRL_FLUSH_MASK);
+    flush_queued(-1);
+    cur_run = runs.size();
+    reg_expect(STATUS_OFFSET, STATUS_RESET_SHIPPED, '1, "STATUS at the end");
+
+    // A job runs after the random writes
+    write_contexts();
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    for (int k = 1; k < jobs.size(); k++) run_one(k);
+    if (ksv_tb_pkg::errors == errors_before) $display("every access rule held");
+  endtask
+
+  // CTRL BITS IN ONE WRITE
+  // An abort needs ABORT in byte 0 and takes the bytes of ABORT_JOB without strobes as 0. One
+  // write can abort the running job and flush the queue, or abort it and clear ENABLE, and an
+  // abort never reaches a queued job of the same id.
+  task automatic wait_run(run_t r, string what);
+    /*verilator no_inline_task*/
+    int unsigned waited = 0;
+    while (!r.started && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!r.started) tb_error({what, ": the job made no read"});
+  endtask
+
+  task automatic flow_ctrl_bits();
+    /*verilator no_inline_task*/
+    run_t        first;
+    int          index;
+    logic [15:0] id;
+    logic        err;
+    if (jobs.size() != 6 || jobs[0].job_id < 256 || jobs[3].job_id >= 256 || jobs[3].job_id == 0 ||
+        jobs[4].job_id != jobs[3].job_id) begin
+      tb_error("the case needs six jobs, job 0 with an id of 256 or more, and jobs 3 and 4 sharing an id below 256");
+      return;
+    end
+    start_engine();
+    push_job(0);
+    first = runs[$];
+    index = runs.size() - 1;
+    wait_run(first, "job 0");
+    push_job(1);
+    push_job(2);
+    reg_expect(STATUS_OFFSET, STATUS_BUSY_MASK | (2 << STATUS_JOBQ_COUNT_LSB) | STATUS_CMPQ_EMPTY_MASK, '1,
+               "STATUS with a job running and two queued");
+
+    // writes that name the job and do not abort it
+    id = 16'(jobs[0].job_id);
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | (32'(id) << CTRL_ABORT_JOB_LSB));
+    host.write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK | (32'(id) << CTRL_ABORT_JOB_LSB), 4'b1100, err);
+    if (err !== 1'b0) tb_error("PSLVERR on a CTRL write without byte 0");
+    host.write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK | (32'(id) << CTRL_ABORT_JOB_LSB), 4'b0011, err);
+    if (err !== 1'b0) tb_error("PSLVERR on a CTRL write without bytes 2 and 3");
+    reg_expect(CTRL_OFFSET, CTRL_ENABLE_MASK, '1, "CTRL after the writes that do not abort");
+    if (first.abort_set) tb_error("the testbench took a write without a named job for an abort");
+
+    // abort and flush in one write, with ENABLE cleared
+    reg_write(CTRL_OFFSET, CTRL_ABORT_MASK | CTRL_FLUSH_MASK | (32'(id) << CTRL_ABORT_JOB_LSB));
+    if (!first.abort_set) tb_error("the abort of job 0 was not seen while it ran");
+    flush_queued(index);
+    wait_records(1, "job 0 aborted beside a FLUSH");
+    check_next(1'b1);
+    next_pop = runs.size();
+    cur_run = runs.size();
+    repeat (2000) @(posedge clk);
+    reg_expect(STATUS_OFFSET, STATUS_RESET_SHIPPED, '1, "STATUS after the abort and FLUSH");
+    reg_expect(CTRL_OFFSET, 32'h0, '1, "CTRL after the abort and FLUSH");
+    if (runs[index+1].started || runs[index+2].started) tb_error("a flushed job started");
+    begin
+      counters_t c;
+      read_counters(c);
+      if (c != last_counters) tb_error("the counters of the aborted job changed after its record with no job started");
+    end
+
+    // abort with ENABLE cleared in the same write, and ABORT_JOB bits without strobes as 0
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    push_job(3);
+    first = runs[$];
+    index = runs.size() - 1;
+    wait_run(first, "job 3");
+    push_job(4);
+    id = 16'(jobs[3].job_id);
+    host.write(CTRL_OFFSET, 32'hFF00_0000 | CTRL_ABORT_MASK | (32'(id) << CTRL_ABORT_JOB_LSB), 4'b0101, err);
+    if (err !== 1'b0) tb_error("PSLVERR on the abort of job 3");
+    if (!first.abort_set) tb_error("the abort of job 3 was not seen while it ran");
+    wait_records(1, "job 3 aborted with ENABLE cleared");
+    check_next(1'b1);
+    repeat (2000) @(posedge clk);
+    reg_expect(STATUS_OFFSET, (1 << STATUS_JOBQ_COUNT_LSB) | STATUS_CMPQ_EMPTY_MASK, '1,
+               "STATUS with job 4 held after the abort cleared ENABLE");
+    if (runs[index+1].started) tb_error("job 4 started with ENABLE cleared");
+    reg_write(ctx_offset(jobs[4].context_idx) + 12'h20, 32'h0, 1'b1);
+    reg_expect(ctx_offset(jobs[4].context_idx) + 12'h20, contexts[jobs[4].context_idx].ninv[31:0], '1,
+               "context of job 4 held in the queue");
+
+    // job 4 shares the id of job 3 and runs to OK
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    wait_records(1, "job 4");
+    check_next(1'b1);
+    run_one(5);
+  endtask
+
+  // ENABLE CLEARED AGAINST A JOB START
+  // As flow_flush_start, with a write that clears ENABLE. A job that leaves the queue in the
+  // setup cycle of the write or earlier runs, and the jobs still queued run once ENABLE is set
+  // again.
+  task automatic flow_disable_start();
+    /*verilator no_inline_task*/
+    int from = knob("meet_from", -3);
+    int to = knob("meet_to", 2);
+    int leave;
+    meet = "flush";
+    meet_reference(3);
+    meet_status(from, to, 3);
+    meet_step(from, to, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH, 2, 1, "job 1 leaves the queue", leave);
+    for (int offset = from; offset <= to; offset++) begin
+      int          base;
+      bit          started = offset >= leave;
+      int unsigned held = started ? 1 : 2;
+      int unsigned records = started ? 2 : 1;
+      start_meet(base);
+      wait_meet(base, offset, "ENABLE clear");
+      reg_write(CTRL_OFFSET, 32'h0);
+      check_placed(base, offset, "ENABLE clear");
+      wait_records(records, $sformatf("jobs run after the ENABLE clear at offset %0d", offset));
+      repeat (2000) @(posedge clk);
+      reg_expect(STATUS_OFFSET, (records << STATUS_CMPQ_COUNT_LSB) | (held << STATUS_JOBQ_COUNT_LSB), '1,
+                 $sformatf("STATUS after the ENABLE clear at offset %0d", offset));
+      if (runs[base+1].started != started) begin
+        tb_error($sformatf("ENABLE clear at offset %0d: job 1 %s", offset, started ? string'("did not run") : string'("ran")));
+      end
+      if (runs[base+2].started) tb_error($sformatf("ENABLE clear at offset %0d: job 2 ran", offset));
+      for (int unsigned i = 0; i < records; i++) check_next(i == records - 1);
+      reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+      finish_meet(held, $sformatf("jobs held by the ENABLE clear at offset %0d", offset));
+      reg_expect(STATUS_OFFSET, STATUS_RESET_SHIPPED, '1, $sformatf("STATUS at the end of offset %0d", offset));
+      $display("ENABLE clear at offset %0d: job 1 %s", offset, started ? string'("ran first") : string'("was held"));
+    end
+  endtask
+
+  // RESET WITH FULL STATE
+  // Reset while a job runs with jobs queued behind it, records waiting and both causes pending,
+  // then jobs queued from the reset pointers
+  task automatic flow_reset_queues();
+    /*verilator no_inline_task*/
+    run_t        r;
+    int unsigned waited = 0;
+    if (jobs.size() < 5 || !plans[0].bad_desc || !plans[1].bad_desc || plans[2].bad_desc) begin
+      tb_error("the case needs two bad descriptors, then a job that runs, then more jobs");
+      return;
+    end
+    start_engine();
+    push_job(0);
+    push_job(1);
+    wait_records(2, "the bad descriptors");
+    push_job(2);
+    r = runs[$];
+    while (!(r.started && u_mem.reads.size() != 0 && u_mem.writes.size() != 0) && waited < 50000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 50000) tb_error("job 2 never had reads and writes in flight together");
+    push_job(3);
+    push_job(4);
+    reg_expect(STATUS_OFFSET, STATUS_BUSY_MASK | (2 << STATUS_JOBQ_COUNT_LSB) | (2 << STATUS_CMPQ_COUNT_LSB), '1,
+               "STATUS before the reset");
+    reg_expect(IRQ_STATUS_OFFSET, IRQ_STATUS_DONE_MASK | IRQ_STATUS_ERROR_MASK, '1, "IRQ_STATUS before the reset");
+    if (irq !== 1'b1) tb_error("irq_o low before the reset with both causes pending and enabled");
+    $display("reset in cycle %0d with %0d reads and %0d writes in flight", ksv_tb_pkg::cycle, u_mem.reads.size(),
+             u_mem.writes.size());
+    reset_watch = 1'b1;
+    reset_dut(3, 1'b1);
+    reset_watch = 1'b0;
+    begin
+      ntt_access                           access = new(host);
+      ksv_ntt_reg_sweep_pkg::ksv_reg_sweep sweep = new(access, TestBuild);
+      sweep.check_resets();
+      if (sweep.errors != 0) tb_error($sformatf("%0d registers off their reset value after the reset", sweep.errors));
+    end
+    if (irq !== 1'b0) tb_error("irq_o high after reset");
+    start_engine();
+    for (int k = 2; k < jobs.size(); k++) push_job(k);
+    wait_records(jobs.size() - 2, "jobs queued after the reset");
+    for (int k = 2; k < jobs.size(); k++) check_next(k == jobs.size() - 1);
+    reg_expect(STATUS_OFFSET, STATUS_RESET_SHIPPED, '1, "STATUS at the end");
+  endtask
+
+  // A JOB WAITING FOR RECORD ROOM
+  // A job held by a full completion queue has not left the job queue, so ENABLE holds it after
+  // room is made and FLUSH removes it
+  task automatic fill_records(string what);
+    /*verilator no_inline_task*/
+    for (int i = 0; i < JobDepth; i++) push_job(0);
+    wait_records(JobDepth, what);
+    push_job(1);
+    repeat (50) @(posedge clk);
+    reg_expect(STATUS_OFFSET, (1 << STATUS_JOBQ_COUNT_LSB) | (JobDepth << STATUS_CMPQ_COUNT_LSB) | STATUS_CMPQ_FULL_MASK,
+               '1, {"STATUS with a job waiting for record room, ", what});
+  endtask
+
+  task automatic flow_flush_waiting();
+    /*verilator no_inline_task*/
+    int waiting;
+    if (jobs.size() != 3 || !plans[0].bad_desc || plans[1].bad_desc || plans[2].bad_desc) begin
+      tb_error("the case needs a bad descriptor and two jobs that run");
+      return;
+    end
+    start_engine();
+
+    // ENABLE cleared while the job waits, then room made
+    fill_records("before ENABLE is cleared");
+    waiting = runs.size() - 1;
+    reg_write(CTRL_OFFSET, 32'h0);
+    for (int i = 0; i < JobDepth; i++) check_next(1'b0);
+    repeat (2000) @(posedge clk);
+    if (runs[waiting].started) tb_error("the waiting job started with ENABLE cleared");
+    reg_expect(STATUS_OFFSET, (1 << STATUS_JOBQ_COUNT_LSB) | STATUS_CMPQ_EMPTY_MASK, '1,
+               "STATUS with the waiting job held by ENABLE");
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
+    wait_records(1, "the job held by ENABLE");
+    check_next(1'b1);
+
+    // FLUSH while the job waits
+    fill_records("before the FLUSH");
+    waiting = runs.size() - 1;
+    reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_FLUSH_MASK);
+    runs[waiting].ended = 1'b1;
+    reg_expect(STATUS_OFFSET, (JobDepth << STATUS_CMPQ_COUNT_LSB) | STATUS_CMPQ_FULL_MASK | STATUS_JOBQ_EMPTY_MASK, '1,
+               "STATUS after the FLUSH of the waiting job");
+    for (int i = 0; i < JobDepth; i++) check_next(1'b0);
+    next_pop = runs.size();
+    repeat (2000) @(posedge clk);
+    if (runs[waiting].started) tb_error("the flushed job started");
+    reg_expect(STATUS_OFFSET, STATUS_RESET_SHIPPED, '1, "STATUS after the records of the FLUSH case");
+    run_one(2);
+  endtask
+
+  // MAIN
   initial begin
     string name;
     if (!$value$plusargs("test=%s", name)) name = "unnamed";
@@ -1722,6 +2346,8 @@ module ksv_ntt_tb_top;
     next_pop = 0;
     irq_pending = '0;
     load_case();
+    exokay = knob("exokay", 0) != 0;
+    if (exokay) $display("every OKAY on R and B reaches the engine as EXOKAY");
     fill_inputs();
     check_plan_regions();
     loaded = 1'b1;
@@ -1753,6 +2379,13 @@ module ksv_ntt_tb_top;
       "abort_random": flow_abort_random();
       "contexts": flow_contexts();
       "context_regs": flow_context_regs();
+      "start_timing": flow_start_timing();
+      "irq_enable": flow_irq_enable();
+      "reg_access": flow_reg_access();
+      "ctrl_bits": flow_ctrl_bits();
+      "disable_start": flow_disable_start();
+      "reset_queues": flow_reset_queues();
+      "flush_waiting": flow_flush_waiting();
       default: tb_error({"unknown flow ", flow});
     endcase
 `endif
