@@ -159,6 +159,7 @@ module ksv_ntt_tb_top;
   // had its B, and a W beat may be offered only beside its raised AW.
   longint unsigned barrier_checks;
   longint unsigned barrier_slack = '1;  // fewest Bs beyond the barrier at a checked AR
+  longint unsigned w_lead_checks;       // cycles of a W beat offered without an AW beside it
 
   function automatic void check_barrier(int i);
     run_t            r = runs[i];
@@ -190,6 +191,7 @@ module ksv_ntt_tb_top;
       if (wr_req.w_valid && !wr_req.aw_valid) begin
         bit waiting = 1'b0;
         foreach (u_mem.writes[w]) if (u_mem.writes[w].got < u_mem.writes[w].beats) waiting = 1'b1;
+        w_lead_checks++;
         if (!waiting) ksv_tb_pkg::tb_rule_error("wearly", "wr: WVALID high with no raised AW waiting for beats");
       end
     end
@@ -540,6 +542,7 @@ module ksv_ntt_tb_top;
     if (u_mem.reads.size() != 0 || u_mem.writes.size() != 0) begin
       tb_error($sformatf("%0d reads and %0d writes still in flight at the end", u_mem.reads.size(), u_mem.writes.size()));
     end
+    if (w_lead_checks != 0) $display("W lead checked in %0d cycles of WVALID without AWVALID", w_lead_checks);
     if (barrier_checks != 0) begin
       $display("pass barrier checked in %0d cycles of a raised AR, down to %0d B responses to spare", barrier_checks,
                barrier_slack);
@@ -764,6 +767,11 @@ module ksv_ntt_tb_top;
     case (meet)
       "flush": for (int k = 0; k < 3; k++) push_job(k);
       "record": push_job(0);
+      "push": begin
+        push_job(0);
+        push_job(1);
+        write_desc(jobs[2]);
+      end
       default: begin
         for (int k = 0; k <= JobDepth; k++) push_job(k);
         write_desc(jobs[JobDepth+1]);
@@ -2337,6 +2345,111 @@ module ksv_ntt_tb_top;
     run_one(2);
   endtask
 
+  // POP AGAINST A RECORD ON A FULL HEAD
+  // A bad descriptor's record waits at the head while job 1 runs alone. A CMP_POP placed around
+  // job 1's record cycle always takes the bad descriptor's record, so a pop and a record in one
+  // cycle must leave job 1's record at the head.
+  task automatic start_pop_meet(output int base);
+    /*verilator no_inline_task*/
+    reset_dut();
+    start_engine();
+    push_job(0);
+    wait_records(1, "the bad descriptor ahead of job 1");
+    clear_irq(IRQ_STATUS_DONE_MASK | IRQ_STATUS_ERROR_MASK);
+    base = runs.size();
+    push_job(1);
+  endtask
+
+  task automatic finish_pop_meet(string what);
+    /*verilator no_inline_task*/
+    wait_records(2, what);
+    check_next(1'b0);
+    irq_pending = '0;
+    check_next(1'b1);
+  endtask
+
+  task automatic flow_pop_meet();
+    /*verilator no_inline_task*/
+    int from = knob("meet_from", -3);
+    int to = knob("meet_to", 2);
+    int record_at;
+    int base;
+    if (jobs.size() != 2 || !plans[0].bad_desc || plans[1].bad_desc) begin
+      tb_error("the case needs a bad descriptor and a job that runs");
+      return;
+    end
+    start_pop_meet(base);
+    finish_pop_meet("reference run");
+    if (!runs[base].irq_seen) begin
+      tb_error("reference run: irq_o never rose for job 1");
+      return;
+    end
+    meet_delta = runs[base].irq_cycle - runs[base].push_cycle;
+    $display("reference run: irq_o of job 1 rose %0d cycles after its push", meet_delta);
+
+    swept.delete();
+    for (int offset = from; offset <= to; offset++) begin
+      logic [31:0] status;
+      start_pop_meet(base);
+      wait_meet(base, offset, "STATUS read");
+      reg_read(STATUS_OFFSET, status);
+      check_placed(base, offset, "STATUS read");
+      swept[offset] = status;
+      $display("offset %0d: STATUS %08h", offset, status);
+      finish_pop_meet($sformatf("records after the STATUS read at offset %0d", offset));
+    end
+    meet_step(from, to, STATUS_CMPQ_COUNT_LSB, STATUS_CMPQ_COUNT_WIDTH, 1, 2, "record cycle", record_at);
+
+    for (int offset = from; offset <= to; offset++) begin
+      start_pop_meet(base);
+      wait_meet(base, offset, "CMP_POP");
+      reg_write(CMP_POP_OFFSET, 32'h1);
+      check_placed(base, offset, "CMP_POP");
+      next_pop = base;
+      irq_pending = '0;
+      wait_records(1, $sformatf("job 1 after the CMP_POP at offset %0d", offset));
+      repeat (20) @(posedge clk);
+      reg_expect(STATUS_OFFSET, (1 << STATUS_CMPQ_COUNT_LSB) | STATUS_JOBQ_EMPTY_MASK, '1,
+                 $sformatf("STATUS after the CMP_POP at offset %0d", offset));
+      check_next(1'b1);
+      reg_expect(STATUS_OFFSET, STATUS_RESET_SHIPPED, '1, $sformatf("STATUS at the end of offset %0d", offset));
+      $display("CMP_POP at offset %0d %s job 1's record", offset,
+               offset < record_at ? string'("before") : offset == record_at ? string'("in the cycle of") : string'("after"));
+    end
+  endtask
+
+  // PUSH AGAINST A JOB START
+  // Job 0 runs with job 1 queued and job 2 staged. A JOB_PUSH placed around the cycle job 1
+  // leaves the queue is never refused, and the three jobs run in order with their own
+  // descriptors.
+  task automatic flow_push_meet();
+    /*verilator no_inline_task*/
+    int from = knob("meet_from", -3);
+    int to = knob("meet_to", 2);
+    int leave;
+    if (jobs.size() != 3) begin
+      tb_error("the case needs three jobs");
+      return;
+    end
+    meet = "push";
+    meet_reference(2);
+    meet_status(from, to, 2);
+    meet_step(from, to, STATUS_JOBQ_COUNT_LSB, STATUS_JOBQ_COUNT_WIDTH, 1, 0, "job 1 leaves the queue", leave);
+    for (int offset = from; offset <= to; offset++) begin
+      int   base;
+      run_t r = new(2);
+      start_meet(base);
+      runs.push_back(r);
+      wait_meet(base, offset, "JOB_PUSH");
+      reg_write(JOB_PUSH_OFFSET, 32'h1);
+      check_placed(base, offset, "JOB_PUSH");
+      r.push_cycle = push_setup;
+      finish_meet(3, $sformatf("jobs after the JOB_PUSH at offset %0d", offset));
+      $display("JOB_PUSH at offset %0d, %s job 1 left the queue", offset,
+               offset < leave ? string'("before") : offset == leave ? string'("in the cycle") : string'("after"));
+    end
+  endtask
+
   // MAIN
   initial begin
     string name;
@@ -2386,6 +2499,8 @@ module ksv_ntt_tb_top;
       "disable_start": flow_disable_start();
       "reset_queues": flow_reset_queues();
       "flush_waiting": flow_flush_waiting();
+      "pop_meet": flow_pop_meet();
+      "push_meet": flow_push_meet();
       default: tb_error({"unknown flow ", flow});
     endcase
 `endif

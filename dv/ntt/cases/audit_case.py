@@ -127,10 +127,59 @@ def flush_waiting(case, args):
     case.flow = "flush_waiting"
 
 
+def pop_meet(case, args):
+    case.context(0, prime(case))
+    case.add_job(0, 5, 0, data=None)
+    case.add_job(0, case.tile_log, 2)
+    case.flow = "pop_meet"
+    case.knobs.update({"meet_from": args.from_, "meet_to": args.to})
+    fixed_timing(case)
+
+
+def push_meet(case, args):
+    case.context(0, prime(case))
+    t = case.tile_log
+    case.add_job(0, t, 6)
+    case.add_job(0, t - 1, 1)
+    case.add_job(0, 4, 2)
+    case.flow = "push_meet"
+    case.knobs.update({"meet_from": args.from_, "meet_to": args.to})
+    fixed_timing(case)
+
+
+def abort_batch(case, args):
+    """Aborts at random cycles of multi-pass jobs of several vectors and of tiles shared by
+    several vectors."""
+    case.context(0, prime(case))
+    t = case.tile_log
+    for _ in range(args.jobs):
+        k = case.rng.choice([2, 3, t - 1, t + 1, t + 2, 2 * t - 1])
+        vectors = case.rng.randrange(2, 5) if k > t else case.rng.randrange(5, 40)
+        case.add_job(0, k, vectors)
+    case.flow = "abort_random"
+    case.knobs["abort_most"] = args.most
+
+
+def errors_random(case, args):
+    """One read or write error, or one of each, at a random burst of each job, on multi-pass jobs
+    of several vectors and on shared tiles. Each job is followed by a clean one."""
+    case.context(0, prime(case))
+    t = case.tile_log
+    for _ in range(args.jobs):
+        k = case.rng.choice([3, t - 1, t + 1, t + 2, 2 * t - 1])
+        vectors = case.rng.randrange(2, 4) if k > t else case.rng.randrange(3, 20)
+        j = case.add_job(0, k, vectors)
+        sides = case.rng.choice([("rerr",), ("werr",), ("rerr", "werr")])
+        for side in sides:
+            case.lines.append(f"{side} {j} permille {case.rng.randrange(1000)} {case.rng.choice([2, 3])}")
+        case.add_job(0, 4, 2)
+
+
 SCENARIOS = {
     "start_timing": start_timing, "irq_enable": irq_enable, "reg_access": reg_access,
     "ctrl_bits": ctrl_bits, "disable_start": disable_start, "reset_queues": reset_queues,
     "exokay": exokay, "scales_queued": scales_queued, "flush_waiting": flush_waiting,
+    "pop_meet": pop_meet, "push_meet": push_meet, "abort_batch": abort_batch, "errors_random": errors_random,
 }
 
 
@@ -142,6 +191,8 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--from", dest="from_", type=int, default=-3)
     parser.add_argument("--to", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=10)
+    parser.add_argument("--most", type=int, default=3000, help="latest abort, in cycles after the first read")
     args = parser.parse_args()
     args.contexts = None
     args.gaps = None
