@@ -2164,6 +2164,16 @@ module ksv_ntt_tb_top;
     reg_expect(CTRL_OFFSET, CTRL_ENABLE_MASK, '1, "CTRL after the writes that do not abort");
     if (first.abort_set) tb_error("the testbench took a write without a named job for an abort");
 
+    // An aborted job raises no AR from the third cycle after its abort cycle, so more reads show
+    // that none of these writes aborted it
+    begin
+      int unsigned     reads = first.rd_next;
+      longint unsigned since = ksv_tb_pkg::cycle;
+      while (first.rd_next < reads + 4 && ksv_tb_pkg::cycle < since + 20000 && !first.ended) @(posedge clk);
+      if (first.rd_next < reads + 4) tb_error("job 0 made no further reads after the CTRL writes that must not abort it");
+      else $display("job 0 kept reading after the CTRL writes that do not abort it");
+    end
+
     // abort and flush in one write, with ENABLE cleared
     reg_write(CTRL_OFFSET, CTRL_ABORT_MASK | CTRL_FLUSH_MASK | (32'(id) << CTRL_ABORT_JOB_LSB));
     if (!first.abort_set) tb_error("the abort of job 0 was not seen while it ran");

@@ -60,7 +60,7 @@ def ctrl_bits(case, args):
     """A long job with two behind it, then a job and a queued job of the same id below 256."""
     case.context(0, prime(case))
     t = case.tile_log
-    case.add_job(0, t, 6, ident=ident(case, 256, 1 << 16))
+    case.add_job(0, 2 * t - 1, 2, ident=ident(case, 256, 1 << 16))
     case.add_job(0, 4, 2)
     case.add_job(0, 3, 1)
     shared = ident(case, 1, 256)
