@@ -2460,6 +2460,79 @@ module ksv_ntt_tb_top;
     end
   endtask
 
+  // ABORT ACROSS A WHOLE JOB
+  // Each job runs once from reset to measure it, then once per step with an abort placed at
+  // that fraction of its length. Fixed latency and always-ready ports keep every rerun on the
+  // timing of the first.
+  task automatic flow_abort_walk();
+    /*verilator no_inline_task*/
+    int steps = knob("walk_steps", 40);
+    foreach (jobs[k]) begin
+      run_t            r;
+      longint unsigned length;
+      int              aborted = 0;
+      reset_dut();
+      start_engine();
+      push_job(k);
+      r = runs[$];
+      wait_records(1, "reference run");
+      check_next(1'b1);
+      if (!r.irq_seen) begin
+        tb_error("reference run: irq_o did not rise");
+        continue;
+      end
+      length = r.irq_cycle - r.push_cycle;
+      for (int step = 0; step < steps; step++) begin
+        longint unsigned target;
+        reset_dut();
+        start_engine();
+
+        // The first steps abort before the first AR, so the run takes its start from the push,
+        // three cycles after its setup as start_timing checks
+        r = new(k);
+        r.idle_push = 1'b1;
+        start_delay = 3;
+        write_desc(jobs[k]);
+        runs.push_back(r);
+        reg_write(JOB_PUSH_OFFSET, 32'h1);
+        r.push_cycle = push_setup;
+        target = r.push_cycle + 6 + longint'(step) * length / longint'(steps);
+        while (ksv_tb_pkg::cycle + 3 < target) @(posedge clk);
+        reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK | CTRL_ABORT_MASK | (jobs[k].job_id << CTRL_ABORT_JOB_LSB));
+        wait_records(1, $sformatf("abort at step %0d of %0d", step, steps));
+        aborted += int'(r.abort_set);
+        check_next(1'b1);
+      end
+      $display("job %0d: %0d cycles long, %0d of %0d aborts placed while it ran", jobs[k].job_id, length, aborted, steps);
+    end
+  endtask
+
+  // AN ERROR ON EVERY BURST
+  // Each job runs once per burst of its plan, with SLVERR or DECERR on that burst alone, first on
+  // the read side and then on the write side
+  task automatic flow_error_walk();
+    /*verilator no_inline_task*/
+    int stride = knob("walk_stride", 1);
+    foreach (jobs[k]) begin
+      int unsigned runs_made = 0;
+      for (int side = 0; side < 2; side++) begin
+        int size = side ? plans[k].wr.size() : plans[k].rd.size();
+        for (int i = 0; i < size; i += stride) begin
+          logic [1:0] resp = (i % 2) ? 2'b11 : 2'b10;
+          if (side) plans[k].wr[i].resp = resp;
+          else plans[k].rd[i].resp = resp;
+          reset_dut();
+          start_engine();
+          run_one(k);
+          if (side) plans[k].wr[i].resp = 2'b00;
+          else plans[k].rd[i].resp = 2'b00;
+          runs_made++;
+        end
+      end
+      $display("job %0d: %0d runs, each with an error on one burst", jobs[k].job_id, runs_made);
+    end
+  endtask
+
   // MAIN
   initial begin
     string name;
@@ -2511,6 +2584,8 @@ module ksv_ntt_tb_top;
       "flush_waiting": flow_flush_waiting();
       "pop_meet": flow_pop_meet();
       "push_meet": flow_push_meet();
+      "abort_walk": flow_abort_walk();
+      "error_walk": flow_error_walk();
       default: tb_error({"unknown flow ", flow});
     endcase
 `endif

@@ -175,11 +175,37 @@ def errors_random(case, args):
         case.add_job(0, 4, 2)
 
 
+def abort_walk(case, args):
+    """Two-pass, three-pass and shared-tile jobs, aborted at steps across their length."""
+    case.context(0, prime(case))
+    t = case.tile_log
+    n_bytes = (1 << 3) * build.ELEM_BYTES
+    case.add_job(0, t + 2, 2)
+    case.add_job(0, 2 * t - 1, 1)
+    case.add_job(0, 3, 3 << (t - 3), stride=n_bytes)
+    case.flow = "abort_walk"
+    case.knobs["walk_steps"] = args.steps
+    fixed_timing(case)
+
+
+def error_walk(case, args):
+    """A two-pass job and a shared-tile job with an error on each of their bursts in turn."""
+    case.context(0, prime(case))
+    t = case.tile_log
+    n_bytes = (1 << 3) * build.ELEM_BYTES
+    case.add_job(0, t + 1, 1)
+    case.add_job(0, 3, 5 << (t - 4), stride=n_bytes)
+    case.flow = "error_walk"
+    case.knobs["walk_stride"] = args.stride
+    fixed_timing(case)
+
+
 SCENARIOS = {
     "start_timing": start_timing, "irq_enable": irq_enable, "reg_access": reg_access,
     "ctrl_bits": ctrl_bits, "disable_start": disable_start, "reset_queues": reset_queues,
     "exokay": exokay, "scales_queued": scales_queued, "flush_waiting": flush_waiting,
     "pop_meet": pop_meet, "push_meet": push_meet, "abort_batch": abort_batch, "errors_random": errors_random,
+    "abort_walk": abort_walk, "error_walk": error_walk,
 }
 
 
@@ -192,6 +218,8 @@ def main():
     parser.add_argument("--from", dest="from_", type=int, default=-3)
     parser.add_argument("--to", type=int, default=2)
     parser.add_argument("--jobs", type=int, default=10)
+    parser.add_argument("--steps", type=int, default=40)
+    parser.add_argument("--stride", type=int, default=1)
     parser.add_argument("--most", type=int, default=3000, help="latest abort, in cycles after the first read")
     args = parser.parse_args()
     args.contexts = None
