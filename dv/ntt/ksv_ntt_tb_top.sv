@@ -2352,6 +2352,21 @@ module ksv_ntt_tb_top;
     repeat (2000) @(posedge clk);
     if (runs[waiting].started) tb_error("the flushed job started");
     reg_expect(STATUS_OFFSET, STATUS_RESET_SHIPPED, '1, "STATUS after the records of the FLUSH case");
+
+    // a pop with setup S makes room, so the waiting job leaves in S + 1
+    fill_records("before the pop");
+    begin
+      logic [31:0]     data;
+      longint unsigned setup;
+      logic [31:0]     want = STATUS_BUSY_MASK | STATUS_JOBQ_EMPTY_MASK | ((JobDepth - 1) << STATUS_CMPQ_COUNT_LSB);
+      write_then_read(CMP_POP_OFFSET, 32'h1, 2, STATUS_OFFSET, data, setup);
+      next_pop++;
+      if (data !== want) tb_error($sformatf("STATUS read two cycles after the pop is %08h, expected %08h", data, want));
+      else $display("the waiting job left the queue in the cycle after the pop");
+    end
+    wait_records(JobDepth, "the job that waited for the pop");
+    for (int i = 1; i < JobDepth; i++) check_next(1'b0);
+    check_next(1'b1);
     run_one(2);
   endtask
 

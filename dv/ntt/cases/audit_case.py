@@ -220,14 +220,17 @@ def main():
     parser.add_argument("--jobs", type=int, default=10)
     parser.add_argument("--steps", type=int, default=40)
     parser.add_argument("--stride", type=int, default=1)
+    parser.add_argument("--knob", action="append", default=[], help="name=value, applied after the scenario's own")
     parser.add_argument("--most", type=int, default=3000, help="latest abort, in cycles after the first read")
     args = parser.parse_args()
     args.contexts = None
     args.gaps = None
     args.latency = None
-    args.knob = []
     case = build.Case(args)
     SCENARIOS[args.scenario](case, args)
+    for item in args.knob:
+        name, _, value = item.partition("=")
+        case.knobs[name] = int(value, 0)
     case.write(args.out)
 
 
