@@ -230,7 +230,8 @@ Completion record
 ~~~~~~~~~~~~~~~~~
 
 The head of the completion queue is visible at ``CMP_INFO`` and
-``CMP_POS``. A write to ``CMP_POP`` removes it.
+``CMP_POS``. A write to ``CMP_POP`` removes it. With the queue empty both registers
+read 0.
 
 .. list-table::
    :header-rows: 1
@@ -736,4 +737,8 @@ Reset
 
 After reset the registers hold the reset values of the register table, both
 queues are empty, no job runs, ``irq_o`` is low, ``arvalid``, ``awvalid``
-and ``wvalid`` are low, and ``rready`` and ``bready`` are high.
+and ``wvalid`` are low, and ``rready`` and ``bready`` are high. While
+``rst_ni`` is low, ``irq_o``, ``arvalid``, ``awvalid`` and ``wvalid`` are
+low. The synchronizer releases the block two or three rising edges of
+``clk_i`` after ``rst_ni`` rises, so an APB transfer is taken only if its
+access phase ends at the fourth rising edge after ``rst_ni`` rises or later.

@@ -1616,9 +1616,10 @@ galois on every job small enough. Every job's record is checked exactly.
 The counters are checked for a job that runs alone: ``READ_BEATS``,
 ``WRITE_BEATS`` and ``PORT_STALLS`` exactly, ``BUTTERFLIES`` exactly for
 a job that ends OK or with a bad descriptor, ``TILE_WAITS`` exactly for a
-bad descriptor and otherwise only against ``CYCLES``, and ``CYCLES`` only
-within bounds, because the start and record cycles are not seen at the
-ports.
+bad descriptor and otherwise only against ``CYCLES``, and ``CYCLES``
+exactly for a bad descriptor and for a job pushed to an idle engine
+(``ntt_test_start_timing``) and otherwise within bounds, because the start
+and record cycles of other jobs are not seen at the ports.
 
 The top-level tests cover every k of the test configuration (one to four
 passes), k = 1, 11, 12, 13 and 16 in the shipped configuration, both scales
@@ -1639,6 +1640,219 @@ unmapped.
 Not run at the top level: a three- or four-pass transform in the shipped
 configuration (k of 23 or more), which runs only in the sequencer's and the
 twiddle unit's tests.
+
+NTT rules and their tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We went through ``doc/ntt_interface.rst`` and ``doc/ntt_registers.rst`` rule
+by rule and looked for the test whose checks see each rule at the ports or
+registers. Test names drop the ``ntt_test_`` prefix. "Every job" means a
+check that the memory model or the record check makes on every job of every
+top-level test. The rules that no test checks are listed after the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - rule
+     - tests
+     - check
+   * - reset values, empty queues, ``irq_o`` low after reset
+     - ``regs``, ``reset_traffic``, ``reset_queues``
+     - generated reset sweep, ``STATUS``, ``irq_o``
+   * - valids low and ``rready`` high after reset, ``bready`` high out of
+       reset
+     - every test
+     - memory model from the fourth cycle after the release
+   * - valids and ``irq_o`` low while reset is asserted, with the reset
+       falling between clock edges
+     - ``reset_queues``
+     - every clock edge in reset
+   * - reset in mid-job with jobs queued, records waiting and causes
+       pending
+     - ``reset_traffic``, ``reset_queues``
+     - reset sweep, then jobs queued from the reset pointers
+   * - ``CAPS`` fields
+     - ``regs``, ``ctx2_regs``
+     - reset value, ``NUM_CONTEXTS`` against the build
+   * - the transform, both scales, forward, inverse and coset
+     - ``k01`` to ``k16``, ``scales_*``, ``edges``, ``case_p17``
+     - every element against the model, round trips
+   * - either domain, moduli of 24 to 62 bits (64 to 255 bits shipped)
+     - ``moduli``, ``ntt_ship_moduli_*``
+     - model, round trips
+   * - w = 1 gives the Walsh-Hadamard form
+     - ``edges_roots``
+     - model and galois
+   * - source equal to the destination or to the scratch
+     - ``overlap``
+     - model
+   * - a job sees every write of the jobs before it
+     - ``scales_queued``
+     - inverse jobs queued behind the forward jobs they read, round trips
+   * - bits above 63 ignored on read and written as 0
+     - every job
+     - noise above bit 63 in every source, every W beat
+   * - staging registers keep their values after ``JOB_PUSH``, and a
+       queued job keeps the descriptor of its push
+     - ``reg_access``, ``ctx2_regs``, ``sizes_queued``
+     - readback of every staging word, queued jobs against the model
+   * - a job leaves the queue only with ``ENABLE`` set, record room and no
+       job without its record
+     - ``enable_flush``, ``flush_waiting``, ``regs``, ``sizes_queued``
+     - ``STATUS``, no AR of a held job, the leave in the cycle after the
+       pop that makes room
+   * - a job pushed with setup P to an idle engine leaves in P + 1 and
+       starts in P + 3
+     - ``start_timing``
+     - ``STATUS`` from P + 2 to P + 6, start from ``CYCLES`` and ``irq_o``
+   * - a bad descriptor makes no access and writes its record two cycles
+       after its start, with ``CYCLES`` 3
+     - ``bad_desc``, ``ctx2_jobs``, ``start_timing``
+     - no AR or AW outside the plan, ``irq_o`` at P + 7, ``STATUS`` and
+       ``IRQ_STATUS`` from P + 2 to P + 8
+   * - the next job leaves in the cycle after the record
+     - ``start_timing``
+     - two queued bad descriptors, ``STATUS`` from E + 2 to E + 12 after
+       the ``ENABLE`` write E
+   * - the record waits for every read and write response
+     - every job with ``irq_o`` enabled
+     - memory model at the rise of ``irq_o``
+   * - completion record fields, ``VALID`` low with an empty queue
+     - every record, ``regs``, ``ctx2_regs``
+     - every field
+   * - tiles, segments, offsets, order of ARs and AWs, no scratch access
+       in one pass
+     - every job
+     - memory model against the split tables
+   * - the first read of (p + 1, v) waits for every B of (p, v)
+     - every multi-pass job, ``abort_barrier``
+     - every cycle of a raised AR
+   * - 1 KiB cut, 1 to 16 beats, INCR, ``AxSIZE`` 6, ``AxCACHE``,
+       ``AxPROT``, ``AxID`` 0, ``WSTRB``, ``WLAST``, burst limits in flight
+     - every burst
+     - memory model
+   * - W may complete before the AW handshake, no gap, no W before its AW
+     - ``aw_wait_first``, ``aw_wait_all``, every burst
+     - AWREADY held for W, gap check, W lead check
+   * - OKAY and EXOKAY are success
+     - ``exokay``
+     - every OKAY reaches the engine as EXOKAY
+   * - SLVERR and DECERR on any R beat and B response, with ``RESP`` and
+       the burst's pass and vector
+     - ``read_error_*``, ``write_error``, ``dr16_lanes``,
+       ``errors_random``, ``error_walk``
+     - record, and one run per burst of a two-pass job and of a job of
+       shared tiles
+   * - every ``BAD_DESCRIPTOR`` cause
+     - ``bad_desc``, ``ctx2_jobs``
+     - record, no handshake and untouched regions for an absent context
+   * - ``ADDRESS_RANGE``, the burst not raised
+     - ``address_range_*``, ``write_range``, ``bad_desc``
+     - record, memory model
+   * - the first event ends the job, later ones are not recorded
+     - ``read_error_first_beat``, ``abort_last_b_werr``, ``errors_random``
+     - record
+   * - events in one cycle ranked by (pass, vector), read, write, abort,
+       and a response error before an address error
+     - ``same_cycle_*``, ``address_range_errors``
+     - events released in one cycle
+   * - after the event no AR or AW from the third cycle, raised requests
+       held, every W beat sent, read data dropped
+     - every error and abort test
+     - memory model
+   * - ``ABORTED`` with the first tile not stored, in every phase
+     - ``abort_random``, ``abort_batch``, ``abort_walk``,
+       ``abort_walk_aw_wait``, ``abort_barrier``, ``ctrl_bits``
+     - 40 aborts spread over each job, also with AWREADY held for every W
+       beat
+   * - an abort acts from the cycle after the start to the cycle before
+       the record, never on a bad descriptor or a later job
+     - ``abort_start``, ``abort_start_two_pass``, ``ctrl_bits``
+     - aborts from P - 2 on, a queued job of the same id
+   * - an abort after the last AW handshake is ignored, one in its cycle
+       names the last tile, a write error still wins
+     - ``abort_last_aw``, ``abort_last_aw_single``, ``abort_last_b``,
+       ``abort_last_b_werr``
+     - aborts placed around the last AW and the last B
+   * - an abort naming another id does nothing
+     - ``abort_random``, ``abort_start``
+     - record
+   * - RW fields, bits without a field read 0, byte strobes, no change
+       without strobes, ``PADDR[1:0]`` and ``PPROT`` ignored, element
+       registers hold 256 bits
+     - ``reg_access``
+     - every RW register of the map
+   * - RO registers refuse writes of any strobes, holes, absent contexts
+     - ``reg_access``, ``regs``, ``ctx2_regs``
+     - every RO register, hole probe
+   * - ``ABORT``, ``FLUSH`` and ``ABORT_JOB`` read 0, ``ABORT`` needs
+       byte 0, ``ABORT_JOB`` bytes without strobes are 0
+     - ``reg_access``, ``ctrl_bits``
+     - readback, reads continue after writes that must not abort
+   * - ``STATUS`` fields, ``BUSY`` while a job runs
+     - ``regs``, ``start_timing``, ``ctrl_bits``, ``reset_queues``,
+       ``flush_waiting``, ``enable_flush``
+     - every field
+   * - refusals, and none for a write without strobes
+     - ``regs``, ``push_full``, ``record_meet``, ``ctx2_regs``,
+       ``reg_access``, ``ctrl_bits``
+     - PSLVERR and the state after it
+   * - refusals act on the state of the setup cycle
+     - ``push_full``, ``record_meet``
+     - transfers placed around a leave and a record
+   * - ``ENABLE`` and ``FLUSH`` act only on queued jobs
+     - ``enable_flush``, ``flush_start``, ``disable_start``,
+       ``flush_waiting``
+     - writes placed around a leave, a job held by a full completion queue
+   * - several ``CTRL`` bits in one write
+     - ``enable_flush``, ``flush_start``, ``ctrl_bits``
+     - ``ENABLE`` with ``FLUSH``, ``ABORT`` with ``FLUSH``, ``ABORT``
+       with ``ENABLE`` cleared
+   * - a push in the cycle a job leaves, a pop in the cycle a record
+       arrives behind another
+     - ``push_meet``, ``pop_meet``
+     - order, descriptors and head record
+   * - ``DONE`` and ``ERROR`` causes, write-1-to-clear
+     - every lone job, ``regs``, ``reg_access``
+     - ``IRQ_STATUS`` against the records popped
+   * - ``irq_o`` changes in the second cycle after a write that enables,
+       disables or clears the last enabled cause
+     - ``irq_timing``, ``irq_enable``
+     - edges of ``irq_o``
+   * - a cause raised in the cycle of its clear stays set
+     - ``irq_meet``
+     - clears placed around the record
+   * - counters cleared at the start and held after the record
+     - every lone job, ``ctrl_bits``
+     - counters after an abort and FLUSH
+   * - ``READ_BEATS``, ``WRITE_BEATS``, ``PORT_STALLS``, ``BUTTERFLIES``
+       with padding
+     - every lone job
+     - exactly (``BUTTERFLIES`` for OK jobs and bad descriptors)
+   * - ``CYCLES`` and ``TILE_WAITS``
+     - ``start_timing``, every lone job
+     - exactly for bad descriptors and idle pushes, otherwise within
+       bounds
+
+No test checks these rules:
+
+- ``rready`` is low only while the engine cannot take a beat, because the
+  condition is internal.
+- The ``_LO``/``_HI`` capture of the counters, because every counter stays
+  below 2^32.
+- ``irq_o`` in every cycle. It is checked on its edges and at chosen points.
+- ``CMP_INFO`` and ``CMP_POS`` reading 0 with the completion queue empty,
+  which the reset sweep checks only after reset.
+- The first APB transfer after the release of reset. The testbench waits
+  four cycles, the earliest that the specification allows.
+- The outcomes the specification leaves free or undefined: overlapping
+  regions, roots of lower order than N other than 1, inputs at or above p,
+  and the counters of a job that ends early beyond its beats.
+
+The barrier and W-lead checks were not shown to fire on a planted fault.
+Their logs give the cycles they looked at (2,851 to 52,722 raised AR cycles
+for k = 11 to 16).
 
 Not run for the NTT engine: gate-level tests and layout. These are listed
 in the README's known issues. Its proofs are described in ``doc/formal.rst``

@@ -308,7 +308,8 @@ is reported and does not fail `make test`.
 - The NTT top-level testbench cannot see the cycle of an `ADDRESS_RANGE` event, because its burst is never raised, so it ranks the event by the memory order, the bursts raised and the event's earliest cycle, and a case that these leave open fails rather than being predicted, so every address-range case is built with its order fixed (`doc/verification.rst`).
 - The NTT pass barrier is checked by BMC at depth 28 only, which reaches the first job up to the barrier load of vector 1 in pass 1, and its progress and the job and completion queues of `ksv_ntt_regs` have no proof (`doc/formal.rst`).
 - The sequencer's unit test does not check `perf_tile_wait_o` while an abandoned tile may still be in the lanes, and the scale unit's output FIFO depth is measured but not checked, because the unit notes state neither (`doc/verification.rst`).
-- The NTT top-level tests check `CYCLES` only within bounds and `TILE_WAITS` exactly only for a bad descriptor, because the start and record cycles are not seen at the ports (`doc/verification.rst`).
+- The NTT top-level tests check `CYCLES` exactly only for bad descriptors and for jobs pushed to an idle engine, and `TILE_WAITS` exactly only for a bad descriptor, because the start and record cycles of other jobs are not seen at the ports (`doc/verification.rst`).
+- The NTT counters' `_LO`/`_HI` capture has no test, because no NTT test counts to 2^32, and the rule that `rready` is low only while the engine cannot take a beat has none, because the condition is not seen at the ports (`doc/verification.rst`).
 - No top-level test runs a three- or four-pass transform in the shipped configuration, because one job of 2^23 elements takes about 50 million cycles, so those splits run only in the sequencer and twiddle unit tests (`doc/verification.rst`).
 - The shipped-size sequencer test skips k = 27 and 29 to 31 and runs k = 28 and 32 only up to an abort, and the lane and twiddle tests at `TileLog` 12 run a sample of tiles and shapes, to keep CI inside its time (`doc/verification.rst`).
 - Passes whose segments are two or four elements long (k = 19 to 22 and 28 to 32 in the shipped configuration) read and write below the compute rate at high latency, because the port keeps at most 64 one- or two-beat bursts in flight (`doc/ntt_microarchitecture.rst`).
