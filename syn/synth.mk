@@ -2,10 +2,14 @@
 # make synth BUILD=full|lite synthesizes the whole SpMV engine (ksv_top_syn), and BUILD=ntt
 # the NTT engine (ksv_ntt_top_syn). make synth UNIT=<unit> runs one unit, and make
 # synth-units runs every unit of the build one after the other and prints their table.
-# Results land in build/syn/<unit>_<build>/.
+# BUILD=ntt_test synthesizes the whole NTT engine at its test configuration, for the
+# gate-level test. Results land in build/syn/<unit>_<build>/.
 BUILD         ?= full
 SYN_CORES     ?= 2
-ifeq ($(BUILD),ntt)
+ifeq ($(BUILD),ntt_test)
+  SYN_TOP     := ksv_ntt_top_syn
+  SYN_UNITS   := ksv_ntt_top_syn
+else ifeq ($(BUILD),ntt)
   SYN_TOP     := ksv_ntt_top_syn
   SYN_UNITS   := ksv_ntt_regs ksv_ntt_seq ksv_ntt_load ksv_ntt_store ksv_ntt_tile ksv_ntt_bfly \
                  ksv_ntt_twiddle ksv_ntt_scale
@@ -14,8 +18,15 @@ else
   SYN_UNITS   := ksv_regs ksv_struct ksv_coef ksv_gather ksv_small ksv_mont ksv_acc ksv_out ksv_glue
 endif
 SYN_DIR        = $(CURDIR)/build/syn
+
+# The test configuration runs the ntt flow with the wrapper's Test parameter set
+ifeq ($(BUILD),ntt_test)
+  SYN_BUILD    := ntt VERILOG_TOP_PARAMS='Test 1'
+else
+  SYN_BUILD    := $(BUILD)
+endif
 SYN_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(1) BUILD=$(BUILD) \
+                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(1) BUILD=$(SYN_BUILD) \
                  WORK_HOME=$(SYN_DIR)/$(1)_$(BUILD) NUM_CORES=$(SYN_CORES)
 
 # The flow's own step timer, for the timing step that the flow runs untimed
@@ -24,8 +35,13 @@ SYN_TIME       = /usr/bin/time -f 'Elapsed time: %E[h:]min:sec. CPU time: user %
 .PHONY: synth synth-unit synth-units synth-timing synth-summary synth-table
 
 ifneq ($(filter synth%,$(MAKECMDGOALS)),)
-  ifeq ($(filter $(BUILD),full lite ntt),)
-    $(error BUILD must be full, lite or ntt, not $(BUILD))
+  ifeq ($(filter $(BUILD),full lite ntt ntt_test),)
+    $(error BUILD must be full, lite, ntt or ntt_test, not $(BUILD))
+  endif
+  ifeq ($(BUILD),ntt_test)
+    ifneq ($(filter-out ksv_ntt_top_syn,$(UNIT)),)
+      $(error BUILD=ntt_test synthesizes the whole engine only, not UNIT=$(UNIT))
+    endif
   endif
 endif
 

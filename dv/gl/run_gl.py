@@ -62,6 +62,19 @@ CASE_KNOBS = ("--seed 12 --knob lat_min0=16 --knob lat_max0=16 --knob lat_min1=1
 CASES = {
     "lite": f"file --file dv/tests/cases/tiny_montgomery.txt {CASE_KNOBS}",
     "full": f"file --file dv/tests/cases/tiny_check_standard.txt {CASE_KNOBS}",
+    "ntt_test": "sizes --cfg test --ks 5 --vectors 2 --seed 600",
+}
+
+# Top module, testbench and case scripts of each build. The NTT engine's case is a forward
+# transform of two vectors of 32 elements, one tile, checked against its galois results.
+BENCHES = {
+    "full": ("ksv_top_syn", "ksv_gl_tb", "build_case.py", "case_to_gl.py", "expect.txt"),
+    "lite": ("ksv_top_syn", "ksv_gl_tb", "build_case.py", "case_to_gl.py", "expect.txt"),
+    "ntt_test": ("ksv_ntt_top_syn", "ksv_ntt_gl_tb", "build_ntt_case.py", "ntt_case_to_gl.py", "case.txt"),
+}
+CASE_SUMMARY = {
+    "ksv_gl_tb": r"^(\d+ of \d+ APB operations, .* cycles after reset, 0 errors)$",
+    "ksv_ntt_gl_tb": r"^(\d+ of \d+ APB operations, .* (\d+) of \2 result lines match galois, \d+ cycles after reset, 0 errors)$",
 }
 
 
@@ -173,8 +186,9 @@ def icarus_compile(args, env, out):
     vvp = out / "gl.vvp"
     log = out / "gl_compile.log"
     vvp.unlink(missing_ok=True)
-    cmd = ["iverilog", "-g2012", "-DKSV_GATE_LEVEL", "-o", vvp, "-s", "ksv_gl_tb", "-c", "dv/gl/netlist.f",
-           "dv/gl/ksv_gl_tb.sv"]
+    bench = BENCHES[args.build][1]
+    cmd = ["iverilog", "-g2012", "-DKSV_GATE_LEVEL", "-o", vvp, "-s", bench, "-c", "dv/gl/netlist.f",
+           f"dv/gl/{bench}.sv"]
     code, wall, cpu, mb = run(cmd, log, env=env)
     text = log.read_text(errors="replace").splitlines()[1:]
     widths = [line for line in text if ICARUS_PORT_WIDTH.search(line)]
@@ -215,6 +229,7 @@ def xreset(args, out, vvp):
 
 def case_files(args, out):
     """Write the files of the case test, or return None."""
+    _, _, generator, converter, marker = BENCHES[args.build]
     case_dir = pathlib.Path(args.case_dir).resolve() if args.case_dir else out / "case"
     files = out / "case_gl"
     shutil.rmtree(files, ignore_errors=True)
@@ -222,16 +237,17 @@ def case_files(args, out):
         print(f"gl case {args.build}: case folder {case_dir}", flush=True)
     else:
         shutil.rmtree(case_dir, ignore_errors=True)
-        gen = [sys.executable, "dv/gen/build_case.py", *shlex.split(args.case), "--out", case_dir]
+        gen = [sys.executable, f"dv/gen/{generator}", *shlex.split(args.case), "--out", case_dir]
         code, _, _, _ = run(gen, out / "case_gen.log")
         if code != 0:
             print(f"FAIL gl case {args.build}: case generation failed, see {out / 'case_gen.log'}")
             return None
-        print(f"gl case {args.build}: build_case.py {args.case}", flush=True)
-    if not (case_dir / "expect.txt").is_file():
-        print(f"FAIL gl case {args.build}: {case_dir} holds no expect.txt")
+        print(f"gl case {args.build}: {generator} {args.case}", flush=True)
+    if not (case_dir / marker).is_file():
+        print(f"FAIL gl case {args.build}: {case_dir} holds no {marker}")
         return None
-    conv = [sys.executable, "dv/gl/case_to_gl.py", case_dir, "--out", files, "--build", args.build]
+    conv = [sys.executable, f"dv/gl/{converter}", case_dir, "--out", files]
+    conv += [] if args.build == "ntt_test" else ["--build", args.build]
     code, _, _, _ = run(conv, out / "case_conv.log")
     if code != 0:
         print(f"FAIL gl case {args.build}: case conversion failed, see {out / 'case_conv.log'}")
@@ -244,8 +260,7 @@ def case_files(args, out):
 def case(args, out, vvp, files):
     if files is None:
         return False
-    return simulate("case", args, out, vvp, [f"+case_dir={files}"],
-                    r"^(\d+ of \d+ APB operations, .* cycles after reset, 0 errors)$",
+    return simulate("case", args, out, vvp, [f"+case_dir={files}"], CASE_SUMMARY[BENCHES[args.build][1]],
                     "no summary line with 0 errors in the log")
 
 
@@ -352,15 +367,16 @@ def top(args, env, out):
 def main():
     signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(128 + number))
     parser = argparse.ArgumentParser()
-    parser.add_argument("--build", choices=["full", "lite"], required=True)
-    parser.add_argument("--netlist", required=True, help="yosys netlist whose top is ksv_top_syn")
+    parser.add_argument("--build", choices=sorted(BENCHES), required=True)
+    parser.add_argument("--netlist", required=True, help="yosys netlist whose top is ksv_top_syn or, for "
+                        "ntt_test, ksv_ntt_top_syn")
     parser.add_argument("--test", help="top-level test to run, by default top_<build>_basic")
     parser.add_argument("--cycles", type=int, default=500, help="cycles after reset that the X test checks")
     parser.add_argument("--only", choices=["xreset", "case", "top"], help="run one of the three checks")
     parser.add_argument("--verilator", action="store_true",
                         help="run the Verilator top-level test after the two Icarus checks")
-    parser.add_argument("--case", help="build_case.py arguments of the Icarus case test, by default those of the build's case")
-    parser.add_argument("--case-dir", help="folder written by build_case.py to run instead of generating the case")
+    parser.add_argument("--case", help="case generator arguments of the Icarus case test, by default those of the build's case")
+    parser.add_argument("--case-dir", help="folder written by the case generator to run instead of generating the case")
     parser.add_argument("--timeout", type=int, default=4 * 3600, help="seconds per simulation")
     parser.add_argument("--cells", choices=["liberty", "platform"], default="liberty",
                         help="liberty writes every combinational cell in place from its Liberty function and places "
@@ -372,6 +388,8 @@ def main():
     args = parser.parse_args()
     if args.verilator and args.only not in (None, "top"):
         parser.error(f"--verilator runs the top-level test, which --only {args.only} leaves out")
+    if args.build == "ntt_test" and (args.verilator or args.only == "top"):
+        parser.error("the Verilator top-level test runs on the SpMV builds only")
     args.test = args.test or f"top_{args.build}_basic"
     args.case = args.case or CASES[args.build]
     if args.only:
@@ -414,10 +432,11 @@ def main():
         return 1
 
     # The shim takes the name ksv_top, so the netlist must not hold a module of that name.
-    if "ksv_top_syn" not in modules:
-        print(f"FAIL gl {args.build}: {netlist} holds no module ksv_top_syn")
+    top_name = BENCHES[args.build][0]
+    if top_name not in modules:
+        print(f"FAIL gl {args.build}: {netlist} holds no module {top_name}")
         return 1
-    if "ksv_top" in modules:
+    if top_name == "ksv_top_syn" and "ksv_top" in modules:
         print(f"FAIL gl {args.build}: {netlist} holds a module ksv_top, which the shim replaces")
         return 1
 
@@ -438,8 +457,8 @@ def main():
                 cells, macros = cells + more[0], macros + more[1]
         return cells, macros
 
-    cells, macros = elaborated("ksv_top_syn")
-    args.blocks = [] if args.flat else [name for name in modules if name != "ksv_top_syn"]
+    cells, macros = elaborated(top_name)
+    args.blocks = [] if args.flat else [name for name in modules if name != top_name]
     repeated = [name for name, count in placed.items() if count > 1]
     print(f"gl {args.build}: {netlist}, {sum(m[0] for m in modules.values())} cells and "
           f"{sum(m[1] for m in modules.values())} macros in {len(modules)} modules, {cells} cells and "
@@ -455,7 +474,7 @@ def main():
                 if child in modules:
                     place(child, count)
 
-        place("ksv_top_syn", 1)
+        place(top_name, 1)
         counts = {}
         for name, (_, _, children) in modules.items():
             for kind in children:
@@ -486,7 +505,7 @@ def main():
     # The Verilator build of the lite block ran out of memory on the 24 GB machine, so the
     # default leaves the top-level test out and says so at the start and at the end.
     skipped = None
-    if args.only is None and not args.verilator:
+    if args.only is None and not args.verilator and args.build != "ntt_test":
         skipped = (f"NOT RUN gl top {args.build}: the top-level test in Verilator is left out by default, "
                    f"because its build of the whole block ran out of memory on a 24 GB machine. "
                    f"--verilator (GL_ARGS=--verilator) runs it")
