@@ -431,7 +431,9 @@ module ksv_ntt_gl_tb;
     if (arvalid !== 1'b0 && arvalid !== 1'b1) fail($sformatf("ARVALID %b", arvalid));
     if (awvalid !== 1'b0 && awvalid !== 1'b1) fail($sformatf("AWVALID %b", awvalid));
     if (wvalid !== 1'b0 && wvalid !== 1'b1) fail($sformatf("WVALID %b", wvalid));
-    if (rready !== 1'b1) fail($sformatf("RREADY %b out of reset", rready));
+    // The engine lowers RREADY while it cannot take a beat, so only its first reads need it high
+    if (rready !== 1'b0 && rready !== 1'b1) fail($sformatf("RREADY %b", rready));
+    if (reads == 0 && rready !== 1'b1) fail($sformatf("RREADY %b before the first read", rready));
     if (bready !== 1'b1) fail($sformatf("BREADY %b out of reset", bready));
   endtask
 
