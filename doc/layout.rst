@@ -505,12 +505,12 @@ simulation or other layout runs.
      - 304 min / 14.5 GB
      - pass
    * - ``ksv_coef``
-     - 28,661 / 4 after synthesis
-     - not routed
-     - not measured
-     - not measured
-     - 39 min / 1.1 GB to global routing
-     - stopped in the first pass of detailed routing
+     - 30,110 / 4
+     - 0 / 0
+     - +333.68 / +75.42
+     - +1464.09 / +34.33
+     - 135 min / 10.9 GB
+     - pass
    * - ``ksv_gather``
      - 28,727 / 11 after synthesis
      - not routed
@@ -620,7 +620,16 @@ none, at a peak of 14,899 MB, 0.38 MB per instance. The run then passed
 ``make pnr`` (the row of ``ksv_acc`` in Results), and its 304 minutes
 include the pause. Beside it, ``ksv_gather`` was run from synthesis to the
 end of global routing (the flow target ``grt``) in 80 minutes at up to
-1.2 GB. ``ksv_coef`` and ``ksv_gather`` have not passed ``make pnr``.
+1.2 GB.
+
+Then ``make pnr-resume UNIT=ksv_coef PNR_CORES=5`` ran the rest of the
+``ksv_coef`` flow from its global route, beside the simulation, synthesis
+and global routing runs of other work (load 13 to 16), with the router's
+scheduling group raised above them. Its pin access took 12 minutes. The
+router took 91 minutes at up to 11,129 MB, 0.37 MB per instance, and its
+passes left 8,249, 960, 582, 15, 4, 1, 1 and then no violations. The run
+passed ``make pnr`` (the row of ``ksv_coef`` in Results) in 135 minutes of
+steps. ``ksv_gather`` has not passed ``make pnr``.
 
 .. list-table::
    :header-rows: 1
@@ -639,7 +648,7 @@ end of global routing (the flow target ``grt``) in 80 minutes at up to
      - 11,217 / 40%
      - 30,114, 0, +402.14 / +35.38
      - 30,114, +313.18 / +34.42
-     - stopped in the first pass of detailed routing
+     - passed ``make pnr``
    * - ``ksv_gather``
      - 18,602 / 30%
      - 33,589, 143, +801.79 / +20.10

@@ -498,7 +498,7 @@ module ksv_ntt_store
   );
 
   assign w_valid = beat_valid && len_valid;
-  assign w_last  = (w_beat_q == len_head);
+  assign w_last  = len_valid && (w_beat_q == len_head);
   assign w_fire  = w_valid && axi_rsp_i.w_ready;
 
   always_comb begin

@@ -53,10 +53,10 @@ by the design review and by the tests, with the tests that cover them, and
 This is release 1.0 of the block, in both builds and with every feature
 above. On its tree `make ci` passes, `make synth` meets 2.5 ns at the slow
 corner in both builds, `make gl` passes on both whole-block netlists and
-`make model` finds no error or deadlock. `make pnr` passes for six of the
-nine runs in the layout table but has not been run to the end for
-`ksv_coef`, `ksv_gather` and `ksv_acc`, which is the one release check not
-met. None of the known issues is a wrong output or a hang
+`make model` finds no error or deadlock. `make pnr` passed for six of the
+nine runs of the layout table on the release tree. Since then `ksv_acc` and
+`ksv_coef` pass it at their whole-unit configurations, and `ksv_gather`,
+which has not passed, is the one release check not met. None of the known issues is a wrong output or a hang
 of either build, and the gaps that remain are listed there.
 
 ## Layout
@@ -131,7 +131,7 @@ sinks.
 | Murphi models of the gather and fill protocols | no error or deadlock | none in any: 983,816 states (gather messages), 513,601 (lookup pipeline), 1,699,848 (fill messages) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two per engine) | SpMV: 27 killed, 1 proved equivalent, 2 waived. NTT: 29 killed, 1 proved equivalent | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out`, `ksv_struct` and `ksv_acc` pass. `ksv_acc` passes. `ksv_coef` was run into the first pass of detailed routing, where it was stopped, and `ksv_gather` to global routing (see the layout table and known issues) | `make pnr UNIT=<unit>` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out`, `ksv_struct`, `ksv_acc` and `ksv_coef` pass. `ksv_gather` has not passed (see the layout table and known issues) | `make pnr UNIT=<unit>` |
 | gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles. Full: 13 of 13 known, and `tiny_check_standard` (a table coefficient and the checker) matches in 523 cycles. Both in Icarus, with compile peaks of 10,085 and 14,950 MiB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
 | `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On the present tree, on 8 cores with an empty compiler cache and a stopped layout router holding 15 GB: 30 min 44 s of wall time (`test` 1,632 s, with `formal` 1,014 s and `mutants` 906 s beside it) and 216 minutes of CPU time, 794 tests passed and the 1 listed failed, about 4 GB left in `build/`. No 2-core run was made, and the CPU time over two cores gives about 108 minutes | `.ci/run` |
 
@@ -162,7 +162,7 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 | `ksv_out` | `OutDepth` 64, `ElemWidth` 32 | 20,920 / 9 | 0 / 0 | +415 / +88 | +1,382 / +8 | `make pnr UNIT=ksv_out` |
 | `ksv_struct` | `StructBursts` 8, `NumOpenRows` 64, 128-bit beat | 42,501 / 7 | 0 / 0 | +759 / +56 | +1,355 / +19 | `make pnr UNIT=ksv_struct` (by steps) |
 | `ksv_acc` | `NumOpenRows` 32, `ElemWidth` 65, RAMs above 1,024 bits on macros | 39,445 / 29 | 0 / 0 | +331 / +62 | +1,127 / +24 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_acc PNR_CORES=4` |
-| `ksv_coef` | `CoefLines` 128, `ElemWidth` 32, 8 fill registers, RAMs above 512 bits on macros | 28,661 / 4 after synthesis | not routed | not measured (+313 setup and +34 hold over both corners after global routing) | not measured | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_coef PNR_CORES=6`, stopped in the first pass of detailed routing |
+| `ksv_coef` | `CoefLines` 128, `ElemWidth` 32, 8 fill registers, RAMs above 512 bits on macros | 30,110 / 4 | 0 / 0 | +334 / +75 | +1,464 / +34 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_coef PNR_CORES=5` |
 | `ksv_gather` | `NumTags` 32, `WitnessCacheLines` 128, `ElemWidth` 33, 128-bit beat, RAMs above 1,024 bits on macros | 28,727 / 11 after synthesis | not routed | not measured (+741 setup and +25 hold over both corners after global routing) | not measured | flow targets `synth`, then `grt`, with the `make pnr` variables (detailed routing not run) |
 
 The layout configurations of `ksv_coef`, `ksv_gather` and `ksv_acc` lower
