@@ -131,9 +131,11 @@ def apply(copy, mutant):
 # RUNS
 def run_test(copy, test):
     """Run one test of the copy and name the outcome: pass, kill, unbuilt, timeout or crash."""
+    # Every build is compiled at the low C++ optimization, because a mutant runs
+    # one short test and the build is most of its time.
     env = dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(WORK / "ccache"), TMPDIR="/tmp")
-    result = subprocess.run([sys.executable, "dv/run_tests.py", "-j", "1", "--no-coverage", "--rerun", test],
-                            cwd=copy, env=env, capture_output=True, text=True)
+    result = subprocess.run([sys.executable, "dv/run_tests.py", "-j", "1", "--no-coverage", "--low-opt",
+                             "--rerun", test], cwd=copy, env=env, capture_output=True, text=True)
     out = result.stdout + result.stderr
     lines = [line for line in out.splitlines() if re.match(rf"^\S+\s+{re.escape(test)}\b", line)]
     if "BUILD-FAIL" in out:
