@@ -21,12 +21,12 @@ fillcover: mode cover
 fillcover: depth 16
 
 [engines]
-prove: smtbmc yices
-cache: smtbmc yices
+prove: smtbmc bitwuzla
+cache: smtbmc bitwuzla
 cover: smtbmc yices
 fill: smtbmc bitwuzla
 fillcache: smtbmc bitwuzla
-fillcover: smtbmc bitwuzla
+fillcover: smtbmc yices
 
 [script]
 prove: read_slang -D SYNTHESIS -D FORMAL --top ksv_fv_tags -G Cache=0 -f files.f
