@@ -14,13 +14,10 @@ fail the run.
 
 import argparse
 import heapq
-import importlib
 import json
 import os
 import pathlib
 import re
-import runpy
-import select
 import shlex
 import shutil
 import signal
@@ -28,7 +25,6 @@ import subprocess
 import sys
 import threading
 import time
-import traceback
 import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -312,143 +308,9 @@ generated = {}
 generated_lock = threading.Lock()
 
 
-# A generator spends about 2 s of its 2.5 s importing numpy, SciPy and galois.
-# The server imports them once and forks a child for each command, which runs
-# the script as __main__ with the command's arguments, in a process of its own.
-# A command with anything but plain words goes to the shell instead.
-PRELOAD = ("numpy", "scipy.sparse", "galois")
-PLAIN_WORD = re.compile(r"^[\w./{}=,+-]+$")
-
-
-def serve_generators():
-    """Read one JSON request a line (id, argv, log), fork a child for each and answer with
-    its exit code and CPU seconds."""
-    for module in PRELOAD:
-        try:
-            importlib.import_module(module)
-        except ImportError:
-            pass
-    wake_read, wake_write = os.pipe()
-    os.set_blocking(wake_write, False)
-    signal.set_wakeup_fd(wake_write)
-    signal.signal(signal.SIGCHLD, lambda *_: None)
-    children, pending, open_input = {}, b"", True
-    while open_input or children:
-        ready, _, _ = select.select([0, wake_read] if open_input else [wake_read], [], [])
-        if wake_read in ready:
-            os.read(wake_read, 4096)
-        if 0 in ready:
-            data = os.read(0, 65536)
-            open_input = bool(data)
-            pending += data
-            while b"\n" in pending:
-                line, pending = pending.split(b"\n", 1)
-                request = json.loads(line)
-                pid = os.fork()
-                if pid == 0:
-                    run_generator(request["argv"], request["log"], (wake_read, wake_write))
-                children[pid] = request["id"]
-        while children:
-            pid, status, usage = os.wait4(-1, os.WNOHANG)
-            if pid == 0:
-                break
-            answer = {"id": children.pop(pid), "code": os.waitstatus_to_exitcode(status),
-                      "cpu": usage.ru_utime + usage.ru_stime}
-            os.write(1, (json.dumps(answer) + "\n").encode())
-    return 0
-
-
-def run_generator(argv, log, wake):
-    """Child of the server: run one generator script as a fresh python3 would, then exit."""
-    code = 1
-    try:
-        signal.set_wakeup_fd(-1)
-        signal.signal(signal.SIGCHLD, signal.SIG_DFL)
-        for fd in wake:
-            os.close(fd)
-        out = os.open(log, os.O_WRONLY | os.O_APPEND | os.O_CREAT)
-        os.dup2(out, 1)
-        os.dup2(out, 2)
-        os.dup2(os.open(os.devnull, os.O_RDONLY), 0)
-        os.chdir(ROOT)
-        sys.argv = argv[1:]
-        sys.path[0] = str(pathlib.Path(sys.argv[0]).resolve().parent)
-        try:
-            runpy.run_path(sys.argv[0], run_name="__main__")
-            code = 0
-        except SystemExit as exc:
-            if exc.code is None or isinstance(exc.code, int):
-                code = exc.code or 0
-            else:
-                print(exc.code, file=sys.stderr)
-        except BaseException:
-            traceback.print_exc()
-        sys.stdout.flush()
-        sys.stderr.flush()
-    finally:
-        os._exit(code)
-
-
-class GeneratorServer:
-    """The runner's side of serve_generators, shared by every worker thread."""
-
-    def __init__(self):
-        self.proc = subprocess.Popen([shutil.which("python3") or sys.executable, str(pathlib.Path(__file__).resolve()),
-                                      "--serve-generators"], cwd=ROOT, stdin=subprocess.PIPE, stdout=subprocess.PIPE)
-        self.lock = threading.Lock()
-        self.answers = {}
-        self.arrived = threading.Condition(self.lock)
-        self.count = 0
-        self.served_cpu = 0.0
-        self.reader = threading.Thread(target=self.read, daemon=True)
-        self.reader.start()
-
-    def read(self):
-        for line in self.proc.stdout:
-            answer = json.loads(line)
-            with self.arrived:
-                self.served_cpu += answer["cpu"]
-                self.answers[answer["id"]] = answer
-                self.arrived.notify_all()
-        with self.arrived:
-            self.answers[None] = None
-            self.arrived.notify_all()
-
-    def run(self, argv, log):
-        with self.arrived:
-            self.count += 1
-            ident = self.count
-            self.proc.stdin.write((json.dumps({"id": ident, "argv": argv, "log": str(log)}) + "\n").encode())
-            self.proc.stdin.flush()
-            while ident not in self.answers and None not in self.answers:
-                self.arrived.wait()
-            answer = self.answers.pop(ident, None)
-        if answer is None:
-            return 1, 0.0
-        return answer["code"], answer["cpu"]
-
-    def close(self):
-        """Stop the server and return the CPU seconds it spent itself, outside the commands."""
-        self.proc.stdin.close()
-        self.reader.join()
-        _, _, usage = os.wait4(self.proc.pid, 0)
-        return usage.ru_utime + usage.ru_stime - self.served_cpu
-
-
-generator_server = None
-
-
 def run_generation(command, folder, log):
-    """Run a generation command with {dir} as folder, in the server when it is a plain python3 command."""
-    command = command.replace("{dir}", str(folder))
-    argv = shlex.split(command)
-    plain = (generator_server and len(argv) >= 2 and argv[0] == "python3" and argv[1].endswith(".py")
-             and all(PLAIN_WORD.match(word) for word in argv))
-    if not plain:
-        return run_timed(command, log, shell=True)
-    with open(log, "w") as out:
-        out.write(command + "\n")
-    return generator_server.run(argv, log)
+    """Run a generation command with {dir} as folder."""
+    return run_timed(command.replace("{dir}", str(folder)), log, shell=True)
 
 
 def generate(command, log):
@@ -519,10 +381,7 @@ def main():
     parser.add_argument("--low-opt", action="store_true",
                         help=f"compile every build at {CXX_OPT}, for a run of one short test")
     parser.add_argument("--list", action="store_true")
-    parser.add_argument("--serve-generators", action="store_true", help=argparse.SUPPRESS)
     args = parser.parse_args()
-    if args.serve_generators:
-        return serve_generators()
     coverage = not args.no_coverage
 
     builds, tests = parse_manifests()
@@ -552,9 +411,6 @@ def main():
         os.environ["CCACHE_NOHASHDIR"] = "1"
     print(f"C++ object cache: {os.environ.get('OBJCACHE') or 'none'}", flush=True)
     cache_before = ccache_stats()
-    global generator_server
-    if any("gen" in opts for _, opts in selected):
-        generator_server = GeneratorServer()
 
     # Earlier run times, if any, order the work slowest first
     try:
@@ -641,7 +497,6 @@ def main():
     for t in threads:
         t.join()
     shutil.rmtree(GEN, ignore_errors=True)
-    server_cpu = generator_server.close() if generator_server else 0.0
 
     # Keep earlier results of tests not run this time, so make coverage can judge them
     merged = {"builds": {**history.get("builds", {}), **results["builds"]},
@@ -656,9 +511,9 @@ def main():
     RESULTS.write_text(json.dumps(merged, indent=1, sort_keys=True))
 
     build_cpu = sum(r["cpu"] for r in results["builds"].values())
-    test_cpu = sum(r["cpu"] for r in results["tests"].values()) + server_cpu
+    test_cpu = sum(r["cpu"] for r in results["tests"].values())
     print(f"time: wall {time.time() - run_start:.0f} s, build cpu {build_cpu:.0f} s, "
-          f"test cpu {test_cpu:.0f} s (generator server {server_cpu:.0f} s of it), {args.jobs} jobs")
+          f"test cpu {test_cpu:.0f} s, {args.jobs} jobs")
     cache_after = ccache_stats()
     if cache_before and cache_after:
         print(f"ccache: {cache_after[0] - cache_before[0]} hits, {cache_after[1] - cache_before[1]} misses")
