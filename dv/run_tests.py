@@ -4,8 +4,9 @@
 A manifest holds two kinds of line:
   build <name> top=<module> files=<file list> [define=<NAME[=VALUE]>]... [pre=<command>]
   test  <name> build=<build name> [timeout=<seconds>] [gen=<command>] [+plusarg]...
-A gen command runs before the simulation with {dir} replaced by the test's
-own folder, which the simulation gets as +test_dir=<folder>.
+A gen command runs before the simulation with {dir} replaced by a folder of
+its own, whose files are copied into the test's folder. The simulation gets
+that folder as +test_dir=<folder>.
 A test passes when its simulation exits 0 and prints "TEST PASSED".
 Tests named in the README's "Known issues" list are reported but do not
 fail the run.
@@ -245,9 +246,9 @@ def cover_binds(file_list):
     return chosen
 
 
-def build_command(name, opts, coverage):
+def build_command(name, opts, coverage, low_opt=False):
     flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
-    flags += CXX_OPT_HIGH_FLAGS if name in CXX_OPT_HIGH_BUILDS else ["-CFLAGS", CXX_OPT]
+    flags += CXX_OPT_HIGH_FLAGS if name in CXX_OPT_HIGH_BUILDS and not low_opt else ["-CFLAGS", CXX_OPT]
     cmd = ["verilator", *flags, "--top-module", opts["top"],
            "-Mdir", str(BUILD / name / "obj"), "-o", "sim", "-f", str(ROOT / opts["files"])]
     cmd += [f"-D{d}" for d in opts["defines"]]
@@ -265,11 +266,11 @@ def trim_build(obj):
             f.unlink()
 
 
-def compile_build(name, opts, jobs, coverage):
+def compile_build(name, opts, jobs, coverage, low_opt):
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
     log = out / "compile.log"
-    cmd = build_command(name, opts, coverage)
+    cmd = build_command(name, opts, coverage, low_opt)
 
     # Reuse a binary built by the same command after its newest input changed.
     # The job count only changes how the C++ is grouped, so it is left out.
@@ -296,6 +297,45 @@ def compile_build(name, opts, jobs, coverage):
             "coverage": coverage}
 
 
+# INPUT GENERATION
+# Several tests list the same generation command (the full and lite top-level
+# tests share their cases, and many NTT unit tests share one field file). The
+# command writes only into its folder and reads no test name, so each distinct
+# command runs once per run of this script, in its own folder under
+# build/sim/gen, and every test that lists it gets a copy of that folder.
+GEN = BUILD / "gen"
+generated = {}
+generated_lock = threading.Lock()
+
+
+def run_generation(command, folder, log):
+    """Run a generation command with {dir} as folder."""
+    return run_timed(command.replace("{dir}", str(folder)), log, shell=True)
+
+
+def generate(command, log):
+    """Run a generation command once and return its exit code, CPU seconds (zero when
+    reused) and folder."""
+    with generated_lock:
+        if command not in generated:
+            generated[command] = {"lock": threading.Lock(), "result": None,
+                                  "folder": GEN / f"{len(generated):03d}_{zlib.crc32(command.encode()):08x}"}
+        entry = generated[command]
+    with entry["lock"]:
+        if entry["result"] is not None:
+            code, _, folder, first = entry["result"]
+            with open(log, "w") as out:
+                out.write(f"{command}\ninput copied from {folder.relative_to(ROOT)}, "
+                          f"generated for {first}\n")
+            return code, 0.0, folder
+        folder = entry["folder"]
+        shutil.rmtree(folder, ignore_errors=True)
+        folder.mkdir(parents=True)
+        code, cpu = run_generation(command, folder, log)
+        entry["result"] = (code, cpu, folder, log.stem)
+        return code, cpu, folder
+
+
 def run_test(name, opts, seed, coverage):
     build = BUILD / opts["build"]
     log = build / f"{name}.log"
@@ -311,10 +351,11 @@ def run_test(name, opts, seed, coverage):
     start = time.time()
     cpu = 0.0
     if "gen" in opts:
-        code, cpu = run_timed(opts["gen"].replace("{dir}", str(test_dir)), log, shell=True)
+        code, cpu, folder = generate(opts["gen"], log)
         if code != 0:
             return {"ok": False, "why": "input generation failed", "wall": time.time() - start, "cpu": cpu,
                     "started": start}
+        shutil.copytree(folder, test_dir, dirs_exist_ok=True)
     code, more = run_timed(cmd, log, timeout=int(opts["timeout"]), mode="a" if "gen" in opts else "w")
     cpu += more
     text = log.read_text(errors="replace")
@@ -337,6 +378,8 @@ def main():
     parser.add_argument("--rerun", metavar="NAME", help="run exactly this test")
     parser.add_argument("--seed", type=int, help="simulator seed for every selected test, instead of the seed from its name")
     parser.add_argument("--no-coverage", action="store_true", help="build without coverage (no data for make coverage)")
+    parser.add_argument("--low-opt", action="store_true",
+                        help=f"compile every build at {CXX_OPT}, for a run of one short test")
     parser.add_argument("--list", action="store_true")
     args = parser.parse_args()
     coverage = not args.no_coverage
@@ -359,10 +402,13 @@ def main():
         print("no test selected")
         print("0 passed, 1 failed")
         return 1
-    # The cache lives in build/ so that a run needs no HOME
+    # The cache lives in build/ so that a run needs no HOME. Paths are hashed
+    # relative to the tree, so that the mutant copies share their objects.
     if shutil.which("ccache"):
         os.environ.setdefault("OBJCACHE", "ccache")
         os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+        os.environ["CCACHE_BASEDIR"] = str(ROOT)
+        os.environ["CCACHE_NOHASHDIR"] = "1"
     print(f"C++ object cache: {os.environ.get('OBJCACHE') or 'none'}", flush=True)
     cache_before = ccache_stats()
 
@@ -424,7 +470,7 @@ def main():
                     return
                 _, _, kind, name, jobs = heapq.heappop(ready)
             if kind == "build":
-                res = compile_build(name, builds[name], jobs, coverage)
+                res = compile_build(name, builds[name], jobs, coverage, args.low_opt)
                 with lock:
                     results["builds"][name] = res
                     print(f"{'BUILT' if res['ok'] else 'BUILD-FAIL':10s} {name} ({res['note']})", flush=True)
@@ -450,6 +496,7 @@ def main():
         t.start()
     for t in threads:
         t.join()
+    shutil.rmtree(GEN, ignore_errors=True)
 
     # Keep earlier results of tests not run this time, so make coverage can judge them
     merged = {"builds": {**history.get("builds", {}), **results["builds"]},
