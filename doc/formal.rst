@@ -170,6 +170,12 @@ on an idle machine or with 8 jobs. There its wall time is bounded below by
 the longest run, ``tags:fillcover``. The process time that sby reports over
 all 15 runs is 424 s, and 180 s of it is spent in the three fill runs.
 
+Since that run, ``tags:prove`` and ``tags:cache`` use bitwuzla and
+``tags:fillcover`` uses yices, at the same mode and depth. One run of each,
+old engine against new on the loaded machine, took 33.8 against 18.5, 69.9
+against 34.0 and 121.4 against 70.4 CPU seconds. The wall times in the
+table are of the old engines.
+
 .. list-table::
    :header-rows: 1
 
@@ -183,16 +189,16 @@ all 15 runs is 424 s, and 180 s of it is spent in the three fill runs.
      - tags allocated only when free, read once, consumed once after their
        own return, dispatchers distinct, idle owns nothing, return to done
        within 2 × NumTags credited cycles (no witness cache)
-     - smtbmc yices
+     - smtbmc bitwuzla
      - unbounded, k-induction at k = 4
      - pass
-     - 44 s
+     - 44 s with yices
    * - ``tags:cache``
      - the same checks with the witness cache, waiters and claims included
-     - smtbmc yices
+     - smtbmc bitwuzla
      - BMC, depth 12
      - pass
-     - 90 s
+     - 90 s with yices
    * - ``tags:fill``
      - the tag checks with pending entries and fill results of numbers 0 and
        1: waits only after its own read and before its own fill, woken once

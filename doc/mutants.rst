@@ -91,13 +91,16 @@ one test selected, so the build options, plusargs, seed and pass rule are those
 of ``make test``. These are the differences:
 
 - the builds carry no coverage instrumentation;
-- nothing else is changed, so the C++ is compiled as ``make test`` compiles
-  it, at ``-O0`` for the unit testbenches and at ``-O1`` for the code that
-  runs every cycle in the NTT top-level build (``ntt_test``);
+- every build is compiled at ``-O0`` (``run_tests.py --low-opt``), also
+  ``ntt_test``, which ``make test`` compiles at ``-O1``, because a mutant
+  runs one short test and its build is most of its time. This cut
+  ``make mutants ENGINE=ntt`` from 1,576 to 1,229 CPU seconds with the same
+  outcomes, in one run each on the loaded machine;
 - Verilator's C++ is compiled through ccache (``OBJCACHE=ccache``, cache in
-  ``build/mutants/ccache``), so a mutant recompiles only the files that its
-  change touches. The mutants of a build start after its clean run has filled
-  the cache.
+  ``build/mutants/ccache``). A mutant changes the model's root header, so the
+  model's own files are compiled again, and the Verilator runtime and the
+  untouched files come from the cache. The mutants of a build start after
+  its clean run has filled the cache.
 
 The outcome of each run is one of these:
 

@@ -773,6 +773,14 @@ Within one clean run this shares the Verilator runtime objects between the
 builds, and a later run or a mutant copy reuses every file that did not
 change.
 
+Several tests list the same input generation command. Every full-build
+top-level case has a lite twin, and the NTT lane and twiddle tests of one
+width share one field file. The runner runs each distinct command once per
+run, in a folder of its own under ``build/sim/gen``, and copies that folder
+into the folder of every test that lists it, so 209 commands run for the 359
+listed generations. A build counts as current only if it started after
+every input it read was last changed.
+
 Most of the build time is in the testbenches, not in the RTL. A unit
 testbench drives its stimulus from one initial block, and Verilator turns
 that block into one C++ function with every task inlined (150,000 lines in

@@ -191,12 +191,12 @@ def test_current(name, opts, res, builds, coverage=True):
 
 
 def build_current(name, opts, cmd):
-    """True when the binary was built by this command after every input it read."""
+    """True when the binary was built by this command, started after every input it read changed."""
     stamp = BUILD / name / "stamp.txt"
     binary = BUILD / name / "obj" / "sim"
     inputs = build_inputs_time(name, opts)
     return (binary.exists() and stamp.exists() and stamp.read_text() == " ".join(cmd)
-            and inputs is not None and binary.stat().st_mtime > inputs)
+            and inputs is not None and stamp.stat().st_mtime > inputs)
 
 
 def run_timed(cmd, log, timeout=None, shell=False, mode="w"):
@@ -290,7 +290,9 @@ def compile_build(name, opts, jobs, coverage, low_opt):
     cpu += more
     ok = code == 0 and binary.exists()
     if ok:
+        # The stamp carries the start time, so a source saved during the build makes it stale
         stamp.write_text(" ".join(cmd))
+        os.utime(stamp, (start, start))
         trim_build(out / "obj")
     wall = time.time() - start
     return {"ok": ok, "note": f"{wall:.0f} s, cpu {cpu:.0f} s", "wall": wall, "cpu": cpu, "fresh": True,
