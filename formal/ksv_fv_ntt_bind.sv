@@ -1,4 +1,4 @@
-// Binds the NTT formal checkers into every burst walk and released queue of the testbench that compiles this file.
+// Binds the NTT formal checkers into every burst walk, released queue and register block of the testbench that compiles this file.
 
 // BURST WALK
 bind ksv_ntt_bursts ksv_fv_bursts_check #(
@@ -40,4 +40,29 @@ bind ksv_ntt_queue ksv_fv_queue_check #(
   .out_valid_i    (out_valid_o),
   .out_ready_i    (out_ready_i),
   .empty_i        (empty_o)
+);
+
+// REGISTER BLOCK QUEUES
+bind ksv_ntt_regs ksv_fv_ntt_regs_check #(
+  .JobDepth   (JobDepth),
+  .NumContexts(NumContexts)
+) u_fv_ntt_regs_check (
+  .clk_i         (clk_i),
+  .rst_ni        (rst_ni),
+  .psel_i        (apb_req_i.psel),
+  .penable_i     (apb_req_i.penable),
+  .pwrite_i      (apb_req_i.pwrite),
+  .paddr_i       (apb_req_i.paddr),
+  .pwdata_i      (apb_req_i.pwdata),
+  .pstrb_i       (apb_req_i.pstrb),
+  .prdata_i      (apb_rsp_o.prdata),
+  .pslverr_i     (apb_rsp_o.pslverr),
+  .irq_i         (irq_o),
+  .staged_i      (staged),
+  .staged_ctx_i  (contexts[CtxBits'(staged.context_idx)]),
+  .job_i         (job_o),
+  .job_valid_i   (job_valid_o),
+  .job_ready_i   (job_ready_i),
+  .record_i      (record_i),
+  .record_valid_i(record_valid_i)
 );
