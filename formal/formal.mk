@@ -11,7 +11,8 @@ FORMAL_RUNS  := tags:prove tags:cache tags:cover tags:fill tags:fillcache tags:f
                 modsub:prove8 modsub:prove16 modsub:cover \
                 bursts:prove bursts:cover \
                 queue:prove queue:prove2 queue:cover \
-                seq:barrier seq:cover
+                seq:barrier seq:cover \
+                ntt_regs:jobs ntt_regs:records ntt_regs:cover
 
 # What each run checks, for its line
 what_tags_prove    := tags read, returned and consumed once, bounded wait
@@ -39,6 +40,9 @@ what_queue_prove2   := the same at Depth 2
 what_queue_cover    := NTT queue harness reachability
 what_seq_barrier    := NTT pass p + 1 reads a vector after its pass p acks
 what_seq_cover      := NTT pass barrier reachability
+what_ntt_regs_jobs    := NTT jobs start once, in push order, push refusal
+what_ntt_regs_records := NTT records pop once, in order, never lost, causes
+what_ntt_regs_cover   := NTT register queue reachability
 
 FORMAL_LINES := $(foreach run,$(FORMAL_RUNS),$(FORMAL_BUILD)/$(subst :,_,$(run)).line)
 
@@ -59,10 +63,11 @@ formal-tools:
 	done
 
 # One run: sby into its own folder, then one line with the property group,
-# engine, depth, result and wall time.
+# engine, depth, result and wall time. A task name has no underscore, and a
+# harness name may have one.
 $(FORMAL_BUILD)/%.line: formal-force
 	@mkdir -p $(FORMAL_BUILD)
-	@name=$$(echo $* | cut -d_ -f1); task=$$(echo $* | cut -d_ -f2-); \
+	@name=$$(echo $* | sed 's/_[^_]*$$//'); task=$$(echo $* | sed 's/.*_//'); \
 	sby_file=$(FORMAL_DIR)/ksv_fv_$$name.sby; dir=$(FORMAL_BUILD)/$*; \
 	rm -rf $$dir; start=$$(date +%s); \
 	( cd $(FORMAL_DIR) && TMPDIR=/tmp sby -f -d ../$$dir ksv_fv_$$name.sby $$task ) \
