@@ -476,15 +476,16 @@ top-level build takes more than half an hour on the shared machine.
 NTT engine
 ----------
 
-We check four parts of the NTT engine with SymbiYosys: the burst walk
+We check five parts of the NTT engine with SymbiYosys: the burst walk
 ``ksv_ntt_bursts`` of the load and the store, the released queue
-``ksv_ntt_queue`` of the twiddle and scale units, the pass barrier of
-``ksv_ntt_seq`` and the modular subtractor ``ksv_modsub``. These are where
-simulation most easily misses an ordering, a lost or duplicated burst or
-entry, or a read that comes too early. The burst and queue checkers follow
-the SpMV pattern. Each keeps shadow state from the unit's own ports, holds
-every check once as an immediate assertion under ``FORMAL`` and once as a
-concurrent property for Verilator, and is instantiated by its harness.
+``ksv_ntt_queue`` of the twiddle and scale units, the job and completion
+queues of ``ksv_ntt_regs``, the pass barrier of ``ksv_ntt_seq`` and the
+modular subtractor ``ksv_modsub``. These are where simulation most easily
+misses an ordering, a lost or duplicated burst, entry, job or record, or a
+read that comes too early. The burst, queue and register block checkers
+follow the SpMV pattern. Each keeps shadow state from the unit's own ports,
+holds every check once as an immediate assertion under ``FORMAL`` and once
+as a concurrent property for Verilator, and is instantiated by its harness.
 
 .. list-table::
    :header-rows: 1
@@ -500,6 +501,12 @@ concurrent property for Verilator, and is instantiated by its harness.
      - ``ksv_ntt_queue``
      - ``p_out_in_order``, ``p_empty_exact``, ``p_out_progress``,
        ``p_out_held``
+   * - ``ksv_fv_ntt_regs_check``
+     - ``ksv_ntt_regs``
+     - ``p_job_offer``, ``p_job_fields``, ``p_push_refused``,
+       ``p_pop_refused``, ``p_status_counts``, ``p_record_head``,
+       ``p_irq_causes``, ``p_irq_line``, ``p_record_kept``, and on the
+       inputs ``p_record_of_taken``
 
 The burst checker keeps the commands accepted and not yet walked (at most
 three, one per stage of the unit) and the position of the walk in the
@@ -522,6 +529,38 @@ must have been released. ``empty_o`` must be set exactly when nothing is
 held, an offered entry must stay offered until taken, and a released entry
 may wait at most 2 cycles before it is offered.
 
+The register block checker follows the APB requests, the hand-off and the
+records. It keeps its own copy of the jobs still in the job queue, oldest
+first, each with the staged descriptor of its push and the value of the
+context it names at that cycle. It also keeps the job that has left the
+queue and is not yet taken, and the records not yet popped. A push with a
+nonzero ``PSTRB`` is accepted when fewer than ``JobDepth`` jobs are queued
+in its setup cycle, and a pop when a record is held. A job leaves in every
+cycle in which ``CTRL.ENABLE`` is set, a job is queued, fewer than
+``JobDepth`` records are held and no job that left is without its record,
+which is the rule of the specification. A ``FLUSH`` removes the jobs still
+queued after that cycle's leave. From this it checks:
+
+- ``job_valid`` is high exactly from the second cycle after a leave until
+  the take, and the offered job carries the descriptor of the oldest job
+  that left. Its context equals the one the job named at its push, unless
+  the index is at or above ``NumContexts``. Since a job leaves the copy only
+  once, every accepted job starts once, in push order, and a flushed job
+  never starts.
+- A push returns PSLVERR exactly when the queue was full in its setup
+  cycle, and a pop exactly when the completion queue was empty, whatever
+  leaves or arrives in that cycle.
+- A ``STATUS`` read returns ``BUSY`` and the counts, full and empty flags
+  of both queues, and a ``CMP_INFO`` or ``CMP_POS`` read returns the fields
+  of the oldest record held, or 0 when none is.
+- ``IRQ_STATUS`` follows a record (``DONE``, and ``ERROR`` for a status
+  other than OK) and a clear, and a cause raised in the cycle of its clear
+  stays set. ``irq_o`` equals the OR of the enabled causes of the cycle
+  before.
+- A record never arrives at a full completion queue, so no record is lost.
+  The specification lets no job leave while the completion queue is full,
+  and only one job runs at a time.
+
 The barrier harness drives ``ksv_ntt_seq`` with stand-ins for the other
 units. It checks the rule of the microarchitecture notes (the first load of
 vector v in pass p + 1 waits for every ack of vector v in pass p) in the
@@ -538,12 +577,15 @@ does the same in the unit tests.
 Concurrent forms
 ~~~~~~~~~~~~~~~~
 
-``formal/ksv_fv_ntt_bind.sv`` binds both checkers into every instance of
-``ksv_ntt_bursts`` and ``ksv_ntt_queue``, and ``formal/ksv_fv_ntt.f``
-lists it with the checkers. The NTT top-level testbench (``dv/ntt/ntt.f``)
-and the unit testbenches of the load, store, scale and twiddle units
-include it, so every one of their tests runs with the checkers on the
-traffic of whole jobs. ``dv/unit/ntt_formal`` also drives the harnesses
+``formal/ksv_fv_ntt_bind.sv`` binds the checkers into every instance of
+``ksv_ntt_bursts``, ``ksv_ntt_queue`` and ``ksv_ntt_regs``, and
+``formal/ksv_fv_ntt.f`` lists it with the checkers. The NTT top-level
+testbench (``dv/ntt/ntt.f``) and the unit testbenches of the load, store,
+scale and twiddle units include it, so every one of their tests runs with
+the checkers on the traffic of whole jobs. Only the top-level testbench
+contains ``ksv_ntt_regs``, so the register block checker runs in the NTT
+top-level tests of the three builds. It reads ``staged`` and ``contexts``
+inside the unit by name. ``dv/unit/ntt_formal`` also drives the harnesses
 alone:
 
 - ``fv_ntt_bursts_random`` drives the burst harness for 40,000 cycles with
@@ -556,6 +598,15 @@ alone:
   2,000 cycles, and fail unless the queue was full, held back unreleased
   entries and was cleared often enough.
 
+The register block harness has no such test, so its checker runs only in
+the NTT top-level tests. We ran ``ntt_test_regs``, ``ntt_test_push_full``,
+``ntt_test_record_meet``, ``ntt_test_irq_meet``, ``ntt_test_irq_timing``,
+``ntt_test_enable_flush``, ``ntt_test_flush_start``,
+``ntt_test_sizes_queued``, ``ntt_test_reset_traffic``,
+``ntt_test_bad_desc`` and ``ntt_test_same_cycle_write`` with it, and every
+one passed. In a scratch copy with the ``DONE`` fault of the table below,
+``ntt_test_irq_meet`` stops on ``p_irq_line``.
+
 Results
 ~~~~~~~
 
@@ -566,6 +617,10 @@ is given after it. The ten NTT runs took 79 s of process time, and the
 whole target took 10 min 44 s of wall time and 584 s of process time. In
 an earlier run of the NTT runs alone, at a load average near 23, the
 longest wall times were 76 s (``seq:barrier``) and 96 s (``seq:cover``).
+The three register block runs were added later and measured by ``make
+formal JOBS=2 FORMAL_RUNS="ntt_regs:jobs ntt_regs:records ntt_regs:cover"``
+on the present RTL at a load average near 15. They took 106 s of process
+time and 3 min 11 s of wall time together.
 
 .. list-table::
    :header-rows: 1
@@ -597,6 +652,27 @@ longest wall times were 76 s (``seq:barrier``) and 96 s (``seq:cover``).
      - unbounded, k-induction at k = 4
      - pass
      - 2 s (1 s)
+   * - ``ntt_regs:jobs``
+     - a job is offered exactly from the second cycle after it leaves by
+       the rule of the specification until it is taken, with the
+       descriptor of its push and the context it named then, so every
+       accepted job starts once and in push order. A push is refused
+       exactly when the queue was full in its setup cycle. ``JobDepth`` 2,
+       two contexts
+     - smtbmc bitwuzla
+     - unbounded, k-induction at k = 3
+     - pass
+     - 191 s (77 s)
+   * - ``ntt_regs:records``
+     - records are read at ``CMP_INFO`` and ``CMP_POS`` oldest first and
+       popped once each, a pop is refused exactly when none was held, a
+       record never meets a full queue, ``STATUS`` counts and flags, and
+       ``IRQ_STATUS`` and ``irq_o`` as specified, with a cause raised in
+       the cycle of its clear kept. ``JobDepth`` 2
+     - smtbmc bitwuzla
+     - unbounded, k-induction at k = 3
+     - pass
+     - 30 s (8 s)
    * - ``seq:barrier``
      - the first load of vector v in pass p + 1 issues only after every
        ack up to vector v of pass p
@@ -619,7 +695,7 @@ longest wall times were 76 s (``seq:barrier``) and 96 s (``seq:cover``).
      - 2 s (1 s)
 
 The cover runs took 7 s (bursts), 3 s (queue), 42 s (barrier, with
-yices) and 2 s (subtractor).
+yices), 2 s (subtractor) and 70 s (register block, 21 s of process time).
 
 - ``bursts:cover`` (depth 12): a 32-beat segment whose third burst starts
   at beat 26, three commands held while the first issues, a burst of
@@ -633,6 +709,14 @@ yices) and 2 s (subtractor).
   26).
 - ``modsub:cover`` (depth 6): a difference of p - 1 at the largest modulus,
   a zero difference, and a difference that wraps.
+- ``ntt_regs:cover`` (depth 16): a push refused by the full queue in the
+  cycle a job leaves it (step 10), a push accepted in a leave cycle (step
+  9), a full completion queue (step 13), a pop meeting an error record
+  (step 12), a refused pop meeting a record (step 8), a record meeting the
+  clear of its ``DONE`` (step 12), a flush of more than one queued job in a
+  leave cycle (step 10), both job queue pointers wrapped with a job queued
+  and one running (step 12), and an offer held back by ``job_ready``
+  (step 7).
 
 Harness sizes and assumptions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -651,6 +735,22 @@ Harness sizes and assumptions
   (``p_push_fits``, ``p_release_held``). The strengthening assertions place
   the shadow entries in the skid, the read in flight and the RAM in that
   order and tie the released count to the unit's.
+- The register block harness runs ``ksv_ntt_regs`` with ``JobDepth`` 2
+  and ``NumContexts`` 2 and every other field of the shipped ``Cfg``. At
+  that depth the job RAM is 2 x 1,578 bits, so ``ksv_ram_1r1w`` builds it
+  from flops. The APB inputs are free apart from APB4 itself (the access
+  phase follows the setup phase with the same address, direction, data and
+  strobes). ``job_ready`` is free, and a record (with free fields) may
+  arrive in any cycle after the take of a job that has none yet, which is
+  the sequencer's contract. The counter events are 0, and there is no
+  reset after the first cycle. Two proofs share the harness. ``jobs``
+  asserts the job side (offer, fields and push refusal) and ``records``
+  the rest. One proof of all of them took 91 s of process time, close to
+  the two-minute limit of a run, and the two take 77 s and 8 s. The
+  strengthening assertions place the shadow jobs in
+  the RAM slots, valid bits and context indices from the read pointer on,
+  tie the hand-off state to the job that has left or runs, hold every named
+  context at its pushed value, and place the shadow records in the FIFO.
 - The barrier harness uses ``TileLog`` 3 and ``MaxLog`` 4, the smallest
   legal tile, with jobs of any ``log_n`` from 0 to 7 and 0 to 3 vectors, so
   single-pass jobs, two-pass jobs and bad descriptors all occur. The
@@ -669,12 +769,24 @@ What is left out
   not reach the barrier of a third vector or a second job. We did not write strengthening assertions for
   the sequencer's buffer phases, generator and counters, and ``abc pdr`` on
   the same harness had not finished after 6 minutes, so it was stopped.
+  Deeper bounds were tried in a scratch copy. Depth 34 passed in 74 s and
+  depth 36 in 117 s of process time, but a cover run to depth 36 reached
+  neither a barrier load of vector 2 nor one of pass 2. The deeper runs
+  check the same two barrier loads under more timings, so we kept 28.
 - The progress of the barrier is not proved. A load held at the barrier
   waits on acks that the stand-ins may delay forever.
-- The job and completion queues of ``ksv_ntt_regs`` have no proof. The
-  completion queue is a ``ksv_fifo`` and the job queue is a RAM with
-  pointers inside the register block, and neither was isolated in this
-  work.
+- The register block proofs run at ``JobDepth`` 2, a power of two, with
+  the job RAM in flops. The shipped depth of 8 places the RAM on
+  ``fakeregfile_32x46`` macros, whose model the proofs do not read, and a
+  depth that is not a power of two was not run. Both occur only in the
+  top-level tests, which run the checker at ``JobDepth`` 8.
+- The register block checker takes the staged descriptor from
+  ``staged`` inside the unit. The staging and context register writes
+  themselves, the refusal of a context write and ``abort`` are left to the
+  register tests.
+- The proofs show that a job leaves in exactly the cycles the leave rule
+  gives. They put no bound on how long a job waits, because the sequencer
+  and software may hold it back forever.
 - The bursts are checked against the walk of their own command. That the
   load and the store hand ``ksv_ntt_bursts`` the right commands is left to
   the sequencer and top-level tests.
@@ -723,3 +835,37 @@ The concurrent forms were tried the same way. In a scratch copy the burst
 vector fault stops ``fv_ntt_bursts_random`` on ``p_burst_in_order``, and
 the release fault stops ``fv_ntt_queue_random`` and
 ``fv_ntt_queue104_random`` on ``p_out_in_order``.
+
+The register block faults are lines 17 to 21, run by ``python3
+formal/plant_faults.py`` with their numbers. Each failed its run as BMC
+without the strengthening assertions, and the step is that of the
+counterexample. Process times are those that sby reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - run
+     - caught by
+   * - a push to a full queue is accepted
+     - ``ntt_regs:jobs`` as BMC, depth 14
+     - ``p_push_refused`` (immediate form) at step 9, 36 s
+   * - the job count is not lowered when a job leaves
+     - ``ntt_regs:jobs`` as BMC, depth 12
+     - ``p_push_refused`` (immediate form) at step 9, 24 s
+   * - the hand-off takes the context index of the write slot rather than
+       of the read slot
+     - ``ntt_regs:jobs`` as BMC, depth 12
+     - ``p_job_fields`` (immediate form) at step 11, 215 s
+   * - a job leaves while the completion queue is full
+     - ``ntt_regs:records`` as BMC, depth 18
+     - ``p_status_counts`` (immediate form) at step 15, 52 s
+   * - ``DONE`` raised by a record is lost when a clear of ``DONE`` meets it
+     - ``ntt_regs:records`` as BMC, depth 12
+     - ``p_irq_line`` (immediate form) at step 10, 19 s
+
+A first version of the second fault, in which a ``FLUSH`` in a leave cycle
+set the write pointer to the leaving job's slot, needs about 18 steps
+before a later job shows the stale descriptor. Its BMC run had reached step
+10 after 263 s of wall time and was stopped, so it counts as not caught and
+was replaced by the fault above.

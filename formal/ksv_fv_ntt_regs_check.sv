@@ -6,7 +6,7 @@ module ksv_fv_ntt_regs_check
   parameter  int unsigned NumContexts  = 4,
   parameter  bit          ProveJobs    = 1'b1,  // formal only, the job side
   parameter  bit          ProveRecords = 1'b1,  // formal only, records, status and causes
-  localparam int unsigned CountBits   = $clog2(JobDepth + 1)
+  localparam int unsigned CountBits    = $clog2(JobDepth + 1)
 ) (
   input logic clk_i,
   input logic rst_ni,
