@@ -603,9 +603,11 @@ the NTT top-level tests. We ran ``ntt_test_regs``, ``ntt_test_push_full``,
 ``ntt_test_record_meet``, ``ntt_test_irq_meet``, ``ntt_test_irq_timing``,
 ``ntt_test_enable_flush``, ``ntt_test_flush_start``,
 ``ntt_test_sizes_queued``, ``ntt_test_reset_traffic``,
-``ntt_test_bad_desc`` and ``ntt_test_same_cycle_write`` with it, and every
-one passed. In a scratch copy with the ``DONE`` fault of the table below,
-``ntt_test_irq_meet`` stops on ``p_irq_line``.
+``ntt_test_bad_desc``, ``ntt_test_same_cycle_write``, ``ntt_ctx2_jobs``,
+``ntt_ctx2_regs`` and ``ntt_ship_regs`` with it, and every one passed.
+The other NTT top-level tests were not run with it. In a scratch copy with
+the ``DONE`` fault of the table below, ``ntt_test_irq_meet`` stops on
+``p_irq_line``.
 
 Results
 ~~~~~~~
