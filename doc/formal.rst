@@ -619,10 +619,11 @@ is given after it. The ten NTT runs took 79 s of process time, and the
 whole target took 10 min 44 s of wall time and 584 s of process time. In
 an earlier run of the NTT runs alone, at a load average near 23, the
 longest wall times were 76 s (``seq:barrier``) and 96 s (``seq:cover``).
-The three register block runs were added later and measured by ``make
-formal JOBS=2 FORMAL_RUNS="ntt_regs:jobs ntt_regs:records ntt_regs:cover"``
-on the present RTL at a load average near 15. They took 106 s of process
-time and 3 min 11 s of wall time together.
+The three register block runs were added later. Their figures come from a
+second ``make formal JOBS=2`` of all 28 runs on the present RTL, at a load
+average of 10 to 15, in which every run passed. The register block runs
+took 98 s of process time, and the whole target took 11 min 21 s of wall
+time and 662 s of process time.
 
 .. list-table::
    :header-rows: 1
@@ -664,7 +665,7 @@ time and 3 min 11 s of wall time together.
      - smtbmc bitwuzla
      - unbounded, k-induction at k = 3
      - pass
-     - 191 s (77 s)
+     - 92 s (75 s)
    * - ``ntt_regs:records``
      - records are read at ``CMP_INFO`` and ``CMP_POS`` oldest first and
        popped once each, a pop is refused exactly when none was held, a
@@ -674,7 +675,7 @@ time and 3 min 11 s of wall time together.
      - smtbmc bitwuzla
      - unbounded, k-induction at k = 3
      - pass
-     - 30 s (8 s)
+     - 7 s (6 s)
    * - ``seq:barrier``
      - the first load of vector v in pass p + 1 issues only after every
        ack up to vector v of pass p
@@ -697,7 +698,7 @@ time and 3 min 11 s of wall time together.
      - 2 s (1 s)
 
 The cover runs took 7 s (bursts), 3 s (queue), 42 s (barrier, with
-yices), 2 s (subtractor) and 70 s (register block, 21 s of process time).
+yices), 2 s (subtractor) and 31 s (register block, 17 s of process time).
 
 - ``bursts:cover`` (depth 12): a 32-beat segment whose third burst starts
   at beat 26, three commands held while the first issues, a burst of
@@ -748,7 +749,7 @@ Harness sizes and assumptions
   reset after the first cycle. Two proofs share the harness. ``jobs``
   asserts the job side (offer, fields and push refusal) and ``records``
   the rest. One proof of all of them took 91 s of process time, close to
-  the two-minute limit of a run, and the two take 77 s and 8 s. The
+  the two-minute limit of a run, and the two take 75 s and 6 s. The
   strengthening assertions place the shadow jobs in
   the RAM slots, valid bits and context indices from the read pointer on,
   tie the hand-off state to the job that has left or runs, hold every named
