@@ -599,13 +599,11 @@ alone:
   entries and was cleared often enough.
 
 The register block harness has no such test, so its checker runs only in
-the NTT top-level tests. We ran ``ntt_test_regs``, ``ntt_test_push_full``,
-``ntt_test_record_meet``, ``ntt_test_irq_meet``, ``ntt_test_irq_timing``,
-``ntt_test_enable_flush``, ``ntt_test_flush_start``,
-``ntt_test_sizes_queued``, ``ntt_test_reset_traffic``,
-``ntt_test_bad_desc``, ``ntt_test_same_cycle_write``, ``ntt_ctx2_jobs``,
-``ntt_ctx2_regs`` and ``ntt_ship_regs`` with it, and every one passed.
-The other NTT top-level tests were not run with it. In a scratch copy with
+the NTT top-level tests. We ran all 60 tests of the ``ntt_test`` build,
+both of the ``ntt_ctx2`` build, and ``ntt_ship_regs``,
+``ntt_ship_sizes_queued``, ``ntt_ship_reset_traffic``,
+``ntt_ship_abort_random`` and ``ntt_ship_write_error`` with it, and every
+one passed. The other tests of the shipped build were not run with it. In a scratch copy with
 the ``DONE`` fault of the table below, ``ntt_test_irq_meet`` stops on
 ``p_irq_line``.
 
