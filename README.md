@@ -84,7 +84,7 @@ The other targets run outside CI.
 | `make elab` | Yosys with `read_slang` on both SpMV builds and the NTT engine's shipped and test configurations, failing on a latch, combinational loop, undriven or multiply driven net, then `make elab-stops`, which builds every size stop of `rtl/` at an illegal size and at its legal neighbour |
 | `make test` | every testbench of a `dv/**/tests.txt` manifest, with coverage (`doc/verification.rst`) |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` against 90% (`doc/verification.rst`) |
-| `make formal` | the SymbiYosys proofs at 4 tags and 4 open rows, and of the NTT engine's burst walk, released queue, subtractor and pass barrier (`doc/formal.rst`) |
+| `make formal` | the SymbiYosys proofs at 4 tags and 4 open rows, and of the NTT engine's burst walk, released queue, subtractor, register block queues and pass barrier (`doc/formal.rst`) |
 | `make mutants` | 30 one-line RTL faults per engine, each on a copy of the tree, `ENGINE=spmv` or `ENGINE=ntt` for one table (`doc/mutants.rst`) |
 | `make model` | the Murphi models (`doc/models.rst`) |
 | `make synth` | synthesis and timing of the whole block or of one unit, `BUILD=full`, `lite` or `ntt` (`doc/synthesis.rst`) |
@@ -127,7 +127,7 @@ sinks.
 | line coverage of `rtl/`, both engines, unit and top-level tests of every build | at least 90% | 99.2% (3,726 of 3,755), on the present tree | `make coverage` |
 | branch coverage of `rtl/` | at least 90% | 98.7% (1,042 of 1,056), on the present tree | `make coverage` |
 | cover points of the test plan hit (both engines) | all | 228 of 229, one excluded as unreachable with its reason | `make coverage` |
-| formal proofs | all pass | 25 of 25 runs pass: 12 proofs unbounded, 4 bounded (depth 12, 12, 14 and 28), 9 cover runs | `make formal` |
+| formal proofs | all pass | 28 of 28 runs pass: 14 proofs unbounded, 4 bounded (depth 12, 12, 14 and 28), 10 cover runs | `make formal` |
 | Murphi models of the gather and fill protocols | no error or deadlock | none in any: 983,816 states (gather messages), 513,601 (lookup pipeline), 1,699,848 (fill messages) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two per engine) | SpMV: 27 killed, 1 proved equivalent, 2 waived. NTT: 29 killed, 1 proved equivalent | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
@@ -222,7 +222,8 @@ four-pass transforms in simulation time.
 The NTT engine came after release 1.0 and is not part of it. Its RTL runs
 in `make lint`, `make elab`, `make test` and `make coverage` (with its own cover points), and
 `make synth BUILD=ntt` synthesizes it. `make formal` proves its burst
-walk, released queue and subtractor and checks its pass barrier to a bound,
+walk, released queue, subtractor and register block queues and checks its
+pass barrier to a bound,
 and `make mutants` runs its own 30 mutants.
 `make gl` and `make pnr` do not cover it yet (see known issues).
 
@@ -306,7 +307,8 @@ is reported and does not fail `make test`.
 - NTT mutant n01 is shown equivalent by a SymbiYosys proof on the completion FIFO rather than by eqy, because eqy did not finish partitioning `ksv_ntt_regs` in 10 minutes (`doc/mutants.rst`).
 - The NTT cover points of single-pass tiles of 2^7 to 2^10 columns and of held scale results are reached only in the `ksv_ntt_bfly` and `ksv_ntt_scale` unit testbenches, because no shipped top-level test has such tiles and the load and store always take scale results (`doc/verification.rst`).
 - The NTT top-level testbench cannot see the cycle of an `ADDRESS_RANGE` event, because its burst is never raised, so it ranks the event by the memory order, the bursts raised and the event's earliest cycle, and a case that these leave open fails rather than being predicted, so every address-range case is built with its order fixed (`doc/verification.rst`).
-- The NTT pass barrier is checked by BMC at depth 28 only, which reaches the first job up to the barrier load of vector 1 in pass 1, and its progress and the job and completion queues of `ksv_ntt_regs` have no proof (`doc/formal.rst`).
+- The NTT pass barrier is checked by BMC at depth 28 only, which reaches the first job up to the barrier load of vector 1 in pass 1, and its progress has no proof (`doc/formal.rst`).
+- The job and completion queues of `ksv_ntt_regs` are proved at `JobDepth` 2 only, with the job RAM in flops, so the macro RAM of the shipped depth is checked only by the checker bound into the simulations (`doc/formal.rst`).
 - The sequencer's unit test does not check `perf_tile_wait_o` while an abandoned tile may still be in the lanes, and the scale unit's output FIFO depth is measured but not checked, because the unit notes state neither (`doc/verification.rst`).
 - The NTT top-level tests check `CYCLES` exactly only for bad descriptors and for jobs pushed to an idle engine, and `TILE_WAITS` exactly only for a bad descriptor, because the start and record cycles of other jobs are not seen at the ports (`doc/verification.rst`).
 - The NTT counters' `_LO`/`_HI` capture has no test, because no NTT test counts to 2^32, and the rule that `rready` is low only while the engine cannot take a beat has none, because the condition is not seen at the ports (`doc/verification.rst`).
