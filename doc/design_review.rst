@@ -510,7 +510,7 @@ NTT engine
 The plan of the NTT engine was reviewed before its design, by one reviewer
 with only the requirements and the plan. The pass decomposition was checked
 on N = 2^5 with a tile of 2^3 (passes of 2, 2 and 1 stages). DR15 to DR17
-are its findings. DR18 to DR31 were found later, while the specification
+are its findings. DR18 to DR32 were found later, while the specification
 and the unit contracts were written and the units were designed and tested,
 and the documents were fixed before the units were finished.
 
@@ -731,3 +731,13 @@ and the documents were fixed before the units were finished.
        ``ntt_seq_shipped_tile_wait`` check the tile-wait event in every
        cycle of every job, written from the documents by a verifier.
      - Every test passes (``make test``).
+   * - DR32
+     - ``wlast_o`` compared the store's beat count with the head of the
+       burst-length FIFO, whose storage has no reset, so it was unknown
+       after reset while ``wvalid_o`` was low.
+     - low
+     - ``w_last`` is gated by the FIFO's valid, which every W handshake
+       already needs.
+     - The gate-level reset test of ``make gl BUILD=ntt_test``, which
+       failed on ``wlast_o`` before the change.
+     - ``make gl BUILD=ntt_test`` passes.

@@ -1535,6 +1535,128 @@ Not checked by ``make gl``:
   its one case only
 - every top-level test but one
 
+NTT engine at its test configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The shipped NTT netlist (4.7 million cells) is too large for the Icarus
+compile on this machine, so ``make gl BUILD=ntt_test`` checks the engine at
+its test configuration instead: ``ksv_ntt_top_syn`` with ``Test=1``
+(TileLog 6, MaxLog 16, ElemWidth 64). ``make synth BUILD=ntt_test`` writes
+that netlist with the flow, config and SDC of ``make synth BUILD=ntt``, and
+the build accepts no ``UNIT``. The runner, the cell models and the cell
+comparison are those of the SpMV builds. The testbench is
+``dv/gl/ksv_ntt_gl_tb.sv``, and there is no Verilator check for this build,
+so ``--verilator`` and ``--only top`` are refused.
+
+- The reset test is the one described above, on the nine control outputs
+  of the engine: ``pready_o``, ``pslverr_o``, ``irq_o``, ``arvalid_o``,
+  ``rready_o``, ``awvalid_o``, ``wvalid_o``, ``wlast_o`` and ``bready_o``.
+- The case test runs one forward transform by default,
+  ``build_ntt_case.py sizes --cfg test --ks 5 --vectors 2 --seed 600``: two
+  vectors of 32 elements on a random 62-bit prime, which share one tile.
+  ``dv/gl/ntt_case_to_gl.py`` turns its ``case.txt`` into the APB
+  operations, the source image, the expected destination lines and a list
+  of counts. The expected lines are the galois results that the builder
+  writes into ``case.txt``, never a run of the design. The converter
+  refuses what the fixed images cannot model: another configuration, a
+  flow other than ``jobs``, a job of more than one pass, a vector without
+  its galois result, injected bus errors, expected error records, round
+  trips and a line that is both read and written.
+- The APB operations write the contexts, enable the DONE and ERROR
+  interrupts and the engine, write the descriptor and push it as
+  ``dv/ntt/ksv_ntt_tb_top.sv`` does, wait for ``irq_o``, and read
+  ``CMP_INFO``, ``CMP_POS``, ``IRQ_STATUS`` (DONE alone),
+  ``PERF_BUTTERFLIES_LO``, ``PERF_READ_BEATS_LO`` and
+  ``PERF_WRITE_BEATS_LO``, each compared exactly. They then pop the record,
+  clear DONE and check that ``irq_o`` falls.
+- ARREADY, AWREADY and WREADY stay high. Reads are answered in order, one
+  beat per cycle, 20 cycles after the AR handshake, and B follows the last
+  W beat of a burst after 20 cycles. Every AR and AW is checked for INCR
+  bursts of 64-byte beats, line alignment, 4 KiB crossings and unknown
+  bits. A read outside the source image fails, and every W beat is
+  compared with its expected line, with WSTRB all ones and WLAST on the
+  last beat. Every destination line must be written exactly once. The test
+  also fails on an X on a valid or ``irq_o``, on ``rready_o`` low before
+  the first read or unknown after it, on ``bready_o`` low, on an APB wait
+  state or PSLVERR, and on the watchdog (20,000 cycles plus 50 per APB
+  operation and 20 per butterfly).
+
+The testbench was brought up on the RTL in Verilator, where the default
+case passes in 800 cycles after reset, and so do
+``dv/tests/cases/ntt_tiny_p17.txt`` (six jobs with pre- and post-scales, 2,528
+cycles) and ``sizes --ks 6 --vectors 3`` (two tiles, 1,076 cycles). A copy
+of the default case's expected lines with one value changed failed there on
+that line.
+
+.. code-block:: sh
+
+   python3 dv/gen/build_ntt_case.py sizes --cfg test --ks 5 --vectors 2 --seed 600 --out build/glntt/case
+   python3 dv/gl/ntt_case_to_gl.py build/glntt/case --out build/glntt/files
+   verilator --binary --timing --timescale 1ns/1ps --top-module ksv_ntt_gl_tb \
+       -Mdir build/glntt/obj -o sim -f rtl/ksv_ntt.f dv/gl/ksv_ntt_gl_tb.sv
+   build/glntt/obj/sim +case_dir=build/glntt/files
+
+We ran ``make synth BUILD=ntt_test`` and then ``make gl BUILD=ntt_test
+GL_ARGS="--memory-limit 10"`` on the present RTL, beside a layout run of
+another block, and both checks passed. Times are wall-clock times on the
+loaded machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - step
+     - result
+     - time and peak memory
+   * - synthesis
+     - 688,205 cells and 39 macros, worst setup slack +36.9 ps at the slow
+       corner
+     - 21 min in all, timing in OpenSTA at 1,837 MiB
+   * - cell comparison
+     - passes: 70 combinational cell types, 996 0/1 and 30,418 X or Z input
+       combinations, no difference
+     - 2 s and 36 MiB
+   * - Icarus compile
+     - both checks in one image
+     - 81 s and 4,141 MiB
+   * - reset test
+     - passes: 9 of 9 control outputs known in all 500 cycles after reset
+     - 135 s and 1,469 MiB
+   * - case test
+     - passes: 81 APB operations, 2 reads and 2 writes of 32 beats, all 32
+       result lines match galois, 800 cycles after reset
+     - 275 s and 1,469 MiB
+
+The first run of the reset test, on the RTL before, failed because
+``wlast_o`` was unknown in all 500 cycles. ``w_last`` in ``ksv_ntt_store``
+compared the beat count with the head of the burst-length FIFO, whose
+storage has no reset, so the head was X while the FIFO was empty and
+``wvalid_o`` low. ``w_last`` is now gated by the FIFO's valid (DR32). This
+changes it in no cycle where it is used, because every use is qualified by
+the W handshake, which needs that valid.
+
+Both checks fail on a planted fault. These runs were made on the netlists
+of the first runs, 688,040 and 688,150 cells. With the cell of ``add_full[3]`` in
+``ksv_modadd`` (instance ``_2981_``, placed in both lanes) changed from
+XNOR2 to XOR2 by ``dv/gl/swap_cell.py``, the case test failed on the first W
+beat (line ``0x10004000``, cycle 518) and stopped at 20 wrong lines, exit
+code 1. With the reset of ``ar_valid_q`` in ``ksv_ntt_load`` removed by
+``plant_fault.py`` on a netlist with the gated ``w_last``, the reset test failed
+with ``arvalid_o`` unknown in all 500 cycles.
+
+.. code-block:: sh
+
+   python3 dv/gl/swap_cell.py <netlist> build/glfault/xor.v '^_2981_$' \
+       XNOR2x2_ASAP7_75t_R XOR2x2_ASAP7_75t_R --module ksv_modadd
+   python3 dv/gl/run_gl.py --build ntt_test --netlist build/glfault/xor.v --only case
+   python3 dv/gl/plant_fault.py <netlist> build/glfault/arvalid.v ar_valid_q --module ksv_ntt_load
+   python3 dv/gl/run_gl.py --build ntt_test --netlist build/glfault/arvalid.v --only xreset
+
+Not checked at this build: the shipped configuration, transforms of more
+than one pass, the queued and abort flows, bus errors and back-pressure on
+the AXI ports, because the fixed images and ready signals of the testbench
+do not model them.
+
 NTT engine
 ----------
 
@@ -1862,6 +1984,7 @@ The barrier and W-lead checks were not shown to fire on a planted fault.
 Their logs give the cycles they looked at (2,851 to 52,722 raised AR cycles
 for k = 11 to 16).
 
-Not run for the NTT engine: gate-level tests and layout. These are listed
+Not run for the NTT engine: layout, and gate-level tests at the shipped
+configuration. These are listed
 in the README's known issues. Its proofs are described in ``doc/formal.rst``
 and its mutants in ``doc/mutants.rst``.

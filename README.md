@@ -87,9 +87,9 @@ The other targets run outside CI.
 | `make formal` | the SymbiYosys proofs at 4 tags and 4 open rows, and of the NTT engine's burst walk, released queue, subtractor, register block queues and pass barrier (`doc/formal.rst`) |
 | `make mutants` | 30 one-line RTL faults per engine, each on a copy of the tree, `ENGINE=spmv` or `ENGINE=ntt` for one table (`doc/mutants.rst`) |
 | `make model` | the Murphi models (`doc/models.rst`) |
-| `make synth` | synthesis and timing of the whole block or of one unit, `BUILD=full`, `lite` or `ntt` (`doc/synthesis.rst`) |
+| `make synth` | synthesis and timing of the whole block or of one unit, `BUILD=full`, `lite` or `ntt`, or `ntt_test` for the whole NTT engine at its test configuration (`doc/synthesis.rst`) |
 | `make pnr` | layout of every unit and the glue, each at the configuration of the layout table (`doc/layout.rst`) |
-| `make gl` | reset test and one top-level case on the whole-block netlist in Icarus (`doc/verification.rst`) |
+| `make gl` | reset test and one top-level case on the whole-block netlist in Icarus, `BUILD=full`, `lite` or `ntt_test` (`doc/verification.rst`) |
 
 `.ci/run` installs ccache and the Python packages, checks that every tool
 of every target is present, runs `make ci` and fails if no test passed or
@@ -225,7 +225,8 @@ in `make lint`, `make elab`, `make test` and `make coverage` (with its own cover
 walk, released queue, subtractor and register block queues and checks its
 pass barrier to a bound,
 and `make mutants` runs its own 30 mutants.
-`make gl` and `make pnr` do not cover it yet (see known issues).
+`make gl BUILD=ntt_test` checks its netlist at the test configuration, and
+`make pnr` does not cover it yet (see known issues).
 
 The rates count butterflies without padding, V (N / 2) k, over `CYCLES`,
 from the job's start to its record, with 200 cycles of fixed latency and
@@ -238,6 +239,7 @@ always-ready ports in the shipped configuration.
 | the same, 32 vectors of 2^10 with the post-scale (inverse) | at least 1.7 (0.85 x 2) | 1.843 | `make test` (`ntt_ship_perf_inverse`) |
 | the same, one two-pass coset transform of 2^16 with the pre-scale | reported only | 1.886 | `make test` (`ntt_ship_perf_coset_two_pass`) |
 | NTT tests | all pass | 295 of 295 pass | `make test` |
+| gate-level test at the test configuration (688,205 cells, +36.9 ps) | reset from X leaves every control output known, one top-level test passes | 9 of 9 control outputs known for 500 cycles, and a forward transform of 2 vectors of 2^5 matches galois in 800 cycles, in Icarus at a compile peak of 4,141 MiB | `make synth BUILD=ntt_test`, `make gl BUILD=ntt_test` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +440.8 ps for the whole engine (4,733,958 cells, 493 macros), and the unit rows below | `make synth BUILD=ntt`, `make synth UNIT=<unit> BUILD=ntt` |
 
 Synthesis figures are from the timing step after synthesis, with ideal
@@ -303,7 +305,8 @@ is reported and does not fail `make test`.
 - The top-level testbench keeps its tasks out of line with Verilator's IMPURE warning off, and that this simulates correctly rests on unchanged suite results, not on the tool's documentation (`doc/verification.rst`).
 - Verible's formatter leaves 15 lines of `rtl/` over 100 columns and its `--verify` exits 0 on a syntax error, so `make lint` runs it file by file and fails on any message (`doc/verification.rst`).
 - The CPU time of a clean `make ci` over two cores is about 108 minutes, inside the 2-hour limit but not well inside it, and no 2-core run was made on this tree, because the NTT engine's mutants and proofs added about 30 CPU minutes (`doc/verification.rst`).
-- The NTT engine has no gate-level test or layout, because its netlist of 4.7 million cells would need about twice the 15 GiB that the full SpMV build's gate-level compile took at 2.4 million, and no reduced layout configuration of its units has been defined yet (`doc/verification.rst`).
+- The NTT engine has no gate-level test at its shipped configuration, because its netlist of 4.7 million cells would need about twice the 15 GiB that the full SpMV build's gate-level compile took at 2.4 million, so `make gl BUILD=ntt_test` checks the test configuration, with one single-pass case and no bus errors or back-pressure (`doc/verification.rst`).
+- The NTT engine has no layout, because no reduced layout configuration of its units has been defined yet (`doc/layout.rst`).
 - NTT mutant n01 is shown equivalent by a SymbiYosys proof on the completion FIFO rather than by eqy, because eqy did not finish partitioning `ksv_ntt_regs` in 10 minutes (`doc/mutants.rst`).
 - The NTT cover points of single-pass tiles of 2^7 to 2^10 columns and of held scale results are reached only in the `ksv_ntt_bfly` and `ksv_ntt_scale` unit testbenches, because no shipped top-level test has such tiles and the load and store always take scale results (`doc/verification.rst`).
 - The NTT top-level testbench cannot see the cycle of an `ADDRESS_RANGE` event, because its burst is never raised, so it ranks the event by the memory order, the bursts raised and the event's earliest cycle, and a case that these leave open fails rather than being predicted, so every address-range case is built with its order fixed (`doc/verification.rst`).
