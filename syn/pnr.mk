@@ -42,3 +42,12 @@ pnr-corners:
 
 pnr-check:
 	python3 syn/pnr_check.py $(PNR_DIR)/$(UNIT)
+
+# NTT UNITS
+# The small units of the NTT engine are laid out whole at the shipped configuration, through
+# their synthesis wrappers. The later BUILD on the flow's command line wins.
+PNR_NTT_UNITS := ksv_ntt_seq ksv_ntt_load ksv_ntt_store ksv_ntt_regs
+
+ifneq ($(filter $(UNIT),$(PNR_NTT_UNITS)),)
+  PNR_FLOW += BUILD=ntt
+endif

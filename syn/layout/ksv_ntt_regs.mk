@@ -1,0 +1,7 @@
+# The descriptor queue (8 x 1,578 bits) is 35 RAM tiles, whose data pins all run to the job
+# port. A lower utilization and density leave the router room around them, as for ksv_acc.
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.50
+
+# Repair hold to a 20 ps margin at the tiles' write pins, as for ksv_ntt_store
+export HOLD_SLACK_MARGIN = 20
