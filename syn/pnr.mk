@@ -47,6 +47,7 @@ pnr-check:
 # The small units of the NTT engine are laid out whole at the shipped configuration, through
 # their synthesis wrappers. The later BUILD on the flow's command line wins.
 PNR_NTT_UNITS := ksv_ntt_seq ksv_ntt_load ksv_ntt_store ksv_ntt_regs
+PNR_UNITS     += $(PNR_NTT_UNITS)
 
 ifneq ($(filter $(UNIT),$(PNR_NTT_UNITS)),)
   PNR_FLOW += BUILD=ntt
