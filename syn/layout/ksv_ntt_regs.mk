@@ -1,4 +1,4 @@
-# The descriptor queue (8 x 1,578 bits) is 35 RAM tiles, whose data pins all run to the job
+# The descriptor queue (8 x 1,578 bits) is 35 RAM tiles, whose read data runs to the job
 # port. A lower utilization and density leave the router room around them, as for ksv_acc.
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.50
