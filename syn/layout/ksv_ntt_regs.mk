@@ -3,5 +3,5 @@
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.50
 
-# Repair hold to a 20 ps margin at the tiles' write pins, as for ksv_ntt_store
+# Repair hold to a 20 ps margin, as for ksv_ntt_store
 export HOLD_SLACK_MARGIN = 20
