@@ -730,3 +730,207 @@ violations. The second (``make pnr-resume UNIT=ksv_small``) repeated the
 router from the global route and was stopped after 36 minutes, at the end
 of the same pass. At the earlier ``ElemWidth`` of 64 the unit had 33,603
 cells.
+
+NTT engine
+----------
+
+The four small units of the NTT engine are laid out whole, at the shipped
+configuration, through their synthesis wrappers in ``syn/wrappers/``. They
+synthesize below 40,000 cells as they are (``make synth UNIT=<unit>
+BUILD=ntt``), so no unit has a layout wrapper or a reduced configuration.
+``syn/pnr.mk`` lists them in ``PNR_NTT_UNITS``, adds them to the runs of
+``make pnr`` and passes ``BUILD=ntt`` after ``BUILD=full`` on the flow's
+command line for them, so that the flow reads ``rtl/ksv_ntt.f`` and the
+wrapper. The later assignment wins in GNU make. Every port has the 500 ps
+of input or output delay of ``syn/constraints.sdc``, and
+``syn/layout/corners.tcl`` times the reset pins on the final database, as
+for the SpMV units.
+
+.. code-block:: text
+
+    make pnr UNIT=ksv_ntt_seq       # likewise ksv_ntt_load, ksv_ntt_store, ksv_ntt_regs
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - top module
+     - cells / macros after synthesis
+     - port bits
+     - settings other than ``syn/config.mk``
+   * - ``ksv_ntt_seq``
+     - ``ksv_ntt_seq_syn``
+     - 24,594 / 0
+     - 4,925
+     - core utilization 12%
+   * - ``ksv_ntt_load``
+     - ``ksv_ntt_load_syn``
+     - 26,632 / 0
+     - 1,926
+     - none
+   * - ``ksv_ntt_store``
+     - ``ksv_ntt_store_syn``
+     - 32,268 / 8
+     - 1,962
+     - hold margin 20 ps
+   * - ``ksv_ntt_regs``
+     - ``ksv_ntt_regs_syn``
+     - 39,839 / 35
+     - 2,295
+     - core utilization 30%, placement density 0.50, hold margin 20 ps
+
+The sequencer passes whole jobs and plans through its ports, so it has
+4,925 port bits on 3,436 um2 of cells. The pin placer puts pins two tracks
+apart on M4 and M5, about ten to the micron of die edge. At 40% the edge
+would hold about 3,900 of them, and at the 12% of
+``syn/layout/ksv_ntt_seq.mk`` the placer had 7,072 slots. The units with
+RAM tiles repair hold to 20 ps, as ``ksv_gather`` and ``ksv_acc`` do,
+because the SpMV units with tiles that ran without a margin ended below
+20 ps at ``BC`` or went negative after the reroute. The descriptor queue of
+``ksv_ntt_regs`` (8 x 1,578 bits) fills 35 tiles, and the lower utilization
+and density leave the router room around them, as for the 29 tiles of
+``ksv_acc``.
+
+Runs to global routing
+~~~~~~~~~~~~~~~~~~~~~~
+
+The units were run one at a time to the end of global routing only (the
+flow target ``grt``), with the variables of ``make pnr``, ``NUM_CORES`` 2
+and ``nice -n 10``, in ``build/pnr/<unit>/``:
+
+.. code-block:: text
+
+    make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/layout/config.mk UNIT=ksv_ntt_seq \
+      BUILD=full WORK_HOME=$PWD/build/pnr/ksv_ntt_seq NUM_CORES=2 BUILD=ntt grt
+
+Detailed routing was not run for any of them, because a detailed router of
+another layout held the machine and only one can run at a time beside the
+other work. ``syn/layout/corners.tcl`` and ``syn/pnr_check.py`` need the
+routed database, so they were not run either, and none of the four has
+passed ``make pnr``. The rest of a run is ``make pnr-resume UNIT=<unit>``,
+which starts the detailed router.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - die (um2) / utilization
+     - clock tree: instances, hold buffers, setup / hold
+     - global routing: instances, setup / hold
+     - run time / peak memory
+     - state
+   * - ``ksv_ntt_seq``
+     - 29,317 / 12% (14.6% after the clock tree)
+     - 36,333, 0, +1070.30 / +24.29
+     - 36,333, +989.72 / +38.42
+     - 101 min / 1.3 GB
+     - global routing done, detailed routing not run
+   * - ``ksv_ntt_load``
+     - not reached
+     - not reached
+     - not reached
+     - not reached
+     - started, not finished
+   * - ``ksv_ntt_store``
+     - not run
+     - not run
+     - not run
+     - not run
+     - not started, for lack of time
+   * - ``ksv_ntt_regs``
+     - not run
+     - not run
+     - not run
+     - not run
+     - not started, for lack of time
+
+The slacks are the flow's worst over both corners
+(``logs/asap7/<unit>/base/4_1_cts.json`` and ``5_1_grt.json``), before the
+reset pins are timed, so they are not sign-off figures. Run time and peak
+memory are the sum and the largest of the step logs' time lines, as
+``syn/pnr_check.py`` reads them. Each run shared the machine with the
+detailed router of another layout, several syntheses and proofs (load 13
+to 15 on 8 cores), so most steps ran at about 60% of a core per thread.
+
+The ``ksv_ntt_seq`` run kept the synthesis step of a first attempt, which
+was stopped in the floorplan when ``syn/layout/ksv_ntt_seq.mk`` was added,
+and ran again from the floorplan. Its synthesis step gave 24,594 cells, as
+``make synth`` does, and the floorplan added 4,399 tie cells for constant
+bits. Global placement took 50 of the 101 minutes. Its routability mode
+took 25 rounds to bring the estimated congestion from 1.24 to 0.9986,
+below the target of 1.01, and we did not look into where that congestion
+was. Global routing took 25 minutes, of which pin access took 16, and
+ended with no overflow at 12.7% of the tracks (17.8% of M2, 20.7% of M3,
+17.8% of M4 and under 8% above). Neither the clock tree step nor the one
+after global routing found a hold or setup violation, so no buffer was
+added.
+
+Reduced configurations of the large units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ksv_ntt_tile``, ``ksv_ntt_scale``, ``ksv_ntt_twiddle`` and
+``ksv_ntt_bfly`` are far above 40,000 cells at the shipped configuration
+(104,003, 1,142,140, 1,146,324 and 2,267,161) and have no layout yet. The
+configurations below are proposed to bring them under the limit. None of
+them has been synthesized, so every count in this table is an estimate
+scaled from the runs of ``doc/synthesis.rst`` and from the SpMV
+``ksv_mont`` layout at 32 bits (15,302 cells), not a measurement.
+
+``ksv_ntt_mul`` holds two ``ksv_mont``, so the scale and twiddle units hold
+two multipliers and the butterfly unit two per lane. A ``ksv_mont`` of 64
+bits is estimated at about 45,000 cells (from a fit in ``ElemWidth`` and its
+square through the 15,302 cells at 32 bits and the 517,812 of the flat
+256-bit synthesis), so no unit that holds a
+multiplier gets under 40,000 cells at the 64 bits of the test configuration,
+and the three need 32-bit elements, the fewest that ``ksv_mont`` accepts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - proposed configuration
+     - estimated cells
+     - RAMs
+     - unit test of that configuration
+   * - ``ksv_ntt_tile``
+     - ``TileLog`` 9, ``ElemWidth`` 64
+     - about 30,000
+     - each of the 12 banks (128 x 64) on one ``fakeregfile_128x64``, the
+       macro that the shipped banks tile onto
+     - none yet. The testbench takes only the test and the shipped
+       configuration, so it needs a define for the tile size and width and a
+       build that runs ``+mode=map`` and ``+mode=ports``
+   * - ``ksv_ntt_scale``
+     - ``ElemWidth`` 32, ``MaxLog`` 16
+     - about 35,000
+     - both queues (16 deep) in flops, where the shipped build has 10 tiles
+     - none yet. A build with ``TB_WIDTH=32`` beside ``ntt_scale_w64``,
+       running the six cases of that build
+   * - ``ksv_ntt_twiddle``
+     - ``TileLog`` 6, ``ElemWidth`` 32, ``MaxLog`` 16, one lane
+     - 35,000 to 45,000, so it may not fit
+     - the roots RAM (256 x 32) on macros, and the rings, the table (32 x
+       32) and both queues in flops, where all of them are on the 56 tiles
+       of the shipped build
+     - none yet. A build ``TB_TILE_LOG=6``, ``TB_WIDTH=32``, ``TB_LANES=1``
+       beside ``ntt_twiddle_t6_w64_l1``, and 32-bit moduli in
+       ``twiddle_vectors.py``
+   * - ``ksv_ntt_bfly``
+     - ``TileLog`` 6, ``ElemWidth`` 32, ``MaxLog`` 16, one lane
+     - about 35,000
+     - none in the unit
+     - none yet. A build ``TB_TILE_LOG=6``, ``TB_WIDTH=32``, ``TB_LANES=1``
+       beside ``ntt_bfly_t6_w64_l1``, running its seven cases, and 32-bit
+       moduli in ``ntt_field.py``
+
+The field scripts of the butterfly and twiddle testbenches write moduli for
+64 bits and for the wide list only, so a 32-bit build needs 32-bit primes
+with a root of order 2^16 (65537 among them). With two lanes the butterfly
+unit holds four multipliers (about 60,000 cells at 32 bits), so only the
+one-lane form fits. At 32 bits the queues of the scale and twiddle units and
+the twiddle rings and table fall below the 4,096 bits that the RAM wrappers build from flops, and
+neither unit passes the wrappers a lower threshold, so their layouts would
+not keep the RAM structure of the shipped build as the SpMV layouts do. The
+tile at ``TileLog`` 9 keeps it. Its test configuration (``TileLog`` 6,
+``ElemWidth`` 64), which ``ksv_ntt_tile_map`` and ``ksv_ntt_tile_test_ports``
+already run, holds its 12 banks of 16 x 64 bits in flops.
