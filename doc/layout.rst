@@ -826,23 +826,23 @@ which starts the detailed router.
      - 101 min / 1.3 GB
      - global routing done, detailed routing not run
    * - ``ksv_ntt_load``
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - started, not finished
+     - 9,828 / 40% (42.7% after the clock tree)
+     - 28,650, 0, +976.20 / +22.60
+     - 28,650, +885.05 / +31.07
+     - 41 min / 0.97 GB
+     - global routing done, detailed routing not run
    * - ``ksv_ntt_store``
      - not run
      - not run
      - not run
      - not run
-     - not started, for lack of time
+     - not started
    * - ``ksv_ntt_regs``
      - not run
      - not run
      - not run
      - not run
-     - not started, for lack of time
+     - not started
 
 The slacks are the flow's worst over both corners
 (``logs/asap7/<unit>/base/4_1_cts.json`` and ``5_1_grt.json``), before the
@@ -864,6 +864,18 @@ ended with no overflow at 12.7% of the tracks (17.8% of M2, 20.7% of M3,
 17.8% of M4 and under 8% above). Neither the clock tree step nor the one
 after global routing found a hold or setup violation, so no buffer was
 added.
+
+The ``ksv_ntt_load`` run went through in 41 minutes. Its global placement
+took 5 minutes with one round of the routability mode (estimated
+congestion 0.74), and pin access took 20 of the 23 minutes of global
+routing, which ended with no overflow at 13.9% of the tracks (31.3% of M2
+and 26.8% of M3). It, too, needed no hold or setup buffer. The 1,926 port
+bits took 1,926 of 4,068 pin slots at 40%.
+
+``ksv_ntt_store`` and ``ksv_ntt_regs`` were not started, because the first
+two runs took the time that was available for them, and their
+configurations are untried. Their settings above are chosen from the SpMV
+runs, not from runs of these units.
 
 Reduced configurations of the large units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
