@@ -823,13 +823,13 @@ which starts the detailed router.
      - 29,317 / 12% (14.6% after the clock tree)
      - 36,333, 0, +1070.30 / +24.29
      - 36,333, +989.72 / +38.42
-     - 101 min / 1.3 GB
+     - 101 min / 1,287 MB
      - global routing done, detailed routing not run
    * - ``ksv_ntt_load``
      - 9,828 / 40% (42.7% after the clock tree)
      - 28,650, 0, +976.20 / +22.60
      - 28,650, +885.05 / +31.07
-     - 41 min / 0.97 GB
+     - 41 min / 966 MB
      - global routing done, detailed routing not run
    * - ``ksv_ntt_store``
      - not run
@@ -850,7 +850,8 @@ reset pins are timed, so they are not sign-off figures. Run time and peak
 memory are the sum and the largest of the step logs' time lines, as
 ``syn/pnr_check.py`` reads them. Each run shared the machine with the
 detailed router of another layout, several syntheses and proofs (load 13
-to 15 on 8 cores), so most steps ran at about 60% of a core per thread.
+to 15 on 8 cores), and several steps of ``ksv_ntt_seq`` got about 60% of
+one core.
 
 The ``ksv_ntt_seq`` run kept the synthesis step of a first attempt, which
 was stopped in the floorplan when ``syn/layout/ksv_ntt_seq.mk`` was added,
@@ -858,8 +859,7 @@ and ran again from the floorplan. Its synthesis step gave 24,594 cells, as
 ``make synth`` does, and the floorplan added 4,399 tie cells for constant
 bits. Global placement took 50 of the 101 minutes. Its routability mode
 took 25 rounds to bring the estimated congestion from 1.24 to 0.9986,
-below the target of 1.01, and we did not look into where that congestion
-was. Global routing took 25 minutes, of which pin access took 16, and
+and we did not look into where that congestion was. Global routing took 25 minutes, of which pin access took 16, and
 ended with no overflow at 12.7% of the tracks (17.8% of M2, 20.7% of M3,
 17.8% of M4 and under 8% above). Neither the clock tree step nor the one
 after global routing found a hold or setup violation, so no buffer was
@@ -869,8 +869,8 @@ The ``ksv_ntt_load`` run went through in 41 minutes. Its global placement
 took 5 minutes with one round of the routability mode (estimated
 congestion 0.74), and pin access took 20 of the 23 minutes of global
 routing, which ended with no overflow at 13.9% of the tracks (31.3% of M2
-and 26.8% of M3). It, too, needed no hold or setup buffer. The 1,926 port
-bits took 1,926 of 4,068 pin slots at 40%.
+and 26.8% of M3). It, too, needed no hold or setup buffer. Its 1,926 port
+bits fit the 4,068 pin slots of the die at 40%.
 
 ``ksv_ntt_store`` and ``ksv_ntt_regs`` were not started, because the first
 two runs took the time that was available for them, and their
