@@ -892,9 +892,9 @@ scaled from the runs of ``doc/synthesis.rst`` and from the SpMV
 two multipliers and the butterfly unit two per lane. A ``ksv_mont`` of 64
 bits is estimated at about 45,000 cells (from a fit in ``ElemWidth`` and its
 square through the 15,302 cells at 32 bits and the 517,812 of the flat
-256-bit synthesis), so no unit that holds a
-multiplier gets under 40,000 cells at the 64 bits of the test configuration,
-and the three need 32-bit elements, the fewest that ``ksv_mont`` accepts.
+256-bit synthesis), so no unit that holds a multiplier gets under 40,000
+cells at the 64 bits of the test configuration. The three need 32-bit
+elements, the fewest that ``ksv_mont`` accepts.
 
 .. list-table::
    :header-rows: 1
@@ -907,8 +907,8 @@ and the three need 32-bit elements, the fewest that ``ksv_mont`` accepts.
    * - ``ksv_ntt_tile``
      - ``TileLog`` 9, ``ElemWidth`` 64
      - about 30,000
-     - each of the 12 banks (128 x 64) on one ``fakeregfile_128x64``, the
-       macro that the shipped banks tile onto
+     - each of the 12 banks (128 x 64) on one ``fakeregfile_128x64``, which
+       the wrapper's least-footprint rule also picks for the shipped banks
      - none yet. The testbench takes only the test and the shipped
        configuration, so it needs a define for the tile size and width and a
        build that runs ``+mode=map`` and ``+mode=ports``
@@ -937,12 +937,14 @@ and the three need 32-bit elements, the fewest that ``ksv_mont`` accepts.
 
 The field scripts of the butterfly and twiddle testbenches write moduli for
 64 bits and for the wide list only, so a 32-bit build needs 32-bit primes
-with a root of order 2^16 (65537 among them). With two lanes the butterfly
-unit holds four multipliers (about 60,000 cells at 32 bits), so only the
-one-lane form fits. At 32 bits the queues of the scale and twiddle units and
-the twiddle rings and table fall below the 4,096 bits that the RAM wrappers build from flops, and
-neither unit passes the wrappers a lower threshold, so their layouts would
-not keep the RAM structure of the shipped build as the SpMV layouts do. The
+with a root of order 2^16. We did not check whether the scale testbench
+picks its moduli in a way that works at 32 bits. With two lanes the
+butterfly unit holds four multipliers (about 60,000 cells at 32 bits), so
+only the one-lane form fits. At 32 bits the queues of the scale and twiddle
+units and the twiddle rings and table fall below the 4,096 bits that the
+RAM wrappers build from flops, and neither unit passes the wrappers a lower
+threshold, so their layouts would not keep the RAM structure of the shipped
+build as the SpMV layouts do. The
 tile at ``TileLog`` 9 keeps it. Its test configuration (``TileLog`` 6,
 ``ElemWidth`` 64), which ``ksv_ntt_tile_map`` and ``ksv_ntt_tile_test_ports``
 already run, holds its 12 banks of 16 x 64 bits in flops.
