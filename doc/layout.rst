@@ -23,7 +23,8 @@ its structure.
 ``make pnr UNIT=<unit>`` clears ``build/pnr/<unit>/``, runs the flow to the
 end (``6_final.odb``), then ``syn/layout/corners.tcl`` on the final
 database, then ``syn/pnr_check.py``. ``make pnr`` does this for the nine
-runs below one after the other and prints one table. ``PNR_CORES`` sets
+SpMV runs below and the four NTT runs of the last section, one after the
+other, and prints one table. ``PNR_CORES`` sets
 the flow's thread count (default 2). ``make pnr-resume UNIT=<unit>`` keeps
 the folder and continues the flow from its last finished step, for a run
 that the kernel or a user has stopped, and then runs the same checks.

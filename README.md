@@ -225,8 +225,12 @@ in `make lint`, `make elab`, `make test` and `make coverage` (with its own cover
 walk, released queue, subtractor and register block queues and checks its
 pass barrier to a bound,
 and `make mutants` runs its own 30 mutants.
-`make gl BUILD=ntt_test` checks its netlist at the test configuration, and
-`make pnr` does not cover it yet (see known issues).
+`make gl BUILD=ntt_test` checks its netlist at the test configuration.
+`make pnr` lays out its four small units (`ksv_ntt_seq`, `ksv_ntt_load`,
+`ksv_ntt_store`, `ksv_ntt_regs`) whole at the shipped configuration, of
+which `ksv_ntt_seq` and `ksv_ntt_load` have been run to global routing
+with no overflow and positive slack. None has passed `make pnr` (see known
+issues).
 
 The rates count butterflies without padding, V (N / 2) k, over `CYCLES`,
 from the job's start to its record, with 200 cycles of fixed latency and
@@ -306,7 +310,7 @@ is reported and does not fail `make test`.
 - Verible's formatter leaves 15 lines of `rtl/` over 100 columns and its `--verify` exits 0 on a syntax error, so `make lint` runs it file by file and fails on any message (`doc/verification.rst`).
 - The CPU time of a clean `make ci` over two cores is about 108 minutes, inside the 2-hour limit but not well inside it, and no 2-core run was made on this tree, because the NTT engine's mutants and proofs added about 30 CPU minutes (`doc/verification.rst`).
 - The NTT engine has no gate-level test at its shipped configuration, because its netlist of 4.7 million cells would need about twice the 15 GiB that the full SpMV build's gate-level compile took at 2.4 million, so `make gl BUILD=ntt_test` checks the test configuration, with one single-pass case and no bus errors or back-pressure (`doc/verification.rst`).
-- The NTT engine has no layout, because no reduced layout configuration of its units has been defined yet (`doc/layout.rst`).
+- No NTT unit has passed `make pnr`, because only `ksv_ntt_seq` and `ksv_ntt_load` have been run, to global routing, while one detailed router at a time held the machine, and `ksv_ntt_tile`, `ksv_ntt_scale`, `ksv_ntt_twiddle` and `ksv_ntt_bfly` have only proposed reduced configurations, not synthesized (`doc/layout.rst`).
 - NTT mutant n01 is shown equivalent by a SymbiYosys proof on the completion FIFO rather than by eqy, because eqy did not finish partitioning `ksv_ntt_regs` in 10 minutes (`doc/mutants.rst`).
 - The NTT cover points of single-pass tiles of 2^7 to 2^10 columns and of held scale results are reached only in the `ksv_ntt_bfly` and `ksv_ntt_scale` unit testbenches, because no shipped top-level test has such tiles and the load and store always take scale results (`doc/verification.rst`).
 - The NTT top-level testbench cannot see the cycle of an `ADDRESS_RANGE` event, because its burst is never raised, so it ranks the event by the memory order, the bursts raised and the event's earliest cycle, and a case that these leave open fails rather than being predicted, so every address-range case is built with its order fixed (`doc/verification.rst`).
