@@ -513,12 +513,12 @@ simulation or other layout runs.
      - 135 min / 10.9 GB
      - pass
    * - ``ksv_gather``
-     - 28,727 / 11 after synthesis
-     - not routed
-     - not measured
-     - not measured
-     - 3 min / 0.35 GB to synthesis, then 80 min / 1.2 GB to global routing
-     - global routing done, detailed routing not run
+     - 33,578 / 11
+     - 0 / 0
+     - +788.62 / +81.44
+     - +1433.29 / +22.95
+     - 140 min / 12.3 GB
+     - pass
 
 The glue and ``ksv_mont`` rows ran with ``PNR_CORES=2``. The ``ksv_small``
 row is from ``make pnr-resume UNIT=ksv_small PNR_CORES=6`` on an otherwise
@@ -630,7 +630,12 @@ scheduling group raised above them. Its pin access took 12 minutes. The
 router took 91 minutes at up to 11,129 MB, 0.37 MB per instance, and its
 passes left 8,249, 960, 582, 15, 4, 1, 1 and then no violations. The run
 passed ``make pnr`` (the row of ``ksv_coef`` in Results) in 135 minutes of
-steps. ``ksv_gather`` has not passed ``make pnr``.
+steps. ``make pnr-resume UNIT=ksv_gather PNR_CORES=5`` followed it in the
+same way. Its router took 52 minutes at up to 12,639 MB, 0.38 MB per
+instance, and its passes left 6,802, 559, 243, 5, 1 and then no
+violations. The run passed ``make pnr`` (the row of ``ksv_gather`` in
+Results) in 140 minutes of steps, which include the 80 minutes to global
+routing.
 
 .. list-table::
    :header-rows: 1
@@ -654,7 +659,7 @@ steps. ``ksv_gather`` has not passed ``make pnr``.
      - 18,602 / 30%
      - 33,589, 143, +801.79 / +20.10
      - 33,589, +740.78 / +25.25
-     - detailed routing not run
+     - passed ``make pnr``
 
 The slacks of this table are the flow's worst over both corners
 (``logs/asap7/<unit>/base/4_1_cts.json`` and ``5_1_grt.json``), before the

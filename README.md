@@ -54,9 +54,9 @@ This is release 1.0 of the block, in both builds and with every feature
 above. On its tree `make ci` passes, `make synth` meets 2.5 ns at the slow
 corner in both builds, `make gl` passes on both whole-block netlists and
 `make model` finds no error or deadlock. `make pnr` passed for six of the
-nine runs of the layout table on the release tree. Since then `ksv_acc` and
-`ksv_coef` pass it at their whole-unit configurations, and `ksv_gather`,
-which has not passed, is the one release check not met. None of the known issues is a wrong output or a hang
+nine runs of the layout table on the release tree, and since then
+`ksv_acc`, `ksv_coef` and `ksv_gather` pass it at their whole-unit
+configurations, so every SpMV run of the layout table passes. None of the known issues is a wrong output or a hang
 of either build, and the gaps that remain are listed there.
 
 ## Layout
@@ -131,7 +131,7 @@ sinks.
 | Murphi models of the gather and fill protocols | no error or deadlock | none in any: 983,816 states (gather messages), 513,601 (lookup pipeline), 1,699,848 (fill messages) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two per engine) | SpMV: 27 killed, 1 proved equivalent, 2 waived. NTT: 29 killed, 1 proved equivalent | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out`, `ksv_struct`, `ksv_acc` and `ksv_coef` pass. `ksv_gather` has not passed (see the layout table and known issues) | `make pnr UNIT=<unit>` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out`, `ksv_struct`, `ksv_acc`, `ksv_coef` and `ksv_gather` pass (see the layout table) | `make pnr UNIT=<unit>` |
 | gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles. Full: 13 of 13 known, and `tiny_check_standard` (a table coefficient and the checker) matches in 523 cycles. Both in Icarus, with compile peaks of 10,085 and 14,950 MiB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
 | `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On the present tree, on 8 cores with an empty compiler cache and a stopped layout router holding 15 GB: 30 min 44 s of wall time (`test` 1,632 s, with `formal` 1,014 s and `mutants` 906 s beside it) and 216 minutes of CPU time, 794 tests passed and the 1 listed failed, about 4 GB left in `build/`. No 2-core run was made, and the CPU time over two cores gives about 108 minutes | `.ci/run` |
 
@@ -163,7 +163,7 @@ Slack is in ps at 2.5 ns after routing, with the reset pins timed.
 | `ksv_struct` | `StructBursts` 8, `NumOpenRows` 64, 128-bit beat | 42,501 / 7 | 0 / 0 | +759 / +56 | +1,355 / +19 | `make pnr UNIT=ksv_struct` (by steps) |
 | `ksv_acc` | `NumOpenRows` 32, `ElemWidth` 65, RAMs above 1,024 bits on macros | 39,445 / 29 | 0 / 0 | +331 / +62 | +1,127 / +24 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_acc PNR_CORES=4` |
 | `ksv_coef` | `CoefLines` 128, `ElemWidth` 32, 8 fill registers, RAMs above 512 bits on macros | 30,110 / 4 | 0 / 0 | +334 / +75 | +1,464 / +34 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_coef PNR_CORES=5` |
-| `ksv_gather` | `NumTags` 32, `WitnessCacheLines` 128, `ElemWidth` 33, 128-bit beat, RAMs above 1,024 bits on macros | 28,727 / 11 after synthesis | not routed | not measured (+741 setup and +25 hold over both corners after global routing) | not measured | flow targets `synth`, then `grt`, with the `make pnr` variables (detailed routing not run) |
+| `ksv_gather` | `NumTags` 32, `WitnessCacheLines` 128, `ElemWidth` 33, 128-bit beat, RAMs above 1,024 bits on macros | 33,578 / 11 | 0 / 0 | +789 / +81 | +1,433 / +23 | flow targets `synth`, then `grt`, with the `make pnr` variables, then `make pnr-resume UNIT=ksv_gather PNR_CORES=5` |
 
 The layout configurations of `ksv_coef`, `ksv_gather` and `ksv_acc` lower
 the macro threshold of the RAM wrappers (`RamFlopMaxBits`, 4,096 bits in
@@ -270,7 +270,6 @@ is reported and does not fail `make test`.
 
 - `struct_ring_one_a`: the unit testbench's ring model holds a row 280 cycles past its last entry, as the whole block does, which caps one-entry rows at 0.905 entries per cycle for any unit against a threshold of 0.951 that assumes one per cycle, and `struct_ring_one_a_lag200` passes with a hold of one latency (`doc/ksv_struct.rst`).
 - The SpMV synthesis, gate-level and layout figures predate the `JOB_PUSH` context check of `ksv_regs`, the coefficient miss event that leaves out the fill bypass and the macro threshold parameter of the RAM wrappers, because those targets were not rerun on this tree, and the `ksv_regs` layout at `NumContexts` 2 lacks the check (`doc/synthesis.rst`).
-- `make pnr` has not passed for `ksv_coef` and `ksv_gather`, because one detailed router of 10 to 15 GB at a time is all the shared 24 GB machine holds and each takes hours, so the `ksv_coef` router was stopped in its first pass and `ksv_gather` was run only to global routing (`doc/layout.rst`).
 - The synthesis table has no unit rows for `ksv_acc`, `ksv_gather`, `ksv_struct` and `ksv_out`, because their runs were of earlier RTL and were not rerun while the machine was taken by layouts (`doc/synthesis.rst`).
 - A speed-mapped 256-row `ksv_acc` has no synthesis figure, because its run was still in ABC mapping after 90 minutes and was lost when the disk filled (`doc/synthesis.rst`).
 - The hierarchical syntheses share one module among the stages of a multiplier through the slang frontend's instance caching, which the frontend marks experimental (`doc/synthesis.rst`).
