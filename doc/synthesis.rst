@@ -182,11 +182,47 @@ database step. They are read from the run's ``summary.txt``.
      - 1.7 GB
      - 2 min 18 s
      - 2.7 GB
+   * - ``make synth UNIT=ksv_regs BUILD=full``
+     - 29,366
+     - 1 min 52 s
+     - 0.4 GB
+     - 22 s
+     - 0.4 GB
+   * - ``make synth UNIT=ksv_regs BUILD=lite``
+     - 25,990
+     - 2 min 9 s
+     - 0.3 GB
+     - 19 s
+     - 0.4 GB
+   * - ``make synth UNIT=ksv_struct BUILD=full``
+     - 71,892
+     - 4 min 26 s
+     - 0.5 GB
+     - 43 s
+     - 0.6 GB
+   * - ``make synth UNIT=ksv_coef BUILD=full``
+     - 141,882
+     - 34 min 17 s
+     - 0.6 GB
+     - 1 min 18 s
+     - 0.9 GB
+   * - ``make synth UNIT=ksv_gather BUILD=lite``
+     - 101,951
+     - 12 min 21 s
+     - 0.5 GB
+     - 59 s
+     - 0.8 GB
+   * - ``make synth UNIT=ksv_out BUILD=lite``
+     - 9,127
+     - 17 s
+     - 0.3 GB
+     - 15 s
+     - 0.3 GB
    * - ``make synth UNIT=ksv_out BUILD=full``
-     - 571,390
-     - 5 min 19 s
+     - 559,288
+     - 9 min 15 s
      - 1.5 GB
-     - 1 min 3 s
+     - 2 min 54 s
      - 2.7 GB
    * - ``make synth BUILD=lite``
      - 1,538,090
@@ -201,9 +237,11 @@ database step. They are read from the run's ``summary.txt``.
      - 5 min 34 s
      - 10.3 GB
 
-The ``ksv_out`` run before instance caching, on the earlier RTL, mapped
-each of the 16 stages of its multiplier on its own, four to six minutes
-each, and reached +755.4 ps. The two whole-block rows are of the released
+The unit rows from ``ksv_regs`` to the full ``ksv_out`` are the runs of
+the present RTL in the Results table, made one at a time with a layout
+router and other jobs on the machine. The ``ksv_out`` run before instance
+caching, on the earlier RTL, mapped each of the 16 stages of its multiplier
+on its own, four to six minutes each, and reached +755.4 ps. The two whole-block rows are of the released
 RTL. Both runs ran side by side with the area script, on a machine shared
 with two layout runs and several simulations, and each gave the same cells,
 macros and slack as an earlier run of the same RTL.
@@ -514,35 +552,37 @@ Area includes the macros.
      - -2.3
    * - ``ksv_coef``
      - ``make synth UNIT=ksv_coef BUILD=full``
-     - 143,296
-     - not recorded
+     - 141,882
+     - 30,516
      - 4
-     - +941.1
-     - not recorded
-     - +23.5
+     - +922.6
+     - ``u_fill.state_q[23]`` to a tag flop of way 3 of the lookup (fill
+       state to the tag read register)
+     - +33.1
    * - ``ksv_regs``
      - ``make synth UNIT=ksv_regs BUILD=full``
-     - 29,310
-     - 5,313
+     - 29,366
+     - 5,309
      - 14
-     - +759.4
-     - ``apb_req_i[45]`` to ``jq_valid_q[5]`` (input port to the job queue)
-     - +3.1
+     - +1,039.7
+     - ``apb_req_i[44]`` to the write enable of the job RAM macros (input
+       port to the job table)
+     - +3.2
    * - ``ksv_regs`` (lite)
      - ``make synth UNIT=ksv_regs BUILD=lite``
-     - 25,667
-     - 4,808
+     - 25,990
+     - 4,845
      - 14
-     - +837.9
-     - ``apb_req_i[49]`` to ``jq_count_q[3]`` (input port to the job queue)
-     - +3.0
+     - +927.9
+     - ``apb_req_i[45]`` to ``jq_wr_ptr_q[2]`` (input port to the job queue)
+     - +3.5
    * - ``ksv_struct``
      - ``make synth UNIT=ksv_struct BUILD=full``
-     - 71,799
-     - 20,072
+     - 71,892
+     - 20,081
      - 36
-     - +858.0
-     - ``u_land.gen_reader[0].u_slots.rd_ptr_q[1]`` to
+     - +870.0
+     - ``u_land.gen_reader[5].u_slots.rd_ptr_q[0]`` to
        ``u_land.u_resp.rd_data_o[0]`` (read pointer to the response flops)
      - +1.4
    * - ``ksv_glue``
@@ -580,13 +620,13 @@ Area includes the macros.
      - +30.2
    * - ``ksv_gather`` (lite)
      - ``make synth UNIT=ksv_gather BUILD=lite``
-     - 100,386
-     - not recorded
+     - 101,951
+     - 22,444
      - 30
-     - +735.0
-     - the ready queue read pointer of the ``ksv_mont`` dispatcher through
-       the per-tag fill select into the dispatch register
-     - +13.8
+     - +693.0
+     - the ready queue read pointer of the ``ksv_mont`` dispatcher to its
+       fill release register (``release_fill_o[2]``)
+     - +13.9
    * - ``ksv_small``
      - ``make synth UNIT=ksv_small BUILD=full``
      - 115,132
@@ -607,12 +647,12 @@ Area includes the macros.
      - +48.7
    * - ``ksv_out``
      - ``make synth UNIT=ksv_out BUILD=full``
-     - 571,390
-     - 74,692
+     - 559,288
+     - 73,425
      - 44
-     - +754.9
+     - +690.9
      - ``out_valid_o`` of one stage of the checker multiplier to
-       ``acc_sum_q[79]`` of the next
+       ``acc_carry_q[255]`` of the next
      - +37.8
    * - ``ksv_out`` (lite)
      - ``make synth UNIT=ksv_out BUILD=lite``
@@ -620,46 +660,60 @@ Area includes the macros.
      - 3,071
      - 21
      - +1,232.6
-     - ``row_valid_i`` to ``u_stream_a.count_q[5]`` (input port to the stream
+     - ``row_push_i`` to ``u_stream_a.count_q[5]`` (input port to the stream
        count)
      - +38.4
 
 Both whole-block rows are for the present RTL, run with the area script.
 Earlier runs with the speed script, on the RTL with the 128-row ring and the
 miss buffer of ``ksv_coef``, gave 1,831,704 cells and +316.0 ps (full) and
-1,176,444 cells and +378.5 ps (lite). The ``ksv_regs`` rows of both builds
-were run again on the RTL of their unit, and the ``ksv_coef`` row is for the
-present RTL. Five unit rows are of earlier RTL: ``ksv_struct`` before its
-beat width followed the bus type, ``ksv_acc`` before the lane table was
-updated through decoded slots and before the adder moved to 32-bit pieces
-(see Mapping script), ``ksv_modadd`` before that adder change, and both
-``ksv_gather`` rows before the tag picks used ``ksv_pick_first``. The
-figures marked as not recorded were not kept from those runs. Of these, the
-``ksv_acc``, ``ksv_gather`` and ``ksv_struct`` runs passed every test but were not
-checked for equivalence with the present RTL, and the ``ksv_struct`` row
-is for the full build only. Both
-``ksv_out`` rows are for the RTL before ``ElemWidth`` governed its buffers,
-with the hierarchy kept (the lite build gave 8,222 cells and +1,290.7 ps
-flat on earlier RTL). For ``ksv_out`` a one-off Yosys equivalence check
-outside the make targets showed the same logic before and after that
-change.
+1,176,444 cells and +378.5 ps (lite). The whole-block rows predate the
+``JOB_PUSH`` context check of ``ksv_regs`` and the coefficient miss event of
+``ksv_coef`` and were not rerun for them. The context compare is constant at
+the four contexts of both builds, so the first leaves their logic unchanged.
+The second changes the event flop's input and the fill register match behind
+it, which no longer depends on ``kill_row``.
 
-The unit table of the README leaves out the rows of ``ksv_acc``,
-``ksv_gather``, ``ksv_struct`` and ``ksv_out``, because they are of earlier
-RTL. They were not rerun, because the machine was taken by layout runs at
-the time. The rows stay in the table above with the RTL they were run on.
+The rows of ``ksv_regs``, ``ksv_coef``, ``ksv_struct`` and ``ksv_out`` and
+the lite ``ksv_gather`` row are of the present RTL. They were run one at a
+time beside a layout router, and ``syn/synth_summary.py`` wrote each
+summary and passed the table of each build. Three rows remain of earlier
+RTL: ``ksv_acc`` before the lane table was updated through decoded slots and
+before the adder moved to 32-bit pieces (see Mapping script),
+``ksv_modadd`` before that adder change, and the full ``ksv_gather`` before
+the tag picks used ``ksv_pick_first``. The figures marked as not recorded
+were not kept from those runs, and the ``ksv_acc`` and ``ksv_gather`` runs
+were not checked for equivalence with the present RTL. The ``ksv_struct``
+row is for the full build only, and both ``ksv_out`` rows keep the
+hierarchy.
 
-Two RTL changes came after every run in this section, and none was rerun
-for them:
+The unit table of the README leaves out the rows of ``ksv_acc`` and of the
+full ``ksv_gather``, because they are of earlier RTL. The rows stay in the
+table above with the RTL they were run on.
 
-- ``ksv_regs`` refuses a ``JOB_PUSH`` whose context is at or above
-  ``NumContexts``. At the four contexts of both shipped builds the compare
-  is constant, so the logic of the ``ksv_regs`` and whole-block rows is
-  unchanged.
-- The coefficient miss event of ``ksv_coef`` leaves out lookups served by
-  a fill register, and the fill register match behind it no longer depends
-  on ``kill_row``. This changes the logic of the ``ksv_coef`` and
-  whole-block runs, in the event flop's input and that match.
+Against the runs that they replace, the new rows moved as follows:
+
+- ``ksv_regs`` has 56 more cells and +1,039.7 against +759.4 ps in the full
+  build, and 323 more cells and +927.9 against +837.9 ps in the lite build.
+  Its only logic change is the constant context compare, so we take the
+  difference to come from the mapping, and we have not examined it further.
+  The worst full-build path now ends at the write enable of the job RAM,
+  where one ``INVx1`` drives the enables of all 14 macros in 464 ps. That
+  net has no buffer tree before placement.
+- ``ksv_coef`` has 1,414 fewer cells and +922.6 against +941.1 ps after the
+  miss event change. Its worst path now runs from the fill state to a tag
+  read register of the lookup, as in the whole block.
+- ``ksv_struct`` has 93 more cells and +870.0 against +858.0 ps, on the same
+  path from a stream reader's read pointer to the response flops.
+- ``ksv_out`` gives the same cells and slack as before in the lite build. The
+  full build has 12,102 fewer cells and +690.9 against +754.9 ps, on the same
+  kind of path between two stages of the checker multiplier, whose RTL did
+  not change. The row pair became a push with a room signal and
+  ``ElemWidth`` came to govern the buffers between the two runs, and we have
+  not examined which of them accounts for the cells.
+- The lite ``ksv_gather`` has 1,565 more cells and +693.0 against
+  +735.0 ps. The path starts at the same ready queue read pointer and now
+  ends at the fill release register.
 
 The worst hold slack of the whole block is a ``ksv_small`` result flop that
 drives the write data of an intake macro of ``ksv_acc`` directly, as in
@@ -678,24 +732,23 @@ from ``piece_sum_q[65]`` to ``result_o[255]``. ``ksv_modadd`` has no wrapper
 and its target is unchanged.
 
 With the coefficient data on fakeram7_256x256 macros, ``ksv_coef`` meets
-the clock by 941.1 ps and needs no RTL change. Before the element width
+the clock by 922.6 ps and needs no RTL change. Before the element width
 followed ``ElemWidth`` it gave 142,786 cells and +882.6 ps, on a path from
 an input port with its 500 ps input delay through the fill address
 addition into the read queue (``doc/ksv_coef.rst``). An earlier run with
-the miss buffer gave 161,640 cells and +922.6 ps, with its worst hold slack
-(-1.9 ps) on a flop that drives a macro's write data directly. The ``ksv_regs`` setup margin is
-+759.4 ps on the present RTL, against +1,091.1 ps before the base masking,
-and its worst path is still an APB input to the job queue. We have not
-examined why it moved.
+the miss buffer gave 161,640 cells and also +922.6 ps, with its worst hold
+slack (-1.9 ps) on a flop that drives a macro's write data directly. The
+``ksv_regs`` full build gave +1,091.1 ps before the base masking.
 
-The glue and
-``ksv_struct`` in the lite build (``make synth UNIT=ksv_glue BUILD=lite``,
-``make synth UNIT=ksv_struct BUILD=lite``) give the same figures as in the
-full build.
+The glue and ``ksv_struct`` in the lite build (``make synth UNIT=ksv_glue
+BUILD=lite``, ``make synth UNIT=ksv_struct BUILD=lite``) gave the same
+figures as in the full build when they were last run, on earlier RTL, and
+were not run again.
 
-Yosys took 55 minutes for ``ksv_coef`` with the miss buffer (43 without), 75 for ``ksv_acc``, 2 for
-``ksv_regs`` and 17 for ``ksv_struct`` on the shared machine, so
-``make synth-units`` has not been run as one command. Only ``ksv_regs``,
+Synthesis took 34 minutes for ``ksv_coef`` (55 with the miss buffer), 75 for
+the area-mapped ``ksv_acc``, 2 for ``ksv_regs`` and 4 for ``ksv_struct`` on
+the shared machine, so ``make synth-units`` has not been run as one
+command. Only ``ksv_regs``,
 ``ksv_gather`` and ``ksv_out`` read the build options, so ``ksv_struct``,
 ``ksv_coef``, ``ksv_small``, ``ksv_mont`` and ``ksv_acc`` elaborate to the
 same logic in both builds.
