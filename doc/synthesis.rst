@@ -212,6 +212,12 @@ database step. They are read from the run's ``summary.txt``.
      - 0.5 GB
      - 59 s
      - 0.8 GB
+   * - ``make synth UNIT=ksv_gather BUILD=full``
+     - 224,888
+     - 25 min 9 s
+     - 0.9 GB
+     - 2 min 8 s
+     - 1.3 GB
    * - ``make synth UNIT=ksv_out BUILD=lite``
      - 9,127
      - 17 s
@@ -611,13 +617,13 @@ Area includes the macros.
      - not recorded
    * - ``ksv_gather``
      - ``make synth UNIT=ksv_gather BUILD=full``
-     - 223,107
-     - not recorded
+     - 224,888
+     - 62,296
      - 118
      - +316.0
      - the return line register to the write address of a cache data
        macro (the address fans out to all 64 tiles)
-     - +30.2
+     - +17.8
    * - ``ksv_gather`` (lite)
      - ``make synth UNIT=ksv_gather BUILD=lite``
      - 101,951
@@ -674,22 +680,19 @@ the four contexts of both builds, so the first leaves their logic unchanged.
 The second changes the event flop's input and the fill register match behind
 it, which no longer depends on ``kill_row``.
 
-The rows of ``ksv_regs``, ``ksv_coef``, ``ksv_struct`` and ``ksv_out`` and
-the lite ``ksv_gather`` row are of the present RTL. They were run one at a
-time beside a layout router, and ``syn/synth_summary.py`` wrote each
-summary and passed the table of each build. Three rows remain of earlier
-RTL: ``ksv_acc`` before the lane table was updated through decoded slots and
-before the adder moved to 32-bit pieces (see Mapping script),
-``ksv_modadd`` before that adder change, and the full ``ksv_gather`` before
-the tag picks used ``ksv_pick_first``. The figures marked as not recorded
-were not kept from those runs, and the ``ksv_acc`` and ``ksv_gather`` runs
-were not checked for equivalence with the present RTL. The ``ksv_struct``
-row is for the full build only, and both ``ksv_out`` rows keep the
-hierarchy.
+The rows of ``ksv_regs``, ``ksv_coef``, ``ksv_struct``, ``ksv_gather``
+and ``ksv_out`` are of the present RTL. They were run one at a time beside
+a layout router, and ``syn/synth_summary.py`` wrote each summary and passed
+the table of each build. Two rows remain of earlier RTL: ``ksv_acc`` before
+the lane table was updated through decoded slots and before the adder moved
+to 32-bit pieces (see Mapping script), and ``ksv_modadd`` before that adder
+change. The figures marked as not recorded were not kept from the
+``ksv_acc`` run, which was not checked for equivalence with the present
+RTL. The ``ksv_struct`` row is for the full build only, and both
+``ksv_out`` rows keep the hierarchy.
 
-The unit table of the README leaves out the rows of ``ksv_acc`` and of the
-full ``ksv_gather``, because they are of earlier RTL. The rows stay in the
-table above with the RTL they were run on.
+The unit table of the README leaves out the ``ksv_acc`` row, because it is
+of earlier RTL. The row stays in the table above with the RTL it was run on.
 
 Against the runs that they replace, the new rows moved as follows:
 
@@ -711,9 +714,13 @@ Against the runs that they replace, the new rows moved as follows:
   not change. The row pair became a push with a room signal and
   ``ElemWidth`` came to govern the buffers between the two runs, and we have
   not examined which of them accounts for the cells.
-- The lite ``ksv_gather`` has 1,565 more cells and +693.0 against
-  +735.0 ps. The path starts at the same ready queue read pointer and now
-  ends at the fill release register.
+- ``ksv_gather`` has 1,781 more cells in the full build and the same
+  +316.0 ps on the same witness-cache write address, and its hold slack
+  fell from +30.2 to +17.8 ps, on a flop that drives the write data of a
+  context RAM macro directly. The lite build has 1,565 more cells and
+  +693.0 against +735.0 ps. Its path starts at the same ready queue read
+  pointer and now ends at the fill release register. Both runs come after
+  the tag picks moved to ``ksv_pick_first``.
 
 The worst hold slack of the whole block is a ``ksv_small`` result flop that
 drives the write data of an intake macro of ``ksv_acc`` directly, as in
@@ -745,10 +752,10 @@ BUILD=lite``, ``make synth UNIT=ksv_struct BUILD=lite``) gave the same
 figures as in the full build when they were last run, on earlier RTL, and
 were not run again.
 
-Synthesis took 34 minutes for ``ksv_coef`` (55 with the miss buffer), 75 for
-the area-mapped ``ksv_acc``, 2 for ``ksv_regs`` and 4 for ``ksv_struct`` on
-the shared machine, so ``make synth-units`` has not been run as one
-command. Only ``ksv_regs``,
+Synthesis took 34 minutes for ``ksv_coef`` (55 with the miss buffer), 25
+for ``ksv_gather``, 75 for the area-mapped ``ksv_acc``, 2 for ``ksv_regs``
+and 4 for ``ksv_struct`` on the shared machine, so ``make synth-units`` has
+not been run as one command. Only ``ksv_regs``,
 ``ksv_gather`` and ``ksv_out`` read the build options, so ``ksv_struct``,
 ``ksv_coef``, ``ksv_small``, ``ksv_mont`` and ``ksv_acc`` elaborate to the
 same logic in both builds.
