@@ -247,14 +247,14 @@ The unit rows from ``ksv_regs`` to the full ``ksv_out`` are the runs of
 the present RTL in the Results table, made one at a time with a layout
 router and other jobs on the machine. The ``ksv_out`` run before instance
 caching, on the earlier RTL, mapped each of the 16 stages of its multiplier
-on its own, four to six minutes each, and reached +755.4 ps. The two whole-block rows are of the released
-RTL. Both runs ran side by side with the area script, on a machine shared
-with two layout runs and several simulations, and each gave the same cells,
-macros and slack as an earlier run of the same RTL.
-The whole block fits the machine in both builds, so we do not
-synthesize it unit by unit for the figures. ``make synth BUILD=<build>`` runs
-the same synthesis as ``make synth UNIT=ksv_top_syn BUILD=<build>`` and then
-prints its row.
+on its own, four to six minutes each, and reached +755.4 ps. The two
+whole-block rows are of the released RTL. Both runs ran side by side with
+the area script, on a machine shared with two layout runs and several
+simulations, and each gave the same cells, macros and slack as an earlier
+run of the same RTL. The whole block fits the machine in both builds, so
+we do not synthesize it unit by unit for the figures. ``make synth
+BUILD=<build>`` runs the same synthesis as ``make synth UNIT=ksv_top_syn
+BUILD=<build>`` and then prints its row.
 
 RAM macros
 ----------
@@ -698,8 +698,11 @@ Against the runs that they replace, the new rows moved as follows:
 
 - ``ksv_regs`` has 56 more cells and +1,039.7 against +759.4 ps in the full
   build, and 323 more cells and +927.9 against +837.9 ps in the lite build.
-  Its only logic change is the constant context compare, so we take the
-  difference to come from the mapping, and we have not examined it further.
+  Apart from white space, the files that it elaborates changed between the
+  runs only in the constant context compare, in package constants that it
+  does not read and in a RAM wrapper parameter left at its old value (we
+  read the diff). We therefore take the difference to come from the
+  mapping and have not examined it further.
   The worst full-build path now ends at the write enable of the job RAM,
   where one ``INVx1`` drives the enables of all 14 macros in 464 ps. That
   net has no buffer tree before placement.
@@ -711,9 +714,11 @@ Against the runs that they replace, the new rows moved as follows:
 - ``ksv_out`` gives the same cells and slack as before in the lite build. The
   full build has 12,102 fewer cells and +690.9 against +754.9 ps, on the same
   kind of path between two stages of the checker multiplier, whose RTL did
-  not change. The row pair became a push with a room signal and
-  ``ElemWidth`` came to govern the buffers between the two runs, and we have
-  not examined which of them accounts for the cells.
+  not change. Between the two runs the row pair became a push with a room
+  signal and ``ElemWidth`` came to govern the buffers. A one-off Yosys
+  equivalence check outside the make targets had shown the same logic
+  before and after the second change, and we have not examined where the
+  cells went.
 - ``ksv_gather`` has 1,781 more cells in the full build and the same
   +316.0 ps on the same witness-cache write address, and its hold slack
   fell from +30.2 to +17.8 ps, on a flop that drives the write data of a
