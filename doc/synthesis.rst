@@ -872,6 +872,7 @@ overrides the choice for any run.
      - +814.8
      - inside the ``ksv_mont`` of the multiply stream
      - +18.6
+
 The ``ksv_ntt_store`` row is of the present RTL, in which a beat counts as
 available for an AW one cycle after its push. The whole-engine row and the
 other unit rows are of the RTL before that change of one flop.
