@@ -135,7 +135,8 @@ unit in 75 minutes on a loaded machine (36 CPU minutes), to 259,233 cells and
 108 macros with +890.7 ps of setup slack, the worst path from the
 ``kill_row_i`` input port to a lane bank (``make synth UNIT=ksv_acc
 BUILD=full``, on the RTL before the lane table was updated through decoded
-slots).
+slots). On the present RTL the same target took 39 minutes, with ABC at
+about one core, and gave 219,624 cells and +931.9 ps.
 
 A speed-mapped 256-row ``ksv_acc`` of the present RTL has no figure. Its
 run (``make synth UNIT=ksv_acc BUILD=full`` with the speed script, made
@@ -217,6 +218,12 @@ database step. They are read from the run's ``summary.txt``.
      - 25 min 9 s
      - 0.9 GB
      - 2 min 8 s
+     - 1.3 GB
+   * - ``make synth UNIT=ksv_acc BUILD=full``
+     - 219,624
+     - 38 min 38 s
+     - 2.2 GB
+     - 48 s
      - 1.3 GB
    * - ``make synth UNIT=ksv_out BUILD=lite``
      - 9,127
@@ -609,12 +616,13 @@ Area includes the macros.
      - +30.8
    * - ``ksv_acc``
      - ``make synth UNIT=ksv_acc BUILD=full``
-     - 259,233
-     - not recorded
+     - 219,624
+     - 54,381
      - 108
-     - +890.7
-     - ``kill_row_i`` (input port) to a lane bank
-     - not recorded
+     - +931.9
+     - ``kill_row_i[4]`` (input port) to the read address of a lane bank
+       macro
+     - +33.1
    * - ``ksv_gather``
      - ``make synth UNIT=ksv_gather BUILD=full``
      - 224,888
@@ -680,19 +688,13 @@ the four contexts of both builds, so the first leaves their logic unchanged.
 The second changes the event flop's input and the fill register match behind
 it, which no longer depends on ``kill_row``.
 
-The rows of ``ksv_regs``, ``ksv_coef``, ``ksv_struct``, ``ksv_gather``
-and ``ksv_out`` are of the present RTL. They were run one at a time beside
-a layout router, and ``syn/synth_summary.py`` wrote each summary and passed
-the table of each build. Two rows remain of earlier RTL: ``ksv_acc`` before
-the lane table was updated through decoded slots and before the adder moved
-to 32-bit pieces (see Mapping script), and ``ksv_modadd`` before that adder
-change. The figures marked as not recorded were not kept from the
-``ksv_acc`` run, which was not checked for equivalence with the present
-RTL. The ``ksv_struct`` row is for the full build only, and both
-``ksv_out`` rows keep the hierarchy.
-
-The unit table of the README leaves out the ``ksv_acc`` row, because it is
-of earlier RTL. The row stays in the table above with the RTL it was run on.
+The rows of ``ksv_regs``, ``ksv_coef``, ``ksv_struct``, ``ksv_gather``,
+``ksv_acc`` and ``ksv_out`` are of the present RTL. They were run one at a
+time beside a layout router, and ``syn/synth_summary.py`` wrote each
+summary and passed the table of each build. The ``ksv_modadd`` row is of
+the RTL before the adder moved to 32-bit pieces. The ``ksv_struct`` row is
+for the full build only, and both ``ksv_out`` rows keep the hierarchy. The
+unit macro counts of the full build add up to the 324 of the whole block.
 
 Against the runs that they replace, the new rows moved as follows:
 
@@ -726,6 +728,10 @@ Against the runs that they replace, the new rows moved as follows:
   +693.0 against +735.0 ps. Its path starts at the same ready queue read
   pointer and now ends at the fill release register. Both runs come after
   the tag picks moved to ``ksv_pick_first``.
+- ``ksv_acc``, with the area script, has 219,624 cells against 259,233
+  and +931.9 against +890.7 ps, after the lane table came to be updated
+  through decoded slots and the adder moved to 32-bit pieces. The worst
+  path still runs from ``kill_row_i`` to a lane bank.
 
 The worst hold slack of the whole block is a ``ksv_small`` result flop that
 drives the write data of an intake macro of ``ksv_acc`` directly, as in
@@ -758,7 +764,7 @@ figures as in the full build when they were last run, on earlier RTL, and
 were not run again.
 
 Synthesis took 34 minutes for ``ksv_coef`` (55 with the miss buffer), 25
-for ``ksv_gather``, 75 for the area-mapped ``ksv_acc``, 2 for ``ksv_regs``
+for ``ksv_gather``, 39 for the area-mapped ``ksv_acc``, 2 for ``ksv_regs``
 and 4 for ``ksv_struct`` on the shared machine, so ``make synth-units`` has
 not been run as one command. Only ``ksv_regs``,
 ``ksv_gather`` and ``ksv_out`` read the build options, so ``ksv_struct``,
