@@ -100,8 +100,9 @@ out, and `--rerun NAME [--seed N]` reruns one test on its own seed.
 ## Measured results
 
 Each figure is from one run of the make target named beside it. The
-coverage, formal, mutant and `.ci/run` figures are of the present tree, and
-the others of the release 1.0 tree. The whole-block syntheses, the
+coverage, formal, mutant and `.ci/run` figures, the unit syntheses and the
+layouts of `ksv_acc`, `ksv_coef` and `ksv_gather` are of the present tree,
+and the others of the release 1.0 tree. The whole-block syntheses, the
 gate-level runs and the layout run of `ksv_struct` were made on the RTL just
 before it was formatted with Verible, which changed only white space and
 line breaks (every file has the same tokens, comments included). Three RTL
@@ -136,16 +137,22 @@ sinks.
 | `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On the present tree, on 8 cores with an empty compiler cache and a stopped layout router holding 15 GB: 30 min 44 s of wall time (`test` 1,632 s, with `formal` 1,014 s and `mutants` 906 s beside it) and 216 minutes of CPU time, 794 tests passed and the 1 listed failed, about 4 GB left in `build/`. No 2-core run was made, and the CPU time over two cores gives about 108 minutes | `.ci/run` |
 
 Synthesis figures are from the timing step after synthesis, with ideal
-clocks. The units left out of this table were last synthesized on earlier
-RTL (`doc/synthesis.rst`).
+clocks. The whole-block rows are of the release tree, and the unit rows of
+the present one (`doc/synthesis.rst`).
 
 | unit | build | cells | macros | worst setup slack | make target |
 |---|---|---|---|---|---|
 | whole block | full | 2,351,900 | 324 | +288 ps | `make synth BUILD=full` |
 | whole block | lite | 1,538,090 | 213 | +377 ps | `make synth BUILD=lite` |
-| `ksv_regs` | full | 29,310 | 14 | +759 ps | `make synth UNIT=ksv_regs BUILD=full` |
-| `ksv_regs` | lite | 25,667 | 14 | +838 ps | `make synth UNIT=ksv_regs BUILD=lite` |
-| `ksv_coef` | both | 143,296 | 4 | +941 ps | `make synth UNIT=ksv_coef BUILD=full` |
+| `ksv_regs` | full | 29,366 | 14 | +1,040 ps | `make synth UNIT=ksv_regs BUILD=full` |
+| `ksv_regs` | lite | 25,990 | 14 | +928 ps | `make synth UNIT=ksv_regs BUILD=lite` |
+| `ksv_struct` | both | 71,892 | 36 | +870 ps | `make synth UNIT=ksv_struct BUILD=full` |
+| `ksv_coef` | both | 141,882 | 4 | +923 ps | `make synth UNIT=ksv_coef BUILD=full` |
+| `ksv_gather` | full | 224,888 | 118 | +316 ps | `make synth UNIT=ksv_gather BUILD=full` |
+| `ksv_gather` | lite | 101,951 | 30 | +693 ps | `make synth UNIT=ksv_gather BUILD=lite` |
+| `ksv_acc` | both | 219,624 | 108 | +932 ps | `make synth UNIT=ksv_acc BUILD=full` |
+| `ksv_out` | full | 559,288 | 44 | +691 ps | `make synth UNIT=ksv_out BUILD=full` |
+| `ksv_out` | lite | 9,127 | 21 | +1,233 ps | `make synth UNIT=ksv_out BUILD=lite` |
 | `ksv_small` | both | 115,132 | 0 | +353 ps | `make synth UNIT=ksv_small BUILD=full` |
 | `ksv_mont` | both | 563,903 | 0 | +853 ps | `make synth UNIT=ksv_mont BUILD=lite` |
 | glue (`ksv_rst_sync`, `ksv_axi_rd_mux`) | both | 1,567 | 0 | +1,363 ps | `make synth UNIT=ksv_glue BUILD=full` |
@@ -269,9 +276,8 @@ The test runner reads the test names in this list. A listed test that fails
 is reported and does not fail `make test`.
 
 - `struct_ring_one_a`: the unit testbench's ring model holds a row 280 cycles past its last entry, as the whole block does, which caps one-entry rows at 0.905 entries per cycle for any unit against a threshold of 0.951 that assumes one per cycle, and `struct_ring_one_a_lag200` passes with a hold of one latency (`doc/ksv_struct.rst`).
-- The SpMV synthesis, gate-level and layout figures predate the `JOB_PUSH` context check of `ksv_regs`, the coefficient miss event that leaves out the fill bypass and the macro threshold parameter of the RAM wrappers, because those targets were not rerun on this tree, and the `ksv_regs` layout at `NumContexts` 2 lacks the check (`doc/synthesis.rst`).
-- The synthesis table has no unit rows for `ksv_acc`, `ksv_gather`, `ksv_struct` and `ksv_out`, because their runs were of earlier RTL and were not rerun while the machine was taken by layouts (`doc/synthesis.rst`).
-- A speed-mapped 256-row `ksv_acc` has no synthesis figure, because its run was still in ABC mapping after 90 minutes and was lost when the disk filled (`doc/synthesis.rst`).
+- The SpMV whole-block synthesis and gate-level figures and the layouts other than those of `ksv_acc`, `ksv_coef` and `ksv_gather` predate the `JOB_PUSH` context check of `ksv_regs`, the coefficient miss event that leaves out the fill bypass and the macro threshold parameter of the RAM wrappers, because those targets were not rerun on this tree, and the `ksv_regs` layout at `NumContexts` 2 lacks the check (`doc/synthesis.rst`).
+- A speed-mapped 256-row `ksv_acc` has no synthesis figure, because its run was still in ABC mapping after 90 minutes and was lost when the disk filled, so its row is of the area script (`doc/synthesis.rst`).
 - The hierarchical syntheses share one module among the stages of a multiplier through the slang frontend's instance caching, which the frontend marks experimental (`doc/synthesis.rst`).
 - The unit syntheses do not time a combinational path across two units as one path, because every unit port carries 500 ps of delay, and only the whole-block run does (`doc/synthesis.rst`).
 - Hold slack after synthesis is -2.3 ps in both whole-block builds, on flops that drive macro pins directly, and is left to the hold repair after clock tree synthesis (`doc/synthesis.rst`).
