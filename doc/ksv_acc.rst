@@ -217,6 +217,9 @@ one core, when these notes were written. The 256-slot unit therefore has no
 cell count, macro count or slack from the speed script yet. The flow's
 area script (``ABC_AREA=1``) on the earlier RTL gave 259,233 cells, 108
 macros and +891 ps, from ``kill_row_i`` to a lane bank, in 75 minutes.
+On the present RTL the same target with the area script gave 219,624 cells,
+108 macros and +931.9 ps, from ``kill_row_i`` to the read address of a lane
+bank, in 39 minutes (``doc/synthesis.rst``).
 
 At 128 slots the same run gave 126,963 cells, 60 macros and +679 ps, from
 ``job_i`` to the write data of a lane bank, and Yosys took 75 minutes. With

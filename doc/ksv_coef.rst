@@ -495,8 +495,10 @@ Limits
 - An entry in the output slice when its fill fails is not dropped in the
   unit. It relies on ``ksv_gather`` discarding it.
 - ``make synth UNIT=ksv_coef BUILD=full``, with the data RAMs on
-  fakeram7_256x256 macros, gives 143,296 cells and meets the clock with
-  +941.1 ps at the slow corner and +23.5 ps of hold at the fast one. Before
+  fakeram7_256x256 macros, gives 141,882 cells on the present RTL and meets
+  the clock with +922.6 ps at the slow corner and +33.1 ps of hold at the
+  fast one. Before the coefficient miss event changed it gave 143,296 cells,
+  +941.1 ps and +23.5 ps. Before
   the element width followed ``ElemWidth`` it gave 142,786 cells and
   +882.6 ps (``doc/synthesis.rst``) with the same flops, so the difference
   lies in how the same logic was mapped. A Yosys equivalence run

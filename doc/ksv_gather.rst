@@ -699,6 +699,13 @@ have not examined them further.
        per-tag fill select into the dispatch register
      - +13.8 ps
 
+A rerun of both builds on the present RTL gave 224,888 cells and +316.0 ps
+on the same path with +17.8 ps of hold in the full build, and 101,951
+cells and +693.0 ps in the lite build, from the ready queue read pointer to
+the fill release register, with +13.9 ps of hold (``doc/synthesis.rst``).
+The full-build hold now ends on a flop that drives the write data of a
+context RAM macro directly.
+
 The fill pairing added about 43,000 cells to the full build and 48,000 to
 the lite build, mostly the 16 x 256 buffer in flops with its write enables
 and read select, the per-tag fill state with its two 256-way selects, and

@@ -395,6 +395,11 @@ and every endpoint beyond the five worst has at least +951 ps.
    * - area
      - 20,072 um2
 
+A rerun on the present RTL gave +870.0 ps, from the read pointer of reader
+5 to the read data of the RRESP RAM, 71,892 cells, 20,081 um2 and +1.4 ps
+of hold, with the limit addition (``job_i`` to ``u_fetch.e1_low_q``) next
+at +910.3 ps (``doc/synthesis.rst``).
+
 No path failed, so no timing change was made. The unit is the same in
 both builds. ``make synth UNIT=ksv_struct BUILD=lite`` gave the same figures
 before the positions were widened and was not run again. ``ksv_axi_rd_mux``
