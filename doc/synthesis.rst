@@ -779,8 +779,13 @@ whole (``make synth BUILD=ntt``, the same as
 ``make synth UNIT=ksv_ntt_top_syn BUILD=ntt``) or one unit through its
 wrapper in ``syn/wrappers/``. The runs that hold ``ksv_mont`` (the whole
 engine, ``ksv_ntt_bfly``, ``ksv_ntt_twiddle`` and ``ksv_ntt_scale``) keep
-their hierarchy as in the SpMV builds, and the others are flat. The runs
-below are of the present NTT RTL. They were made just before the RAM
+their hierarchy as in the SpMV builds, and the others are flat.
+``BUILD=ntt_test`` synthesizes the whole engine at its test configuration
+(``Test`` 1) for ``make gl BUILD=ntt_test``. On the present RTL it gave
+688,205 cells, 39 macros and +36.9 ps of setup slack at the slow corner, in
+21 minutes on the loaded machine (``doc/verification.rst``). The other runs
+below are of the NTT RTL before the sequencer's tile-wait change and the
+store's ``WLAST`` gate, both one-line changes. They were made just before the RAM
 wrappers gained their macro threshold parameter, whose default of 4,096
 bits keeps the mapping they had.
 
