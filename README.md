@@ -254,9 +254,10 @@ always-ready ports in the shipped configuration.
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +440.8 ps for the whole engine (4,733,958 cells, 493 macros), and the unit rows below | `make synth BUILD=ntt`, `make synth UNIT=<unit> BUILD=ntt` |
 
 Synthesis figures are from the timing step after synthesis, with ideal
-clocks. The whole-engine row predates a one-flop change in `ksv_ntt_store`,
-whose own row is of the present RTL. The whole engine is timed in OpenSTA on
-its hierarchical netlist (`doc/synthesis.rst`).
+clocks. The rows predate two one-line changes, the tile-wait count of
+`ksv_ntt_seq` and the `WLAST` gate of `ksv_ntt_store`, and the whole-engine
+row also a one-flop change in `ksv_ntt_store`. The whole engine is timed in
+OpenSTA on its hierarchical netlist (`doc/synthesis.rst`).
 
 | unit | cells | macros | worst setup slack | make target |
 |---|---|---|---|---|
