@@ -893,16 +893,18 @@ total CPU time over two cores.
 The table is the estimate made before the targets were complete, and
 before the NTT engine's tests. The README gives the latest clean
 ``.ci/run``. On the present tree, from an empty compiler cache on 8 cores,
-with a stopped layout router holding 15 GB of memory and nothing else
-running, it took 30 min 44 s of wall time and 216 minutes of CPU time
-(202 user and 14 system), with ``test`` 1,632 s (4,877 s of build and
-4,470 s of test CPU time), ``formal`` 1,014 s and ``mutants`` 906 s beside
-it, ``elab`` 138 s, ``lint`` 39 s and ``coverage`` 22 s. (``make elab-stops``
+with a layout run that was stopped after the first 6 minutes and nothing
+else running, it took 29 min 36 s of wall time and 207 minutes of CPU time
+(194 user and 13 system), with ``test`` 1,554 s (5,053 s of build and
+3,836 s of test CPU time), ``formal`` 1,088 s and ``mutants`` 836 s beside
+it, ``elab`` 153 s, ``lint`` 39 s and ``coverage`` 18 s. The tree before,
+with 19 fewer tests, three fewer proofs and without the savings of the
+runner, took 30 min 44 s and 216 CPU minutes in the same way. (``make elab-stops``
 alone took 36 s of wall time and 27 s of CPU time from an empty compiler
 cache on two pinned cores at a load of 18.) It left about 4 GB
 in ``build/``, because the runner deletes the precompiled headers and
 objects of each build once it is linked. No 2-core run was made on this
-tree, and its CPU time over two cores gives about 108 minutes. An earlier
+tree, and its CPU time over two cores gives about 103 minutes. An earlier
 tree, before the NTT engine's proofs and mutants, took 31 min 5 s and 187
 CPU minutes on 8 cores beside two unit syntheses and a layout router.
 On the released tree, run with

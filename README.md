@@ -134,7 +134,7 @@ sinks.
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out`, `ksv_struct`, `ksv_acc`, `ksv_coef` and `ksv_gather` pass (see the layout table) | `make pnr UNIT=<unit>` |
 | gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles. Full: 13 of 13 known, and `tiny_check_standard` (a table coefficient and the checker) matches in 523 cycles. Both in Icarus, with compile peaks of 10,085 and 14,950 MiB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
-| `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On the present tree, on 8 cores with an empty compiler cache and a stopped layout router holding 15 GB: 30 min 44 s of wall time (`test` 1,632 s, with `formal` 1,014 s and `mutants` 906 s beside it) and 216 minutes of CPU time, 794 tests passed and the 1 listed failed, about 4 GB left in `build/`. No 2-core run was made, and the CPU time over two cores gives about 108 minutes | `.ci/run` |
+| `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On the present tree, on 8 cores with an empty compiler cache and a stopped layout run holding memory (it ran for the first 6 minutes): 29 min 36 s of wall time (`test` 1,554 s, with `formal` 1,088 s and `mutants` 836 s beside it) and 207 minutes of CPU time, 813 tests passed and the 1 listed failed, about 4 GB left in `build/`. No 2-core run was made, and the CPU time over two cores gives about 103 minutes | `.ci/run` |
 
 Synthesis figures are from the timing step after synthesis, with ideal
 clocks. The whole-block rows are of the release tree, and the unit rows of
@@ -249,7 +249,7 @@ always-ready ports in the shipped configuration.
 | the same, 8 vectors of 2^12 with the pre-scale (coset) | at least 1.7 (0.85 x 2) | 1.832 | `make test` (`ntt_ship_perf_coset`) |
 | the same, 32 vectors of 2^10 with the post-scale (inverse) | at least 1.7 (0.85 x 2) | 1.843 | `make test` (`ntt_ship_perf_inverse`) |
 | the same, one two-pass coset transform of 2^16 with the pre-scale | reported only | 1.886 | `make test` (`ntt_ship_perf_coset_two_pass`) |
-| NTT tests | all pass | 295 of 295 pass | `make test` |
+| NTT tests | all pass | 314 of 314 pass | `make test` |
 | gate-level test at the test configuration (688,205 cells, +36.9 ps) | reset from X leaves every control output known, one top-level test passes | 9 of 9 control outputs known for 500 cycles, and a forward transform of 2 vectors of 2^5 matches galois in 800 cycles, in Icarus at a compile peak of 4,141 MiB | `make synth BUILD=ntt_test`, `make gl BUILD=ntt_test` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +440.8 ps for the whole engine (4,733,958 cells, 493 macros), and the unit rows below | `make synth BUILD=ntt`, `make synth UNIT=<unit> BUILD=ntt` |
 
@@ -314,7 +314,7 @@ is reported and does not fail `make test`.
 - With several slots waiting to merge, `ksv_acc` merges only every other cycle, because the next candidate is chosen before the lane bits of the last merge are updated (`doc/ksv_acc.rst`).
 - The top-level testbench keeps its tasks out of line with Verilator's IMPURE warning off, and that this simulates correctly rests on unchanged suite results, not on the tool's documentation (`doc/verification.rst`).
 - Verible's formatter leaves 15 lines of `rtl/` over 100 columns and its `--verify` exits 0 on a syntax error, so `make lint` runs it file by file and fails on any message (`doc/verification.rst`).
-- The CPU time of a clean `make ci` over two cores is about 108 minutes, inside the 2-hour limit but not well inside it, and no 2-core run was made on this tree, because the NTT engine's mutants and proofs added about 30 CPU minutes (`doc/verification.rst`).
+- The CPU time of a clean `make ci` over two cores is about 103 minutes, inside the 2-hour limit but not well inside it, and no 2-core run was made on this tree, because the NTT engine's tests, mutants and proofs added about 30 CPU minutes and the savings found without weakening a check were about 14 (`doc/verification.rst`).
 - The NTT engine has no gate-level test at its shipped configuration, because its netlist of 4.7 million cells would need about twice the 15 GiB that the full SpMV build's gate-level compile took at 2.4 million, so `make gl BUILD=ntt_test` checks the test configuration, with one single-pass case and no bus errors or back-pressure (`doc/verification.rst`).
 - No NTT unit has passed `make pnr`, because only `ksv_ntt_seq` and `ksv_ntt_load` have been run, to global routing, while one detailed router at a time held the machine, and `ksv_ntt_tile`, `ksv_ntt_scale`, `ksv_ntt_twiddle` and `ksv_ntt_bfly` have only proposed reduced configurations, not synthesized (`doc/layout.rst`).
 - NTT mutant n01 is shown equivalent by a SymbiYosys proof on the completion FIFO rather than by eqy, because eqy did not finish partitioning `ksv_ntt_regs` in 10 minutes (`doc/mutants.rst`).
