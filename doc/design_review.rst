@@ -717,8 +717,7 @@ and the documents were fixed before the units were finished.
        push, and ``p_w_before_aw_ready`` now requires WVALID in the AW's
        first cycle.
      - ``ntt_store_w_first`` and ``ntt_store_test_w_first`` (the first W
-       beat in the AW's cycle), written from the specification by a
-       verifier.
+       beat in the AW's cycle), written from the specification.
      - Every test passes (``make test``).
    * - DR31
      - In the cycle of the lanes' last ``done``, which comes after the
@@ -729,7 +728,7 @@ and the documents were fixed before the units were finished.
        ``done``, and the unit contract states the rule.
      - ``ntt_seq_tile_wait``, ``ntt_seq_tile_wait_done`` and
        ``ntt_seq_shipped_tile_wait`` check the tile-wait event in every
-       cycle of every job, written from the documents by a verifier.
+       cycle of every job, written from the unit documents.
      - Every test passes (``make test``).
    * - DR32
      - ``wlast_o`` compared the store's beat count with the head of the
