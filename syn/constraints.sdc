@@ -3,6 +3,10 @@ set clk_period 2500
 set io_fraction 0.2
 set io_delay [expr {$clk_period * $io_fraction}]
 
+# A neighbour on clk_i can change an input, or need an output, right at the edge, so the
+# hold checks take no delay outside the ports.
+set io_delay_min 0
+
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
 set data_inputs {}
@@ -12,13 +16,18 @@ foreach port [all_inputs -no_clocks] {
   }
 }
 
-set_input_delay $io_delay -clock clk $data_inputs
-set_input_delay $io_delay -clock clk [get_ports rst_ni]
-set_output_delay $io_delay -clock clk [all_outputs]
+set_input_delay -max $io_delay -clock clk $data_inputs
+set_input_delay -min $io_delay_min -clock clk $data_inputs
+set_input_delay -max $io_delay -clock clk [get_ports rst_ni]
+set_input_delay -min $io_delay_min -clock clk [get_ports rst_ni]
+set_output_delay -max $io_delay -clock clk [all_outputs]
+set_output_delay -min $io_delay_min -clock clk [all_outputs]
 
 # RESET
-# The reset net is unbuffered until placement, so synthesis and floorplan time data pins only.
-# Set KSV_TIME_RESET=1 for the stages after the reset tree is built.
+# The reset net is unbuffered until placement, so synthesis, floorplan and placement time
+# data pins only. The layout flow lifts both exceptions before clock tree synthesis
+# (syn/layout/time_reset.tcl), and KSV_TIME_RESET=1 leaves them out where this file is
+# read on a placed database.
 if {![info exists ::env(KSV_TIME_RESET)] || !$::env(KSV_TIME_RESET)} {
   set_false_path -from [get_ports rst_ni]
   set async_pins [concat [get_pins -quiet -hierarchical */RESETN] \

@@ -10,4 +10,9 @@ ifneq ($(wildcard $(KSV_LAYOUT)/$(UNIT)_pnr.sv),)
   export DESIGN_NAME = $(UNIT)_pnr
   export VERILOG_TOP_PARAMS = Lite $(KSV_LITE)
 endif
+# RESET TIMING
+# The reset exceptions of the SDC are lifted before clock tree synthesis. A unit whose .mk
+# file sets its own PRE_CTS_TCL sources time_reset.tcl from it.
+export PRE_CTS_TCL = $(KSV_LAYOUT)/time_reset.tcl
+
 -include $(KSV_LAYOUT)/$(UNIT).mk

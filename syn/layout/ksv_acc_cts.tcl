@@ -1,3 +1,6 @@
+# Reset timing, as for every unit
+source [file join [file dirname [info script]] time_reset.tcl]
+
 # The macro placer packs the lane banks into two rows along the bottom edge with only their
 # halos between them, and CTS puts the leaf buffers of the bottom row into those gaps. The
 # nearest free site is then more than the legalizer's default 100 rows away (DPL-0036), so
