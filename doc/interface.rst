@@ -197,8 +197,10 @@ Job sequencing
    written and ``IRQ_STATUS.DONE`` is set.
 6. The next job can start in the cycle after the record is written.
 
-Jobs run one at a time in push order. A job with N = 0 reads nothing, emits
-nothing and completes within a few cycles with status OK.
+Jobs run one at a time in push order. ``STATUS.BUSY`` is 1 from the cycle
+after a job leaves the job queue through the cycle its completion record is
+written. A job with N = 0 reads nothing, emits nothing and writes its record
+with status OK 15 cycles after it leaves the job queue.
 
 Completion record
 ~~~~~~~~~~~~~~~~~
@@ -277,7 +279,8 @@ Errors, kill and drain
    * - 4, 5
      - ``STRUCT_SLVERR``, ``STRUCT_DECERR``
      - SLVERR or DECERR on a beat of row pointers or entries
-     - the lowest row that needs data from that beat
+     - the lowest row that needs data from that beat in the array whose
+       read returned the error
    * - 6, 7
      - ``TABLE_SLVERR``, ``TABLE_DECERR``
      - SLVERR or DECERR on a table element read
@@ -293,8 +296,10 @@ Errors, kill and drain
 
 A row "needs" a pointer beat when it holds ``ptr[r]`` or ``ptr[r+1]``, and
 an entry beat when it holds one of the beat's entries. An entry that needs a
-witness element or a table element shares the read with every other entry
-that needs the same data while the read is in flight.
+table element shares the table read with every other entry that needs that
+element while the read is in flight. A witness read serves the entry that
+issued it and, with the witness cache, the entries merged into it
+(``CACHE_MERGES``).
 
 When an error is found the engine keeps ``kill_row``, the lowest row reported
 so far in the job, with its cause. Rows below ``kill_row`` are still computed
@@ -325,10 +330,11 @@ Abort
 
 An abort is a write to ``CTRL`` with ``ABORT`` set. It names its job in
 ``CTRL.ABORT_JOB`` of the same write, and it acts only when a job with that
-job id is running, from its start until its completion record is written.
-The job id is compared when the write takes effect, so an abort meant for a
-job that has just ended never reaches the job after it. Software that aborts
-jobs must give consecutive jobs different ids.
+job id is running, from the cycle after it leaves the job queue until its
+completion record is written. The job id is compared when the write takes
+effect, so an abort meant for a job that has just ended never reaches the
+job after it. Software that aborts jobs must give consecutive jobs different
+ids.
 
 A row is released when it enters the three output buffers. An abort that
 acts reports ``ABORT`` at the first row of the job not yet released. Rows
@@ -384,8 +390,8 @@ it runs and held after its record is written until the next job starts. A
 read of a ``_LO`` register captures the upper half into a shadow that the
 next read of the same counter's ``_HI`` register returns. A ``_HI`` read
 with no ``_LO`` read of that counter since the last ``_HI`` read returns the
-live upper half. ``CYCLES`` counts the cycle of the start and the cycle of
-the record write, both included.
+live upper half. ``CYCLES`` counts from the third cycle after the job leaves
+the job queue through the cycle of the record write, both included.
 
 .. list-table::
    :header-rows: 1
@@ -393,11 +399,14 @@ the record write, both included.
    * - counter
      - counts
    * - ``CYCLES``
-     - cycles from the start of the job to its completion record
+     - cycles of the job, counted as above
    * - ``NONZEROS``
      - entries read from the matrices and passed on
    * - ``WIT_READS``
-     - read requests issued on port 1
+     - read requests issued on port 1. In the full build every lookup that
+       is neither a hit nor a merge issues one read, so
+       ``CACHE_HITS + CACHE_MERGES + WIT_READS = CACHE_LOOKUPS`` for a job
+       with status OK
    * - ``CACHE_LOOKUPS``
      - entries with a column in range, in the full build. An entry whose
        coefficient waits for a table read (see ``COEF_MISSES``) is counted
@@ -491,7 +500,7 @@ Every register is 32 bits wide at a 4-byte aligned offset.
 - An access to an address that holds no register returns PSLVERR, reads 0
   and changes nothing.
 - A write to an RO register returns PSLVERR and changes nothing.
-- A read of a WO register returns 0.
+- A read of a WO register returns 0 without PSLVERR.
 - ``PSTRB`` selects the bytes written in RW registers. A write with ``PSTRB``
   of 0 changes nothing, and pushes and pops nothing. The fields of ``CTRL``
   other than ``ABORT_JOB``, and those of ``IRQ_STATUS`` and ``IRQ_ENABLE``,
@@ -523,8 +532,12 @@ The following writes return PSLVERR and change nothing:
   ``CAPS.NUM_CONTEXTS``. The refused job names no context;
 - ``CMP_POP`` while the completion queue is empty;
 - any register of context k while a queued or running job names context k.
-  A job names its context from its push until its completion record is
-  written.
+  A job names its context from its push through the cycle its completion
+  record is written.
+
+A refusal is decided on the queue state of the setup cycle, so a
+``JOB_PUSH`` in the cycle a job leaves a full job queue and a ``CMP_POP`` in
+the cycle a record reaches an empty completion queue are refused.
 
 Where requests meet
 -------------------
@@ -588,4 +601,7 @@ Reset
 
 After reset the registers hold the reset values of the register table, both
 queues are empty, no job runs, ``irq_o`` is low, ``tvalid`` is low on every
-stream, ``arvalid`` is low on both ports and ``rready`` is high.
+stream, ``arvalid`` is low on both ports and ``rready`` is high. The
+synchronizer releases the block two or three rising edges of ``clk_i``
+after ``rst_ni`` rises, so an APB transfer is taken only if its access phase
+ends at the fourth rising edge after ``rst_ni`` rises or later.

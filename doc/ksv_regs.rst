@@ -93,10 +93,10 @@ Job sequencing
 
 The end condition is ``head >= kill_row`` with all five idle inputs high in
 two consecutive samples. The idle inputs and ``acc_head_i`` are sampled into
-flops, and the check only uses samples taken after the start cycle, so a job
-with N = 0 ends four cycles after its start pulse. The completion queue
-cannot overflow, because a job starts only with a free record and nothing
-else writes records.
+flops, and the check only uses samples taken after the start cycle, so the
+sequencer can end a job four cycles after its start pulse at the earliest.
+The completion queue cannot overflow, because a job starts only with a free
+record and nothing else writes records.
 
 Abort
 -----

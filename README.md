@@ -29,8 +29,9 @@ field arithmetic but no signal with it (see "NTT engine" below).
   witness of up to 2^32 elements of 256 bits, 0 to 2^32 - 1 rows per job.
 - Coefficients as signed 31-bit integers or as indices into a table of up
   to 2^20 elements in Montgomery form. Products keep the witness's domain.
-- A 1,024-entry coefficient cache with 16 fill registers. A table miss does
-  not hold its entry, whose witness read overlaps the table read.
+- A 1,024-entry coefficient cache of four ways and 256 sets, with 16 fill
+  registers. A table miss does not hold its entry, whose witness read
+  overlaps the table read.
 - 256 witness reads in flight and 256 open rows, released in order.
 - Eight-deep job queue and completion queue, four modulus contexts, sticky
   interrupt causes and per-job performance counters over APB4.
@@ -113,11 +114,11 @@ sinks.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| nonzeros per cycle, 2^14 rows of 4 entries, 25% table coefficients, 200 cycles | at least 0.85 | 0.983 (full and lite) | `make test` (`top_full_perf_mixed`, `top_lite_perf_mixed`) |
+| nonzeros per cycle, 2^14 rows of 4 entries, 25% table coefficients from 512 distinct values at random indices of a 2^20-element table, 200 cycles | at least 0.85 | 0.983 (full and lite) | `make test` (`top_full_perf_mixed`, `top_lite_perf_mixed`) |
 | the same with row lengths uniform over 0 to 8 | at least 0.85 | 0.898 | `make test` (`top_full_perf_mixed_varied`) |
-| nonzeros per cycle, only table coefficients | at least 0.45 | 0.494 (full and lite) | `make test` (`top_full_perf_table_only`, `top_lite_perf_table_only`) |
-| nonzeros per cycle, banded rows with the witness cache | at least 0.95 | 0.980 | `make test` (`top_full_perf_banded_cache`) |
-| witness-cache hit rate, banded rows | at least 90% | 92.9% | `make test` (`top_full_perf_banded_cache`) |
+| nonzeros per cycle, only table coefficients, from 512 distinct values at random indices of a 2^20-element table | at least 0.45 | 0.494 (full and lite) | `make test` (`top_full_perf_table_only`, `top_lite_perf_table_only`) |
+| nonzeros per cycle, banded rows, the columns of row r uniform over r to r + 1,023, with the witness cache | at least 0.95 | 0.980 | `make test` (`top_full_perf_banded_cache`) |
+| witness-cache hit rate, banded rows, the columns of row r uniform over r to r + 1,023 | at least 90% | 92.9% | `make test` (`top_full_perf_banded_cache`) |
 | nonzeros per cycle, one row of 32,768 entries per matrix | at least 0.85 | 0.966 (full and lite) | `make test` (`top_full_rate_long_row`, `top_lite_rate_long_row`) |
 | the same, columns in one 1,024-element window (full build) | at least 0.95 | 0.970 | `make test` (`top_full_rate_long_row_window`) |
 | nonzeros per cycle, 50 rows of 256 to 1,024 entries | at least 0.85 | 0.966 (full and lite) | `make test` (`top_full_rate_wide_rows`, `top_lite_rate_wide_rows`) |
@@ -329,3 +330,4 @@ is reported and does not fail `make test`.
 - The shipped-size sequencer test skips k = 27 and 29 to 31 and runs k = 28 and 32 only up to an abort, and the lane and twiddle tests at `TileLog` 12 run a sample of tiles and shapes, to keep CI inside its time (`doc/verification.rst`).
 - Passes whose segments are two or four elements long (k = 19 to 22 and 28 to 32 in the shipped configuration) read and write below the compute rate at high latency, because the port keeps at most 64 one- or two-beat bursts in flight (`doc/ntt_microarchitecture.rst`).
 - Each factor tile of the twiddle unit starts after a gap of about 310 cycles at 256 bits, and the root derivation at a job's start takes the multiplier for up to about 1,500 cycles (k = 32), also for a single pass (`doc/ntt_microarchitecture.rst`).
+- The MSM engine on BLS12-381 G1 with bucket accumulation, usable alone, which the requirements ask for, is not built.
