@@ -23,10 +23,18 @@ set_input_delay -min $io_delay_min -clock clk [get_ports rst_ni]
 set_output_delay -max $io_delay -clock clk [all_outputs]
 set_output_delay -min $io_delay_min -clock clk [all_outputs]
 
+# RESET SYNCHRONIZER
+# rst_ni is asynchronous where it enters ksv_rst_sync, whose stages assert at once and
+# release through their own chain, so their reset pins are never timed.
+set sync_reset_pins [get_pins -quiet -hierarchical u_rst_sync*/RESETN]
+if {[llength $sync_reset_pins] > 0} {
+  set_false_path -to $sync_reset_pins
+}
+
 # RESET
 # The reset net is unbuffered until placement, so synthesis, floorplan and placement time
 # data pins only. The layout flow lifts both exceptions before clock tree synthesis
-# (syn/layout/time_reset.tcl), and KSV_TIME_RESET=1 leaves them out where this file is
+# (syn/layout/pre_cts.tcl), and KSV_TIME_RESET=1 leaves them out where this file is
 # read on a placed database.
 if {![info exists ::env(KSV_TIME_RESET)] || !$::env(KSV_TIME_RESET)} {
   set_false_path -from [get_ports rst_ni]

@@ -10,9 +10,10 @@ ifneq ($(wildcard $(KSV_LAYOUT)/$(UNIT)_pnr.sv),)
   export DESIGN_NAME = $(UNIT)_pnr
   export VERILOG_TOP_PARAMS = Lite $(KSV_LITE)
 endif
-# RESET TIMING
-# The reset exceptions of the SDC are lifted before clock tree synthesis. A unit whose .mk
-# file sets its own PRE_CTS_TCL sources time_reset.tcl from it.
-export PRE_CTS_TCL = $(KSV_LAYOUT)/time_reset.tcl
+
+# CLOCK TREE
+# pre_cts.tcl lifts the reset exceptions of the SDC and raises the hold buffer cap. A
+# unit whose .mk file sets its own PRE_CTS_TCL sources pre_cts.tcl from it.
+export PRE_CTS_TCL = $(KSV_LAYOUT)/pre_cts.tcl
 
 -include $(KSV_LAYOUT)/$(UNIT).mk

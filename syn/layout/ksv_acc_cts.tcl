@@ -1,5 +1,5 @@
-# Reset timing, as for every unit
-source [file join [file dirname [info script]] time_reset.tcl]
+# Steps of every unit
+source [file join [file dirname [info script]] pre_cts.tcl]
 
 # The macro placer packs the lane banks into two rows along the bottom edge with only their
 # halos between them, and CTS puts the leaf buffers of the bottom row into those gaps. The
