@@ -24,9 +24,10 @@ set_output_delay -max $io_delay -clock clk [all_outputs]
 set_output_delay -min $io_delay_min -clock clk [all_outputs]
 
 # RESET SYNCHRONIZER
-# rst_ni is asynchronous where it enters ksv_rst_sync, whose stages assert at once and
-# release through their own chain, so their reset pins are never timed.
-set sync_reset_pins [get_pins -quiet -hierarchical u_rst_sync*/RESETN]
+# The release of rst_ni is asynchronous to clk_i where it enters ksv_rst_sync, so it can
+# break recovery or removal at the first stage, and the second stage resolves that. The
+# reset pins of the stages are therefore never timed.
+set sync_reset_pins [get_pins -quiet -hierarchical -filter {full_name =~ u_rst_sync*} */RESETN]
 if {[llength $sync_reset_pins] > 0} {
   set_false_path -to $sync_reset_pins
 }

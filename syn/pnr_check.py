@@ -14,6 +14,7 @@ UNROUTED_COUNT = re.compile(r"unrouted_nets (\d+)$")
 UNROUTED_NAME = re.compile(r"unrouted_net (\S+)$")
 DRC_START = re.compile(r"violation type: (.+)$")
 DRC_DETAIL = re.compile(r"\s+(srcs|bbox|layer|comment):? .*$|\s+\S.*$")
+RESET_TIMED = re.compile(r"pre_cts\.tcl: reset pins timed, ")
 STEP_TIME = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. .* Peak memory: (\d+)KB\.$")
 
 
@@ -122,6 +123,11 @@ def read_finish(path):
     return worst_setup
 
 
+def reset_timed(path):
+    """The clock tree step lifted the reset exceptions, so every later stage timed them."""
+    return any(RESET_TIMED.match(line) for line in read_text(path))
+
+
 def check_run(run):
     designs = sorted((run / "logs" / "asap7").glob("*/base"))
     if len(designs) != 1:
@@ -139,6 +145,7 @@ def check_run(run):
     drc = count_drc(reports / "5_route_drc.rpt")
     slack, unrouted, names = read_corners(reports / "6_corners.rpt")
     seconds, peak_kb = read_steps(logs)
+    lifted = reset_timed(logs / "4_1_cts.log")
 
     row = {
         "unit": design,
@@ -153,6 +160,8 @@ def check_run(run):
         "peak_gb": peak_kb / 1024 / 1024,
         "faults": [],
     }
+    if not lifted:
+        row["faults"].append("the clock tree step did not lift the reset exceptions (pre_cts.tcl)")
     if drc or route["detailedroute__route__drc_errors"]:
         row["faults"].append(f"{max(drc, route['detailedroute__route__drc_errors'])} router DRC violations")
     if unrouted:

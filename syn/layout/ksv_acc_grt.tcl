@@ -1,3 +1,5 @@
+source [file join [file dirname [info script]] repair_cap.tcl]
+
 # At the platform's 0.25 layer adjustment global routing ended with 5 gcells of overflow
 # beside the left bank block and at the left edge, and the router suggested 0.22.
 set_global_routing_layer_adjustment $::env(MIN_ROUTING_LAYER)-$::env(MAX_ROUTING_LAYER) 0.22
