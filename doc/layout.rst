@@ -3,10 +3,35 @@ Layout
 
 We lay the block out with the stock OpenROAD flow on the ASAP7 PDK, from the
 flow configuration and the SDC of synthesis (``syn/config.mk`` and
-``syn/constraints.sdc``). The clock is 2.5 ns on ``clk_i``, every other port
-has 500 ps of input or output delay, and the flow times the slow (``WC``)
-and the fast (``BC``) corner. The RAM macros are placed by the flow's macro
-placer with the 2 um halo of ``MACRO_PLACE_HALO``.
+``syn/constraints.sdc``). The clock is 2.5 ns on ``clk_i``, and the flow
+times the slow (``WC``) and the fast (``BC``) corner. Every other port has
+an input or output delay of 500 ps for setup and of 0 ps for hold, so a
+flop that takes an input directly must hold against a neighbour that
+changes the input at the clock edge. The RAM macros are placed by the
+flow's macro placer with the 2 um halo of ``MACRO_PLACE_HALO``.
+
+The SDC leaves the reset pins untimed until the reset net has been
+buffered by placement. ``syn/layout/pre_cts.tcl`` runs before clock tree
+synthesis (``PRE_CTS_TCL``) and lifts both reset exceptions, and every
+later stage reads the SDC that the clock tree step writes. The clock tree
+repair, the repair after global routing, the router and the final report
+therefore time recovery and removal from ``rst_ni`` with its 0 ps minimum,
+as well as the data pins. The run stops if a false path other than the one
+below is left. The reset pins of ``ksv_rst_sync`` stay untimed in every
+run, because ``rst_ni`` is asynchronous where it enters the synchronizer,
+whose stages release through their own chain. Of the layouts only the glue
+holds the synchronizer, and in every other unit ``rst_ni`` is the released
+reset from a flop on ``clk_i``.
+
+With no delay outside an input, every flop that takes a port directly needs
+about its clock latency of hold buffers at ``BC``. Where a unit has many
+such ports this is more than the repair's cap of 20% of the instance count,
+at which the repair stops the run (RSZ-0060), so ``syn/layout/repair_cap.tcl``
+raises the cap to the instance count for the repairs after the clock tree
+and after global routing. Every such flop also ends the repair at about its
+margin, and the router's detours can then take it below zero, so every unit
+repairs hold to 10 ps (``HOLD_SLACK_MARGIN``) unless its ``.mk`` file sets
+more.
 
 The whole block synthesizes to well over a million cells
 (``doc/synthesis.rst``), far past the 40,000 cells up to which the
@@ -88,7 +113,8 @@ before the threshold was a parameter.
        positions on an 85 um edge), and at 5% the edge is about 220 um.
    * - ``ksv_regs``
      - ``ksv_regs_pnr``
-     - ``NumContexts`` 2 (4)
+     - ``NumContexts`` 2 (4), core utilization 30%, placement density
+       0.50
      - 1 / 14 (1 / 14)
      - ``JobDepth`` stays 8, because at 4 the job RAM (8 x 618) would go
        to flops. Two contexts keep the context table, its select and the
@@ -413,10 +439,9 @@ Checks
 both corners, the SDC and the extracted ``6_final.spef``, and writes
 ``reports/asap7/<unit>/base/6_corners.rpt``. It gives the worst setup and
 hold slack and the total negative slack at each corner, and the count of
-unrouted nets (a signal net of two or more pins with no wire). The SDC
-leaves the reset pins untimed until the reset tree is built, and the flow
-keeps the SDC of synthesis to the end, so this run sets
-``KSV_TIME_RESET=1`` and times recovery and removal as well.
+unrouted nets (a signal net of two or more pins with no wire). It reads
+``syn/constraints.sdc`` itself with ``KSV_TIME_RESET=1``, so it times the
+reset pins as the flow does after ``pre_cts.tcl``.
 
 ``syn/pnr_check.py`` then reads:
 
@@ -440,11 +465,117 @@ either corner.
 Results
 -------
 
-Slack is in ps at the 2.5 ns clock, from ``6_corners.rpt``. Each row was
-measured by ``make pnr UNIT=<unit>``, except where the text below the table
-says otherwise, and run time and peak memory are those that
-``syn/pnr_check.py`` prints. Every run shared the machine with synthesis,
-simulation or other layout runs.
+The runs of the first table were made with the constraints above: 0 ps
+port minimums and the reset pins timed from the clock tree on. Slack is in
+ps at the 2.5 ns clock, from ``6_corners.rpt``. Hold buffers are those that
+the repair after the clock tree inserted (``4_1_cts.log``), and run time
+and peak memory are those that ``syn/pnr_check.py`` prints. Each run went
+to the end of global routing with the flow target ``grt`` and the variables
+of ``make pnr`` (``NUM_CORES`` 2), up to seven at a time, and then
+``make pnr-resume UNIT=<unit> PNR_CORES=7`` (6 for ``ksv_mont``) ran the
+detailed router and the checks, one router at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - cells / macros
+     - hold buffers
+     - DRC / unrouted
+     - WC setup / hold
+     - BC setup / hold
+     - run time / peak memory
+     - result
+   * - ``ksv_mont``
+     - 16,751 / 0
+     - 1,449
+     - 0 / 0
+     - +556.73 / +92.04
+     - +1599.87 / +42.38
+     - 57 min / 5.9 GB
+     - pass
+   * - ``ksv_small``
+     - 29,244 / 0
+     - 2,756
+     - 0 / 0
+     - +482.76 / +42.96
+     - +1333.14 / +17.04
+     - 56 min / 9.5 GB
+     - pass
+
+The ``ksv_mont`` run time includes a second synthesis and placement,
+because the flow configuration changed while it ran, and the flow then took
+its finished steps as out of date. Its router took 34 minutes at 6.2 GB and
+left 2,221, 237, 153 and then no violations. The ``ksv_small`` router took
+24 minutes at 10.0 GB and left 3,270, 288, 96, 2, 2 and then none.
+
+Runs to global routing
+~~~~~~~~~~~~~~~~~~~~~~
+
+The other units were run with the same constraints to the end of global
+routing, and their detailed routers did not run, because only one router
+runs at a time and the routers of the table above took the time there was.
+None of them has passed ``make pnr`` with these constraints. The slacks are
+the flow's worst over both corners (``4_1_cts.json`` and ``5_1_grt.json``),
+with the reset pins timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - hold endpoints / buffers
+     - clock tree: instances, setup / hold
+     - global routing: setup / hold
+   * - ``ksv_regs``
+     - 3,764 / 6,677
+     - 37,937, +150.96 / +10.01
+     - +2.66 / +10.53
+   * - ``ksv_struct``
+     - 3,031 / 13,757
+     - 55,999, +193.73 / +10.01
+     - +94.69 / +24.46
+   * - ``ksv_acc``
+     - 4,877 / 9,910
+     - 49,016, +32.02 / +20.11
+     - +1.55 / +24.55
+   * - ``ksv_coef``
+     - 2,438 / 2,724
+     - 34,971, +13.01 / +10.11
+     - +0.98 / +28.12
+   * - ``ksv_gather``
+     - 2,053 / 7,336
+     - 40,769, +26.00 / +20.01
+     - +10.90 / +25.57
+
+The hold buffers take the setup margin of the port paths. A hold buffer
+(``BUFx2``) gives about 8 ps at ``BC`` and 25 ps at ``WC``, so a flop that
+needs 150 ps of delay behind an input at ``BC`` costs about 475 ps of its
+2,000 ps setup budget at ``WC``. The worst setup path of ``ksv_coef`` after
+global routing runs from ``job_i[425]`` through 53 hold buffers and a
+chain of 15 AND gates to the fill address FIFO, because the repair puts the
+buffers of the short paths from that input on the segments they share with
+the long one. ``ksv_acc``, ``ksv_coef``, ``ksv_regs`` and
+``ksv_gather`` end global routing with 11 ps of setup slack or less, and
+the router's detours can take that below zero. The hold repair inserts a
+buffer only where the endpoint's setup slack covers it, so hold stays
+positive at the cost of setup.
+
+``ksv_regs`` was laid out first at the 40% utilization and 0.60 density of
+``syn/config.mk``. Its global routing failed with 597 gcells of overflow
+(GRT-0116) around the job RAM tiles after the repair had placed 5,491 hold
+buffers, so ``syn/layout/ksv_regs.mk`` now sets 30% and 0.50, and the run
+above is the second. With its hold buffers ``ksv_struct`` holds 55,999
+instances, above the 40,000 cells at which the specification asks for a
+reduced configuration, although its synthesis gives 39,276.
+
+Runs with the earlier constraints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units below last passed ``make pnr`` with the constraints of earlier
+releases: one port delay of 500 ps for setup and hold alike, and the reset
+exceptions kept through routing, so that only ``syn/layout/corners.tcl``
+timed the reset pins and no repair saw recovery or removal. These rows are
+not a sign-off with the present SDC.
 
 .. list-table::
    :header-rows: 1
@@ -469,20 +600,6 @@ simulation or other layout runs.
      - +585.06 / +80.21
      - +1357.59 / +19.05
      - 169 min / 9.5 GB
-     - pass
-   * - ``ksv_mont``
-     - 15,302 / 0
-     - 0 / 0
-     - +552.49 / +92.21
-     - +1595.46 / +45.55
-     - 50 min / 4.5 GB
-     - pass
-   * - ``ksv_small``
-     - 26,490 / 0
-     - 0 / 0
-     - +634.68 / +36.56
-     - +1646.18 / +13.47
-     - 25 min / 9.1 GB
      - pass
    * - ``ksv_out``
      - 20,920 / 9
@@ -520,16 +637,11 @@ simulation or other layout runs.
      - 140 min / 12.3 GB
      - pass
 
-The glue and ``ksv_mont`` rows ran with ``PNR_CORES=2``. The ``ksv_small``
-row is from ``make pnr-resume UNIT=ksv_small PNR_CORES=6`` on an otherwise
-idle machine, which ran the whole flow again from synthesis because the
-sources had changed since the stopped run. The ``ksv_regs`` row ran with
+The glue row ran with ``PNR_CORES=2``. The ``ksv_regs`` row ran with
 ``PNR_CORES=3`` next to five other layouts and the whole-block synthesis,
 so its 169 minutes are mostly waiting for a core. Its macro placement took
 17 minutes and detailed routing 114, in five passes (7,131 violations after
 the first, then 704, 420 and 1, and none after the fifth), at 9.5 GB.
-Detailed routing took 39 of the 50 ``ksv_mont`` minutes. Its first pass
-left 2,127 violations, and three more passes cleared them.
 
 The ``ksv_out`` row ran with ``PNR_CORES=2`` next to two whole-block
 syntheses and the CI run, on the tree with the present ``ksv_out`` RTL and
@@ -732,19 +844,9 @@ so that standard-cell rows stay between the tiles) kept the largest move at
 against 366 and +377.25 ps of setup against +442.54 ps, so we kept the
 2 um halo.
 
-The ``ksv_regs`` hold slack at the BC corner is the smallest margin of the
-passing units. Its worst hold path ends at a job RAM macro (50 ps of library
-hold at the BC corner).
-
-Before the ``ksv_small`` run above, the kernel stopped its detailed router
-twice, with the router holding 7.8 GB, the largest single process at the
-time. The first attempt (``make pnr UNIT=ksv_small``) took 64 minutes to
-that point: 23 minutes to the end of global routing, then 14 minutes of pin
-access and 23 minutes for the router's first pass, which left 2,990
-violations. The second (``make pnr-resume UNIT=ksv_small``) repeated the
-router from the global route and was stopped after 36 minutes, at the end
-of the same pass. At the earlier ``ElemWidth`` of 64 the unit had 33,603
-cells.
+In the earlier ``ksv_regs`` run the hold slack at the BC corner was the
+smallest margin of the passing units. Its worst hold path ended at a job
+RAM macro (50 ps of library hold at the BC corner).
 
 NTT engine
 ----------
@@ -756,10 +858,8 @@ BUILD=ntt``), so no unit has a layout wrapper or a reduced configuration.
 ``syn/pnr.mk`` lists them in ``PNR_NTT_UNITS``, adds them to the runs of
 ``make pnr`` and passes ``BUILD=ntt`` after ``BUILD=full`` on the flow's
 command line for them, so that the flow reads ``rtl/ksv_ntt.f`` and the
-wrapper. The later assignment wins in GNU make. Every port has the 500 ps
-of input or output delay of ``syn/constraints.sdc``, and
-``syn/layout/corners.tcl`` times the reset pins on the final database, as
-for the SpMV units.
+wrapper. The later assignment wins in GNU make. The ports, the reset
+timing and the checks are those of the SpMV units.
 
 .. code-block:: text
 
@@ -811,7 +911,9 @@ Runs to global routing
 
 The units were run one at a time to the end of global routing only (the
 flow target ``grt``), with the variables of ``make pnr``, ``NUM_CORES`` 2
-and ``nice -n 10``, in ``build/pnr/<unit>/``:
+and ``nice -n 10``, in ``build/pnr/<unit>/``. Both runs were made with one
+port delay of 500 ps for setup and hold and with the reset pins untimed to
+the end of the flow, before ``pre_cts.tcl`` and the 0 ps minimum existed:
 
 .. code-block:: text
 

@@ -76,7 +76,10 @@ timed as one path, and only the block's own ports carry the 500 ps of input
 and output delay. The unit runs remain for quicker turns on one unit, and
 there every unit port has that delay, so a path that leaves one unit and
 enters another without a register on either side is timed only against the
-two budgets.
+two budgets. The reset release from ``ksv_rst_sync`` to the units is timed
+in no run. The whole-block run keeps the reset exceptions, because it stops
+before placement, and every layout is of one unit, whose ``rst_ni`` is a
+port.
 
 Hierarchy
 ~~~~~~~~~
@@ -517,13 +520,18 @@ Constraints
 -----------
 
 - ``clk_i`` has a 2500 ps clock (400 MHz).
-- Every input other than the clock, ``rst_ni`` included, has an input delay
-  of 500 ps (a fifth of the period), and every output has an output delay of
-  500 ps.
+- Every input other than the clock, ``rst_ni`` included, has a maximum
+  input delay of 500 ps (a fifth of the period), and every output has a
+  maximum output delay of 500 ps. These set the setup budget of every port.
+- Every input and output has a minimum delay of 0 ps, because a flop of the
+  neighbouring block on ``clk_i`` can change an input, or need an output,
+  at the clock edge. These are the port delays of every hold check.
 - The reset net has no buffer tree before placement, so until then we time
   data pins only. The SDC sets a false path from ``rst_ni`` and to every
-  asynchronous set and reset pin. Stages from placement on must run with
-  ``KSV_TIME_RESET=1``, which removes both exceptions.
+  asynchronous set and reset pin unless ``KSV_TIME_RESET=1``. Synthesis,
+  the floorplan and placement keep both exceptions. The layout flow lifts
+  them before clock tree synthesis (``doc/layout.rst``), and the
+  per-corner check after routing reads the SDC with ``KSV_TIME_RESET=1``.
 
 Results
 -------
@@ -532,7 +540,10 @@ Setup figures are at the slow corner (``WC``, SS libraries, 0.63 V, 100 C)
 and hold figures at the fast corner (``BC``), after synthesis and before
 placement, with ideal clocks and no wire load. Each was measured with the
 make target in its row and read from ``build/syn/<unit>_<build>/summary.txt``.
-Area includes the macros.
+Area includes the macros. Every run of the tables below was made with one
+port delay of 500 ps for setup and hold alike, before the ports had their
+0 ps minimum. The setup figures hold as they are, and the hold figures are
+of that SDC. None was run again with the present one.
 
 .. list-table::
    :header-rows: 1

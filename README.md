@@ -54,11 +54,12 @@ by the design review and by the tests, with the tests that cover them, and
 This is release 1.0 of the block, in both builds and with every feature
 above. On its tree `make ci` passes, `make synth` meets 2.5 ns at the slow
 corner in both builds, `make gl` passes on both whole-block netlists and
-`make model` finds no error or deadlock. `make pnr` passed for six of the
-nine runs of the layout table on the release tree, and since then
-`ksv_acc`, `ksv_coef` and `ksv_gather` pass it at their whole-unit
-configurations, so every SpMV run of the layout table passes. None of the known issues is a wrong output or a hang
-of either build, and the gaps that remain are listed there.
+`make model` finds no error or deadlock. Every SpMV run of the layout table
+passed `make pnr` with the constraints of the release. The present
+constraints also time hold at the ports with no outside delay and the reset
+pins through every repair, and with them `ksv_mont` and `ksv_small` pass so
+far (see the layout table). None of the known issues is a wrong output or a
+hang of either build, and the gaps that remain are listed there.
 
 ## Layout
 
@@ -101,9 +102,10 @@ out, and `--rerun NAME [--seed N]` reruns one test on its own seed.
 ## Measured results
 
 Each figure is from one run of the make target named beside it. The
-coverage, formal, mutant and `.ci/run` figures, the unit syntheses and the
-layouts of `ksv_acc`, `ksv_coef` and `ksv_gather` are of the present tree,
-and the others of the release 1.0 tree. The whole-block syntheses, the
+coverage, formal, mutant and `.ci/run` figures, the unit syntheses, the
+layouts with the present SDC and those of `ksv_acc`, `ksv_coef` and
+`ksv_gather` are of the present tree, and the others of the release 1.0
+tree. The whole-block syntheses, the
 gate-level runs and the layout run of `ksv_struct` were made on the RTL just
 before it was formatted with Verible, which changed only white space and
 line breaks (every file has the same tokens, comments included). Three RTL
@@ -133,7 +135,7 @@ sinks.
 | Murphi models of the gather and fill protocols | no error or deadlock | none in any: 983,816 states (gather messages), 513,601 (lookup pipeline), 1,699,848 (fill messages) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two per engine) | SpMV: 27 killed, 1 proved equivalent, 2 waived. NTT: 29 killed, 1 proved equivalent | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | glue, `ksv_regs`, `ksv_mont`, `ksv_small`, `ksv_out`, `ksv_struct`, `ksv_acc`, `ksv_coef` and `ksv_gather` pass (see the layout table) | `make pnr UNIT=<unit>` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | every unit | with the present SDC, `ksv_mont` and `ksv_small` pass. With the earlier SDC, whose port delays did not time hold, the other seven pass (see the layout table) | `make pnr UNIT=<unit>` |
 | gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles. Full: 13 of 13 known, and `tiny_check_standard` (a table coefficient and the checker) matches in 523 cycles. Both in Icarus, with compile peaks of 10,085 and 14,950 MiB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
 | `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On the present tree, on 8 cores with an empty compiler cache and a stopped layout run holding memory (it ran for the first 6 minutes): 29 min 36 s of wall time (`test` 1,554 s, with `formal` 1,088 s and `mutants` 836 s beside it) and 207 minutes of CPU time, 813 tests passed and the 1 listed failed, about 4 GB left in `build/`. No 2-core run was made, and the CPU time over two cores gives about 103 minutes | `.ci/run` |
 
@@ -159,19 +161,25 @@ the present one (`doc/synthesis.rst`).
 | glue (`ksv_rst_sync`, `ksv_axi_rd_mux`) | both | 1,567 | 0 | +1,363 ps | `make synth UNIT=ksv_glue BUILD=full` |
 
 Layout runs each unit at the reduced configuration of `doc/layout.rst`.
-Slack is in ps at 2.5 ns after routing, with the reset pins timed.
+Slack is in ps at 2.5 ns after routing. The SDC column says which
+constraints a run had. The present SDC gives every port a minimum delay of
+0 ps and times the reset pins from the clock tree on, so every repair sees
+hold at the ports and recovery and removal. The earlier SDC used the 500 ps
+port delay for hold too and kept the reset exceptions through routing, and
+those rows have not been laid out again with the present one (see known
+issues).
 
-| unit | configuration | cells / macros | DRC / unrouted | WC setup / hold | BC setup / hold | make target |
-|---|---|---|---|---|---|---|
-| glue | as synthesized | 1,419 / 0 | 0 / 0 | +1,312 / +69 | +1,415 / +30 | `make pnr UNIT=ksv_glue` |
-| `ksv_regs` | `NumContexts` 2 | 30,662 / 14 | 0 / 0 | +585 / +80 | +1,358 / +19 | `make pnr UNIT=ksv_regs` |
-| `ksv_mont` | `ElemWidth` 32 | 15,302 / 0 | 0 / 0 | +552 / +92 | +1,595 / +46 | `make pnr UNIT=ksv_mont` |
-| `ksv_small` | `ElemWidth` 48 | 26,490 / 0 | 0 / 0 | +635 / +37 | +1,646 / +13 | `make pnr-resume UNIT=ksv_small` (a full rerun, see `doc/layout.rst`) |
-| `ksv_out` | `OutDepth` 64, `ElemWidth` 32 | 20,920 / 9 | 0 / 0 | +415 / +88 | +1,382 / +8 | `make pnr UNIT=ksv_out` |
-| `ksv_struct` | `StructBursts` 8, `NumOpenRows` 64, 128-bit beat | 42,501 / 7 | 0 / 0 | +759 / +56 | +1,355 / +19 | `make pnr UNIT=ksv_struct` (by steps) |
-| `ksv_acc` | `NumOpenRows` 32, `ElemWidth` 65, RAMs above 1,024 bits on macros | 39,445 / 29 | 0 / 0 | +331 / +62 | +1,127 / +24 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_acc PNR_CORES=4` |
-| `ksv_coef` | `CoefLines` 128, `ElemWidth` 32, 8 fill registers, RAMs above 512 bits on macros | 30,110 / 4 | 0 / 0 | +334 / +75 | +1,464 / +34 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_coef PNR_CORES=5` |
-| `ksv_gather` | `NumTags` 32, `WitnessCacheLines` 128, `ElemWidth` 33, 128-bit beat, RAMs above 1,024 bits on macros | 33,578 / 11 | 0 / 0 | +789 / +81 | +1,433 / +23 | flow targets `synth`, then `grt`, with the `make pnr` variables, then `make pnr-resume UNIT=ksv_gather PNR_CORES=5` |
+| unit | configuration | SDC | cells / macros | DRC / unrouted | WC setup / hold | BC setup / hold | make target |
+|---|---|---|---|---|---|---|---|
+| glue | as synthesized | earlier | 1,419 / 0 | 0 / 0 | +1,312 / +69 | +1,415 / +30 | `make pnr UNIT=ksv_glue` |
+| `ksv_regs` | `NumContexts` 2 | earlier | 30,662 / 14 | 0 / 0 | +585 / +80 | +1,358 / +19 | `make pnr UNIT=ksv_regs` |
+| `ksv_mont` | `ElemWidth` 32 | present | 16,751 / 0 | 0 / 0 | +557 / +92 | +1,600 / +42 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_mont PNR_CORES=6` |
+| `ksv_small` | `ElemWidth` 48 | present | 29,244 / 0 | 0 / 0 | +483 / +43 | +1,333 / +17 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_small PNR_CORES=7` |
+| `ksv_out` | `OutDepth` 64, `ElemWidth` 32 | earlier | 20,920 / 9 | 0 / 0 | +415 / +88 | +1,382 / +8 | `make pnr UNIT=ksv_out` |
+| `ksv_struct` | `StructBursts` 8, `NumOpenRows` 64, 128-bit beat | earlier | 42,501 / 7 | 0 / 0 | +759 / +56 | +1,355 / +19 | `make pnr UNIT=ksv_struct` (by steps) |
+| `ksv_acc` | `NumOpenRows` 32, `ElemWidth` 65, RAMs above 1,024 bits on macros | earlier | 39,445 / 29 | 0 / 0 | +331 / +62 | +1,127 / +24 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_acc PNR_CORES=4` |
+| `ksv_coef` | `CoefLines` 128, `ElemWidth` 32, 8 fill registers, RAMs above 512 bits on macros | earlier | 30,110 / 4 | 0 / 0 | +334 / +75 | +1,464 / +34 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_coef PNR_CORES=5` |
+| `ksv_gather` | `NumTags` 32, `WitnessCacheLines` 128, `ElemWidth` 33, 128-bit beat, RAMs above 1,024 bits on macros | earlier | 33,578 / 11 | 0 / 0 | +789 / +81 | +1,433 / +23 | flow targets `synth`, then `grt`, with the `make pnr` variables, then `make pnr-resume UNIT=ksv_gather PNR_CORES=5` |
 
 The layout configurations of `ksv_coef`, `ksv_gather` and `ksv_acc` lower
 the macro threshold of the RAM wrappers (`RamFlopMaxBits`, 4,096 bits in
@@ -237,8 +245,8 @@ and `make mutants` runs its own 30 mutants.
 `make pnr` lays out its four small units (`ksv_ntt_seq`, `ksv_ntt_load`,
 `ksv_ntt_store`, `ksv_ntt_regs`) whole at the shipped configuration, of
 which `ksv_ntt_seq` and `ksv_ntt_load` have been run to global routing
-with no overflow and positive slack. None has passed `make pnr` (see known
-issues).
+with no overflow and positive slack, with the earlier SDC. None has passed
+`make pnr` (see known issues).
 
 The rates count butterflies without padding, V (N / 2) k, over `CYCLES`,
 from the job's start to its record, with 200 cycles of fixed latency and
@@ -281,7 +289,7 @@ is reported and does not fail `make test`.
 - The SpMV whole-block synthesis and gate-level figures and the layouts other than those of `ksv_acc`, `ksv_coef` and `ksv_gather` predate the `JOB_PUSH` context check of `ksv_regs`, the coefficient miss event that leaves out the fill bypass and the macro threshold parameter of the RAM wrappers, because those targets were not rerun on this tree, and the `ksv_regs` layout at `NumContexts` 2 lacks the check (`doc/synthesis.rst`).
 - A speed-mapped 256-row `ksv_acc` has no synthesis figure, because its run was still in ABC mapping after 90 minutes and was lost when the disk filled, so its row is of the area script (`doc/synthesis.rst`).
 - The hierarchical syntheses share one module among the stages of a multiplier through the slang frontend's instance caching, which the frontend marks experimental (`doc/synthesis.rst`).
-- The unit syntheses do not time a combinational path across two units as one path, because every unit port carries 500 ps of delay, and only the whole-block run does (`doc/synthesis.rst`).
+- The unit syntheses do not time a combinational path across two units as one path, because every unit port carries 500 ps of delay, and only the whole-block run does. The reset release from the synchronizer to the units is timed in no run, because the whole-block synthesis keeps the reset exceptions and the layouts are of single units (`doc/synthesis.rst`).
 - Hold slack after synthesis is -2.3 ps in both whole-block builds, on flops that drive macro pins directly, and is left to the hold repair after clock tree synthesis (`doc/synthesis.rst`).
 - The setup margin of `ksv_gather` depends on how synthesis buffers the write address of the witness-cache data RAM, because it drives 64 macros (`doc/ksv_gather.rst`).
 - The RAM macro models hold read data between reads and return old data on a read of the address being written, which the fake macros' Liberty files do not state (`doc/synthesis.rst`).
@@ -317,6 +325,8 @@ is reported and does not fail `make test`.
 - Verible's formatter leaves 15 lines of `rtl/` over 100 columns and its `--verify` exits 0 on a syntax error, so `make lint` runs it file by file and fails on any message (`doc/verification.rst`).
 - The CPU time of a clean `make ci` over two cores is about 103 minutes, inside the 2-hour limit but not well inside it, and no 2-core run was made on this tree, because the NTT engine's tests, mutants and proofs added about 30 CPU minutes and the savings found without weakening a check were about 14 (`doc/verification.rst`).
 - The NTT engine has no gate-level test at its shipped configuration, because its netlist of 4.7 million cells would need about twice the 15 GiB that the full SpMV build's gate-level compile took at 2.4 million, so `make gl BUILD=ntt_test` checks the test configuration, with one single-pass case and no bus errors or back-pressure (`doc/verification.rst`).
+- With the present SDC (0 ps port minimums, reset pins timed from the clock tree on), `ksv_regs`, `ksv_struct`, `ksv_acc`, `ksv_coef` and `ksv_gather` have been laid out to global routing only, because one detailed router runs at a time, so their layout rows are of the earlier SDC. After global routing `ksv_acc`, `ksv_coef`, `ksv_regs` and `ksv_gather` have +1.55, +0.98, +2.66 and +10.90 ps of setup slack, because the hold buffers on their port paths take the setup margin, and the router can take that below zero (`doc/layout.rst`).
+- The hold repair puts the buffers of the short paths from an input on the segments they share with the long ones, up to 53 on one path of `ksv_coef`, and `ksv_struct` holds 55,999 instances after it against 39,276 cells from synthesis (`doc/layout.rst`).
 - No NTT unit has passed `make pnr`, because only `ksv_ntt_seq` and `ksv_ntt_load` have been run, to global routing, while one detailed router at a time held the machine, and `ksv_ntt_tile`, `ksv_ntt_scale`, `ksv_ntt_twiddle` and `ksv_ntt_bfly` have only proposed reduced configurations, not synthesized (`doc/layout.rst`).
 - NTT mutant n01 is shown equivalent by a SymbiYosys proof on the completion FIFO rather than by eqy, because eqy did not finish partitioning `ksv_ntt_regs` in 10 minutes (`doc/mutants.rst`).
 - The NTT cover points of single-pass tiles of 2^7 to 2^10 columns and of held scale results are reached only in the `ksv_ntt_bfly` and `ksv_ntt_scale` unit testbenches, because no shipped top-level test has such tiles and the load and store always take scale results (`doc/verification.rst`).
