@@ -471,7 +471,7 @@ ps at the 2.5 ns clock, from ``6_corners.rpt``. Hold buffers are those that
 the repair after the clock tree inserted (``4_1_cts.log``), and run time
 and peak memory are those that ``syn/pnr_check.py`` prints. Each run went
 to the end of global routing with the flow target ``grt`` and the variables
-of ``make pnr`` (``NUM_CORES`` 2), up to seven at a time, and then
+of ``make pnr`` (``NUM_CORES`` 2), several at a time, and then
 ``make pnr-resume UNIT=<unit> PNR_CORES=7`` (6 for ``ksv_mont``) ran the
 detailed router and the checks, one router at a time.
 
@@ -486,6 +486,14 @@ detailed router and the checks, one router at a time.
      - BC setup / hold
      - run time / peak memory
      - result
+   * - ``ksv_glue``
+     - 2,632 / 0
+     - 1,213
+     - 0 / 0
+     - +1227.99 / +21.48
+     - +1375.71 / +11.00
+     - 9 min / 3.2 GB
+     - pass
    * - ``ksv_mont``
      - 16,751 / 0
      - 1,449
@@ -502,12 +510,30 @@ detailed router and the checks, one router at a time.
      - +1333.14 / +17.04
      - 56 min / 9.5 GB
      - pass
+   * - ``ksv_out``
+     - 24,761 / 9
+     - 3,943
+     - 0 / 0
+     - +186.80 / +91.96
+     - +1179.57 / +7.77
+     - 86 min / 8.4 GB
+     - pass
 
-The ``ksv_mont`` run time includes a second synthesis and placement,
-because the flow configuration changed while it ran, and the flow then took
-its finished steps as out of date. Its router took 34 minutes at 6.2 GB and
+The glue holds the reset synchronizer, and its two stages are the only
+reset pins left untimed (``pre_cts.tcl`` reports 6 asynchronous pins and 2
+synchronizer pins). Its hold buffers sit on the read mux's port registers
+and on the paths from input to output ports. Its steps from the clock tree
+on ran again after the repair margin was set, and its router took 4
+minutes. The ``ksv_mont`` run time includes a second synthesis and
+placement, because the flow configuration changed while it ran, and the
+flow then took its finished steps as out of date. Its router took 34 minutes at 6.2 GB and
 left 2,221, 237, 153 and then no violations. The ``ksv_small`` router took
-24 minutes at 10.0 GB and left 3,270, 288, 96, 2, 2 and then none.
+24 minutes at 10.0 GB and left 3,270, 288, 96, 2, 2 and then none. The
+``ksv_out`` router took 51 minutes at 8.8 GB, beside a clean ``.ci/run``
+for most of its first pass, and left 4,087, 488, 264, 8, 1, 1 and then
+none. Its setup slack fell from +271.72 ps after the clock tree to +186.80
+after routing, and its hold at ``BC`` ended at +7.77 ps, below the 10 ps
+margin of the repair.
 
 Runs to global routing
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -548,14 +574,14 @@ with the reset pins timed.
      - +10.90 / +25.57
 
 The hold buffers take the setup margin of the port paths. A hold buffer
-(``BUFx2``) gives about 8 ps at ``BC`` and 25 ps at ``WC``, so a flop that
-needs 150 ps of delay behind an input at ``BC`` costs about 475 ps of its
+(``BUFx2``) gives about 12 ps at ``BC`` and 25 ps at ``WC``, so a flop that
+needs 150 ps of delay behind an input at ``BC`` costs about 320 ps of its
 2,000 ps setup budget at ``WC``. The worst setup path of ``ksv_coef`` after
 global routing runs from ``job_i[425]`` through 53 hold buffers and a
 chain of 15 AND gates to the fill address FIFO, because the repair puts the
 buffers of the short paths from that input on the segments they share with
-the long one. ``ksv_acc``, ``ksv_coef``, ``ksv_regs`` and
-``ksv_gather`` end global routing with 11 ps of setup slack or less, and
+the long one. ``ksv_acc``, ``ksv_coef``, ``ksv_regs`` and ``ksv_gather``
+end global routing with 11 ps of setup slack or less, and
 the router's detours can take that below zero. The hold repair inserts a
 buffer only where the endpoint's setup slack covers it, so hold stays
 positive at the cost of setup.
@@ -587,26 +613,12 @@ not a sign-off with the present SDC.
      - BC setup / hold
      - run time / peak memory
      - result
-   * - ``ksv_glue``
-     - 1,419 / 0
-     - 0 / 0
-     - +1311.96 / +68.63
-     - +1414.71 / +30.32
-     - not recorded
-     - pass
    * - ``ksv_regs``
      - 30,662 / 14
      - 0 / 0
      - +585.06 / +80.21
      - +1357.59 / +19.05
      - 169 min / 9.5 GB
-     - pass
-   * - ``ksv_out``
-     - 20,920 / 9
-     - 0 / 0
-     - +414.82 / +87.57
-     - +1382.34 / +7.85
-     - 136 min / 6.3 GB
      - pass
    * - ``ksv_struct``
      - 42,501 / 7
@@ -637,17 +649,11 @@ not a sign-off with the present SDC.
      - 140 min / 12.3 GB
      - pass
 
-The glue row ran with ``PNR_CORES=2``. The ``ksv_regs`` row ran with
+The ``ksv_regs`` row ran with
 ``PNR_CORES=3`` next to five other layouts and the whole-block synthesis,
 so its 169 minutes are mostly waiting for a core. Its macro placement took
 17 minutes and detailed routing 114, in five passes (7,131 violations after
 the first, then 704, 420 and 1, and none after the fifth), at 9.5 GB.
-
-The ``ksv_out`` row ran with ``PNR_CORES=2`` next to two whole-block
-syntheses and the CI run, on the tree with the present ``ksv_out`` RTL and
-layout wrapper (``OutDepth`` 64, ``ElemWidth`` 32). Its die is 108.5 um on a
-side at 40%. Detailed routing took 80 minutes at up to 6.4 GB, in five
-passes (3,514 violations after the first, then 341, 177, 2 and none).
 
 The ``ksv_struct`` run was made with the flow steps of
 ``make pnr UNIT=ksv_struct`` called one after the other: the flow to global
@@ -664,7 +670,7 @@ after the clock tree started from -26.3 ps at macro write data pins and
 ended with +55.57 ps at WC and +19.33 ps at BC after routing. The router's
 memory is about 0.36 MB per instance here, against 0.3 for ``ksv_out``.
 
-The ``ksv_out`` run repaired hold to the 10 ps margin of
+An earlier ``ksv_out`` run repaired hold to the 10 ps margin of
 ``syn/layout/ksv_out.mk``. Without it, global routing ended at -0.44 ps at
 15 endpoints, and the run was taken back to the clock tree with the margin.
 An earlier ``ksv_gather`` run without a margin had reached +0.18 ps before

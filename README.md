@@ -57,9 +57,10 @@ corner in both builds, `make gl` passes on both whole-block netlists and
 `make model` finds no error or deadlock. Every SpMV run of the layout table
 passed `make pnr` with the constraints of the release. The present
 constraints also time hold at the ports with no outside delay and the reset
-pins through every repair, and with them `ksv_mont` and `ksv_small` pass so
-far (see the layout table). None of the known issues is a wrong output or a
-hang of either build, and the gaps that remain are listed there.
+pins through every repair, and with them the glue, `ksv_mont`, `ksv_small`
+and `ksv_out` pass so far (see the layout table). None of the known issues is a
+wrong output or a hang of either build, and the gaps that remain are listed
+there.
 
 ## Layout
 
@@ -135,7 +136,7 @@ sinks.
 | Murphi models of the gather and fill protocols | no error or deadlock | none in any: 983,816 states (gather messages), 513,601 (lookup pipeline), 1,699,848 (fill messages) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two per engine) | SpMV: 27 killed, 1 proved equivalent, 2 waived. NTT: 29 killed, 1 proved equivalent | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | every unit | with the present SDC, `ksv_mont` and `ksv_small` pass. With the earlier SDC, whose port delays did not time hold, the other seven pass (see the layout table) | `make pnr UNIT=<unit>` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | every unit | with the present SDC, the glue, `ksv_mont`, `ksv_small` and `ksv_out` pass. With the earlier SDC, whose port delays did not time hold, the other five pass (see the layout table) | `make pnr UNIT=<unit>` |
 | gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles. Full: 13 of 13 known, and `tiny_check_standard` (a table coefficient and the checker) matches in 523 cycles. Both in Icarus, with compile peaks of 10,085 and 14,950 MiB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
 | `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On the present tree, on 8 cores with an empty compiler cache and a stopped layout run holding memory (it ran for the first 6 minutes): 29 min 36 s of wall time (`test` 1,554 s, with `formal` 1,088 s and `mutants` 836 s beside it) and 207 minutes of CPU time, 813 tests passed and the 1 listed failed, about 4 GB left in `build/`. No 2-core run was made, and the CPU time over two cores gives about 103 minutes | `.ci/run` |
 
@@ -171,11 +172,11 @@ issues).
 
 | unit | configuration | SDC | cells / macros | DRC / unrouted | WC setup / hold | BC setup / hold | make target |
 |---|---|---|---|---|---|---|---|
-| glue | as synthesized | earlier | 1,419 / 0 | 0 / 0 | +1,312 / +69 | +1,415 / +30 | `make pnr UNIT=ksv_glue` |
+| glue | as synthesized | present | 2,632 / 0 | 0 / 0 | +1,228 / +21 | +1,376 / +11 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_glue PNR_CORES=7` |
 | `ksv_regs` | `NumContexts` 2 | earlier | 30,662 / 14 | 0 / 0 | +585 / +80 | +1,358 / +19 | `make pnr UNIT=ksv_regs` |
 | `ksv_mont` | `ElemWidth` 32 | present | 16,751 / 0 | 0 / 0 | +557 / +92 | +1,600 / +42 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_mont PNR_CORES=6` |
 | `ksv_small` | `ElemWidth` 48 | present | 29,244 / 0 | 0 / 0 | +483 / +43 | +1,333 / +17 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_small PNR_CORES=7` |
-| `ksv_out` | `OutDepth` 64, `ElemWidth` 32 | earlier | 20,920 / 9 | 0 / 0 | +415 / +88 | +1,382 / +8 | `make pnr UNIT=ksv_out` |
+| `ksv_out` | `OutDepth` 64, `ElemWidth` 32 | present | 24,761 / 9 | 0 / 0 | +187 / +92 | +1,180 / +8 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_out PNR_CORES=7` |
 | `ksv_struct` | `StructBursts` 8, `NumOpenRows` 64, 128-bit beat | earlier | 42,501 / 7 | 0 / 0 | +759 / +56 | +1,355 / +19 | `make pnr UNIT=ksv_struct` (by steps) |
 | `ksv_acc` | `NumOpenRows` 32, `ElemWidth` 65, RAMs above 1,024 bits on macros | earlier | 39,445 / 29 | 0 / 0 | +331 / +62 | +1,127 / +24 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_acc PNR_CORES=4` |
 | `ksv_coef` | `CoefLines` 128, `ElemWidth` 32, 8 fill registers, RAMs above 512 bits on macros | earlier | 30,110 / 4 | 0 / 0 | +334 / +75 | +1,464 / +34 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_coef PNR_CORES=5` |
