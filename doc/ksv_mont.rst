@@ -141,8 +141,9 @@ the worst register-to-register path at the slow corner took 1.72 ns of the
 buffers, the operand multiplexer, a multiplier and the compressor. The
 full-width unit meets the clock after synthesis with +853.5 ps
 (``make synth UNIT=ksv_mont BUILD=lite``, ``doc/synthesis.rst``), and the
-layout at ``ElemWidth`` 32 passes with +552 ps of setup slack at the slow corner
-(``make pnr UNIT=ksv_mont``, ``doc/layout.rst``).
+layout at ``ElemWidth`` 32 passes with +556.73 ps of setup slack at the slow
+corner (``make pnr-resume UNIT=ksv_mont`` after the flow target ``grt``,
+``doc/layout.rst``).
 At 32 bits the final add is one 64-bit piece, so the layout holds no carry
 select between pieces. The select first appears at 80 bits, and the unit
 tests run it at 96 bits (``mont_w96_``).
