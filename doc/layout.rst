@@ -453,14 +453,17 @@ reset pins as the flow does after ``pre_cts.tcl``.
   ``report_check_types``;
 - ``reports/asap7/<unit>/base/5_route_drc.rpt``, the router's violations;
 - ``reports/asap7/<unit>/base/6_corners.rpt``;
+- ``logs/asap7/<unit>/base/4_1_cts.log``, which must hold the line in which
+  ``pre_cts.tcl`` reports the reset pins timed;
 - the step logs in ``logs/asap7/<unit>/base/``, whose time lines give the
   run time (the sum over the steps) and the peak memory (the largest
   step) of the table.
 
 A run fails on a missing report, metric or section, on a line of
 ``6_corners.rpt``, ``5_route_drc.rpt`` or a step log's time line that it
-cannot parse, on any router DRC violation or unrouted net, and on negative setup or hold slack at
-either corner.
+cannot parse, on a clock tree step that did not lift the reset exceptions,
+on any router DRC violation or unrouted net, and on negative setup or hold
+slack at either corner.
 
 Results
 -------
