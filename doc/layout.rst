@@ -542,9 +542,11 @@ Runs to global routing
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The other units were run with the same constraints to the end of global
-routing, and their detailed routers did not run, because only one router
-runs at a time and the routers of the table above took the time there was.
-None of them has passed ``make pnr`` with these constraints. The slacks are
+routing, and none of their detailed routers finished, because only one
+router runs at a time and the routers of the table above took the time
+there was. The ``ksv_gather`` router was started last and stopped in its
+second pass, after the first had left 7,899 violations at 12.6 GB. None of
+these units has passed ``make pnr`` with these constraints. The slacks are
 the flow's worst over both corners (``4_1_cts.json`` and ``5_1_grt.json``),
 with the reset pins timed.
 

@@ -326,7 +326,7 @@ is reported and does not fail `make test`.
 - Verible's formatter leaves 15 lines of `rtl/` over 100 columns and its `--verify` exits 0 on a syntax error, so `make lint` runs it file by file and fails on any message (`doc/verification.rst`).
 - The CPU time of a clean `make ci` over two cores is about 103 minutes, inside the 2-hour limit but not well inside it, and no 2-core run was made on this tree, because the NTT engine's tests, mutants and proofs added about 30 CPU minutes and the savings found without weakening a check were about 14 (`doc/verification.rst`).
 - The NTT engine has no gate-level test at its shipped configuration, because its netlist of 4.7 million cells would need about twice the 15 GiB that the full SpMV build's gate-level compile took at 2.4 million, so `make gl BUILD=ntt_test` checks the test configuration, with one single-pass case and no bus errors or back-pressure (`doc/verification.rst`).
-- With the present SDC (0 ps port minimums, reset pins timed from the clock tree on), `ksv_regs`, `ksv_struct`, `ksv_acc`, `ksv_coef` and `ksv_gather` have been laid out to global routing only, because one detailed router runs at a time, so their layout rows are of the earlier SDC. After global routing `ksv_acc`, `ksv_coef`, `ksv_regs` and `ksv_gather` have +1.55, +0.98, +2.66 and +10.90 ps of setup slack, because the hold buffers on their port paths take the setup margin, and the router can take that below zero (`doc/layout.rst`).
+- With the present SDC (0 ps port minimums, reset pins timed from the clock tree on), `ksv_regs`, `ksv_struct`, `ksv_acc`, `ksv_coef` and `ksv_gather` have been laid out to global routing only (the `ksv_gather` router was stopped in its second pass), because one detailed router runs at a time, so their layout rows are of the earlier SDC. After global routing `ksv_acc`, `ksv_coef`, `ksv_regs` and `ksv_gather` have +1.55, +0.98, +2.66 and +10.90 ps of setup slack, because the hold buffers on their port paths take the setup margin, and the router can take that below zero (`doc/layout.rst`).
 - The hold repair puts the buffers of the short paths from an input on the segments they share with the long ones, up to 53 on one path of `ksv_coef`, and `ksv_struct` holds 55,999 instances after it against 39,276 cells from synthesis (`doc/layout.rst`).
 - No NTT unit has passed `make pnr`, because only `ksv_ntt_seq` and `ksv_ntt_load` have been run, to global routing, while one detailed router at a time held the machine, and `ksv_ntt_tile`, `ksv_ntt_scale`, `ksv_ntt_twiddle` and `ksv_ntt_bfly` have only proposed reduced configurations, not synthesized (`doc/layout.rst`).
 - NTT mutant n01 is shown equivalent by a SymbiYosys proof on the completion FIFO rather than by eqy, because eqy did not finish partitioning `ksv_ntt_regs` in 10 minutes (`doc/mutants.rst`).
