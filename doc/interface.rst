@@ -181,21 +181,22 @@ Job sequencing
    ``JOB_PUSH``. The descriptor is copied into the job queue (8 entries) and
    the staging registers keep their values, so the next job needs only the
    fields that change.
-2. A job starts when no job is running, ``CTRL.ENABLE`` is set, the job queue
-   is not empty and the completion queue (8 records) has room for the
-   record the job will write. The descriptor and its context are copied
-   into job registers that stay constant for the whole job. Context
-   registers can therefore not change a job once it is queued (see the
-   refusal rule below).
-3. At the start all per-job state is cleared: the witness-cache and
-   coefficient-cache contents, the open-row state and the performance
-   counters.
+2. A job leaves the job queue in any cycle in which ``STATUS.BUSY`` is 0,
+   ``CTRL.ENABLE`` is set, the job queue is not empty and the completion
+   queue (8 records) has room for the record the job will write. The
+   descriptor and its context are copied into job registers that stay
+   constant for the whole job. Context registers can therefore not change a
+   job once it is queued (see the refusal rule below).
+3. The witness-cache and coefficient-cache contents and the open-row state
+   are cleared in the third cycle after the job leaves the job queue. The
+   performance counters are cleared as given in "Performance counters".
 4. The engine computes rows 0 to N - 1 and emits them in order.
 5. The job ends when every row that will be emitted has left on all three
    streams, the checker (when enabled) has checked every such row, and no
    read is outstanding on either port. The completion record is then
    written and ``IRQ_STATUS.DONE`` is set.
-6. The next job can start in the cycle after the record is written.
+6. The next job can leave the job queue in the cycle after the record is
+   written.
 
 Jobs run one at a time in push order. ``STATUS.BUSY`` is 1 from the cycle
 after a job leaves the job queue through the cycle its completion record is
@@ -319,8 +320,8 @@ that row.
 - Because every error row is at or below every row still to be emitted, the
   rows emitted are exactly rows 0 to ``kill_row - 1``.
 
-The engine drains every read before the next job starts, so data of one job
-never reaches another.
+The engine drains every read before it writes the completion record, so
+data of one job never reaches another.
 
 A report at or above N is ignored. In particular an abort written after
 every row has been released leaves the job with status OK.
@@ -385,13 +386,13 @@ whose bit in ``IRQ_ENABLE`` is set. It is driven by a flop, so it follows
 Performance counters
 --------------------
 
-The counters are 64 bits wide, cleared at the start of a job, counted while
-it runs and held after its record is written until the next job starts. A
-read of a ``_LO`` register captures the upper half into a shadow that the
-next read of the same counter's ``_HI`` register returns. A ``_HI`` read
-with no ``_LO`` read of that counter since the last ``_HI`` read returns the
-live upper half. ``CYCLES`` counts from the third cycle after the job leaves
-the job queue through the cycle of the record write, both included.
+The counters are 64 bits wide. They are cleared at the end of the cycle
+after a job leaves the job queue. They count from the third cycle after the
+job leaves the job queue through the cycle of the record write, both
+included, and then hold until the next job clears them. A read of a ``_LO``
+register captures the upper half into a shadow that the next read of the
+same counter's ``_HI`` register returns. A ``_HI`` read with no ``_LO`` read
+of that counter since the last ``_HI`` read returns the live upper half.
 
 .. list-table::
    :header-rows: 1
@@ -399,7 +400,7 @@ the job queue through the cycle of the record write, both included.
    * - counter
      - counts
    * - ``CYCLES``
-     - cycles of the job, counted as above
+     - every cycle in which the counters count
    * - ``NONZEROS``
      - entries read from the matrices and passed on
    * - ``WIT_READS``
@@ -564,10 +565,12 @@ Where requests meet
      - refused with PSLVERR, the context is unchanged
    * - ``CTRL.FLUSH``
      - every queued job is removed without a completion record. The running
-       job is not affected, and neither is a job that starts in the cycle of
-       the flush. A flushed job no longer names its context.
+       job is not affected, and neither is a job that leaves the job queue
+       in the setup cycle of the flush. A flushed job no longer names its
+       context.
    * - ``CTRL.ENABLE`` and ``CTRL.ABORT`` set in one write
-     - the abort does not act on the job that the write lets start
+     - the abort does not act on a job that leaves the job queue in or
+       after the setup cycle of the write
    * - abort while the job is draining after an error
      - the abort is recorded only when its row is below the recorded row,
        otherwise the record keeps the earlier cause
@@ -577,7 +580,7 @@ Where requests meet
      - nothing happens, the running job is not affected
    * - abort after every row of the job has been released
      - ignored. The job finishes with status OK and ``tlast`` on row N - 1
-   * - abort written as the job ends and the next job starts
+   * - abort written as one job ends and the next leaves the job queue
      - acts on the job whose id it names if that job is still running at
        the write, and on no other
    * - abort and ``JOB_PUSH`` in one write sequence
@@ -588,9 +591,10 @@ Where requests meet
    * - two causes on the same row
      - either cause may be recorded (order free)
    * - completion queue full
-     - no job starts until software pops a record
+     - no job leaves the job queue until software pops a record
    * - ``CTRL.ENABLE`` cleared while a job runs
-     - the job finishes; no further job starts until it is set again
+     - the job finishes. No further job leaves the job queue until it is
+       set again
    * - reset in mid-job
      - every queue, register and counter returns to its reset value. Reads
        in flight on the AXI ports are abandoned, so the memory system must

@@ -58,8 +58,9 @@ context is refused. The staged context field has two bits whatever
 ``NumContexts`` is refused. Without that check the slot would keep only the
 low bits of the number, and the job would run on another context. At four
 contexts the compare is constant. ``CTRL.FLUSH`` clears every valid bit, so a flushed job
-stops naming its context at once. The job being started is already out of
-the queue and is not flushed.
+stops naming its context at once. A job taken in or before the setup cycle
+of the flush is not flushed. When it is taken in that cycle, the write
+pointer is set past its slot.
 
 The completion queue is a ``ksv_fifo`` of ``Cfg.JobDepth`` records (86 bits
 each). ``CMP_INFO``, ``CMP_ROW`` and ``CMP_CHECK_ROW`` read 0 while it is
@@ -93,10 +94,10 @@ Job sequencing
 
 The end condition is ``head >= kill_row`` with all five idle inputs high in
 two consecutive samples. The idle inputs and ``acc_head_i`` are sampled into
-flops, and the check only uses samples taken after the start cycle, so the
-sequencer can end a job four cycles after its start pulse at the earliest.
-The completion queue cannot overflow, because a job starts only with a free
-record and nothing else writes records.
+flops, and the check only uses samples taken after the Start cycle, so the
+sequencer can write the record of a job four cycles after its start pulse at
+the earliest. The completion queue cannot overflow, because a job is taken
+only while the completion queue has room and nothing else writes records.
 
 Abort
 -----
@@ -117,7 +118,8 @@ with no job, is dropped at once and leaves nothing behind.
   dropped. The end condition already holds there, so every row below
   ``kill_row`` has been released and the report would be ignored.
 - A write of ``ENABLE`` and ``ABORT`` together does not abort the job that
-  this write lets start, because the sequencer is still in Idle.
+  this write lets the sequencer take, because the sequencer is still in Idle
+  in the setup cycle of the write.
 
 Because ``abort_o`` is only raised in Run and only from a Run cycle without
 the end condition, the pulse always lands in the job it was compared
@@ -174,7 +176,8 @@ The cases are:
    * - ``access``
      - byte strobes, ``PSTRB`` = 0, unused bits, RO refusals, WO reads
    * - ``push_full``
-     - eight pushes, a refused ninth, descriptors and contexts at start
+     - eight pushes, a refused ninth, descriptors and contexts at the start
+       pulse
    * - ``context``
      - refusal while queued and while running, release after the record
        and after a flush
@@ -185,10 +188,10 @@ The cases are:
    * - ``abort``
      - abort with no job, naming another job, with the id bytes or the
        ``ABORT`` byte strobed off, while running, while starting, together
-       with the ``ENABLE`` write that starts the job, after the last row
-       (ignored), below an earlier error, and an abort of job 27 written in
-       each of 34 cycles around its end and the start of job 28, which
-       never reaches job 28
+       with the ``ENABLE`` write that lets the job be taken, after the last
+       row (ignored), below an earlier error, and an abort of job 27 written
+       in each of 34 cycles around its end and the start pulse of job 28,
+       which never reaches job 28
    * - ``flush``
      - queued jobs removed, the running job finishes, queue usable again
    * - ``flush_edge``
@@ -200,7 +203,7 @@ The cases are:
        job always runs. A ``STATUS`` read set up in the cycle after a record
        is the first to show it, and ``irq_o`` is high in its access phase
    * - ``cmp_full``
-     - no start with eight records pending, one start per pop
+     - no start pulse with eight records pending, one start pulse per pop
    * - ``zero_rows``
      - N = 0 completes within 12 cycles with status OK
    * - ``irq``

@@ -30,7 +30,7 @@
 #define KSV_CAPS_CMP_DEPTH_WIDTH 8u
 #define KSV_CAPS_CMP_DEPTH_MASK 0x00FF0000u
 
-/* CTRL: Enable job start, abort the running job named by ABORT_JOB, flush the job queue (RW) */
+/* CTRL: Let jobs leave the job queue, abort the running job named by ABORT_JOB, flush the job queue (RW) */
 #define KSV_CTRL_OFFSET 0x008u
 #define KSV_CTRL_RESET_FULL 0x00000000u
 #define KSV_CTRL_RESET_LITE 0x00000000u
