@@ -443,6 +443,19 @@ unrouted nets (a signal net of two or more pins with no wire). It reads
 ``syn/constraints.sdc`` itself with ``KSV_TIME_RESET=1``, so it times the
 reset pins as the flow does after ``pre_cts.tcl``.
 
+OpenSTA checks recovery and removal by default
+(``sta_recovery_removal_checks_enabled`` is 1), and ``worst_slack`` and
+``total_negative_slack`` count recovery under ``-max`` and removal under
+``-min``. The setup and hold lines therefore include the reset pins. The
+report also gives recovery and removal on their own at each corner, as the
+worst slack and the number of reset pins timed (one path per pin). It
+first counts the asynchronous pins of the registers, those of them that
+belong to the synchronizer and those tied to a constant (the unused
+``SETN`` or ``RESETN`` of a ``DFFASRHQNx1``). Every other asynchronous pin
+must be timed by both checks at both corners. The report is written under
+a temporary name and renamed when it is complete, so a run that stops early
+leaves no report.
+
 ``syn/pnr_check.py`` then reads:
 
 - ``logs/asap7/<unit>/base/5_2_route.json``, the router's DRC count;
@@ -454,7 +467,8 @@ reset pins as the flow does after ``pre_cts.tcl``.
 - ``reports/asap7/<unit>/base/5_route_drc.rpt``, the router's violations;
 - ``reports/asap7/<unit>/base/6_corners.rpt``;
 - ``logs/asap7/<unit>/base/4_1_cts.log``, which must hold the line in which
-  ``pre_cts.tcl`` reports the reset pins timed;
+  ``pre_cts.tcl`` reports the reset pins timed, with the same count of
+  asynchronous pins as ``6_corners.rpt``;
 - the step logs in ``logs/asap7/<unit>/base/``, whose time lines give the
   run time (the sum over the steps) and the peak memory (the largest
   step) of the table.
@@ -462,8 +476,11 @@ reset pins as the flow does after ``pre_cts.tcl``.
 A run fails on a missing report, metric or section, on a line of
 ``6_corners.rpt``, ``5_route_drc.rpt`` or a step log's time line that it
 cannot parse, on a clock tree step that did not lift the reset exceptions,
-on any router DRC violation or unrouted net, and on negative setup or hold
-slack at either corner.
+on any router DRC violation or unrouted net, and on negative setup, hold,
+recovery or removal slack at either corner. It also fails when a recovery
+or removal line is missing, or when its count of timed reset pins differs
+from the number of asynchronous pins that are neither in the synchronizer
+nor tied, so a unit with reset flops and no check fails.
 
 Results
 -------
