@@ -1,4 +1,4 @@
-# One 400 MHz clock on clk_i, in ps, with a fifth of the period outside on every port.
+# One 400 MHz clock on clk_i in ps. For setup every port has a fifth of the period outside.
 set clk_period 2500
 set io_fraction 0.2
 set io_delay [expr {$clk_period * $io_fraction}]
@@ -26,7 +26,9 @@ set_output_delay -min $io_delay_min -clock clk [all_outputs]
 # RESET SYNCHRONIZER
 # The release of rst_ni is asynchronous to clk_i where it enters ksv_rst_sync, so it can
 # break recovery or removal at the first stage, and the second stage resolves that. The
-# reset pins of the stages are therefore never timed.
+# second stage's D is still 0 when the release reaches it, so a release that breaks
+# recovery or removal there still captures a steady value. The reset pins of the stages
+# are therefore never timed.
 set sync_reset_pins [get_pins -quiet -hierarchical -filter {full_name =~ u_rst_sync*} */RESETN]
 if {[llength $sync_reset_pins] > 0} {
   set_false_path -to $sync_reset_pins

@@ -1,10 +1,12 @@
 # Steps of every layout before clock tree synthesis
 
 # RESET TIMING
-# Every stage after this one reads the SDC that this stage writes, so lifting the reset
-# exceptions here lets the clock tree, the timing repairs and the router see recovery and
-# removal. The synchronizer's own reset pins stay untimed, as in the SDC. The run stops if
-# any other exception is left, because its hold and recovery figures would then be false.
+# Every stage after this one reads the SDC that this stage writes, so once the reset
+# exceptions are lifted here the repair after clock tree synthesis, the repair after
+# global routing and the final report time recovery and removal. The per-corner check
+# times them from the SDC itself with KSV_TIME_RESET=1. The synchronizer's own reset pins
+# stay untimed, as in the SDC. The run stops if any other exception is left, because its
+# hold and recovery figures would then be false.
 unset_path_exceptions -from [get_ports rst_ni]
 set async_pins [concat [get_pins -quiet -hierarchical */RESETN] \
                   [get_pins -quiet -hierarchical */SETN]]
