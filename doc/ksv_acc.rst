@@ -251,136 +251,28 @@ and a 2.5 ns target) on the first decoded version of ``ksv_acc_lanes``
 alone (119,590 gates) did not finish within the 50 minutes that we gave it.
 The machine was loaded, and ABC had about a fifth of a core over that time.
 
-The layout configuration was first synthesized at 144 bits with 64-bit
-adder pieces (``syn/timing.tcl`` on the synthesis step of the layout flow).
-Its worst path between registers ran from the read data of a lane bank
-(218 ps) through the operand select, the carry-save row and a 64-bit carry
-chain into the first adder stage, at +591 ps, and a layout run of that
-configuration reached +39 ps after the clock tree. Its placed database was
-not examined. ``ksv_modadd`` now uses 32-bit pieces, so the first stage adds
-32 bits and the second chains nine pieces at 256 bits (five at 130).
+``ksv_modadd`` adds in 32-bit pieces, because its first stage also takes
+the read data of a lane bank (218 ps after the clock) through the operand
+select and the carry-save row. The first stage adds 32 bits, and the
+second chains nine pieces at 256 bits (three at the 65 bits of the layout
+configuration).
 
-Layout timing
--------------
+Layout
+------
 
-We took an earlier layout configuration (``NumOpenRows`` 32,
-``ElemWidth`` 130, every RAM threshold at 4,096 bits) through the layout
-flow to global routing, without detailed routing, on a machine shared with
-two whole-block syntheses and other layouts. The present configuration
-(``ElemWidth`` 65, 29 tiles) and its hold slack are in ``doc/layout.rst``.
+The layout configuration (``NumOpenRows`` 32, ``ElemWidth`` 65) and its
+results are in ``doc/layout.rst``. ``syn/layout/ksv_acc.mk`` gives two
+steps of the flow a hook of their own:
 
-.. code-block:: text
-
-    make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/layout/config.mk \
-      UNIT=ksv_acc BUILD=full WORK_HOME=$PWD/build/pnr/ksv_acc NUM_CORES=2 cts
-    # then the same with grt
-
-Synthesis gives 43,777 cells with 43 macros, placement 52,108 instances,
-the clock tree 55,525 (2,786 of them hold buffers) and global routing
-56,439. The steps took 80 minutes in all: synthesis 4, floorplan 12 (10 of
-them in macro placement), placement 16, the clock tree 12 and global
-routing 37 (15 of them in pin access). No step used more than 1.8 GB
-(global routing).
-
-Two steps stopped at first, and ``syn/layout/ksv_acc.mk`` now gives each a
-hook:
-
-- The macro placer puts the 36 bank tiles and the 7 intake tiles in two
-  rows along the bottom edge, a block at the left edge and a few tiles
-  elsewhere, 4 um apart, which is just the two halos. No standard-cell row
-  is left between them. Clock tree synthesis placed the leaf buffers of two
-  bottom-row groups in these gaps, the nearest free site was beyond the
-  legalizer's default window (500 sites and 100 rows, 27 um each way), and
-  the step stopped with DPL-0036. ``syn/layout/ksv_acc_cts.tcl`` legalizes
-  the CTS step over the whole die. Cells then moved by up to 53 um, and at
-  ``WC`` the clock reaches the three tiles behind the two moved buffers
-  584 to 633 ps after ``clk_i``, later than any other sink (the earliest is
-  at 401 ps).
-- Global routing at the platform's layer adjustment of 0.25 ended with
-  5 gcells of overflow after 30 extra iterations (GRT-0116), beside the
-  left bank block and between the left die edge and the block, where
-  ``row_o`` leaves. ``syn/layout/ksv_acc_grt.tcl`` sets 0.22, as the router
-  suggested, and the route ends with no overflow after 23 iterations, at
-  23% of the tracks. That run also had ``-allow_congestion``, which has no
-  effect on a route without overflow.
-
-Slack is in ps at the 2.5 ns clock, read back from the step's database
-with the Liberty files of both corners, the SDC, propagated clocks and
-placement parasitics after the clock tree or global-route parasitics after
-global routing:
-
-.. list-table::
-   :header-rows: 1
-
-   * - step
-     - ``WC`` setup / hold
-     - ``BC`` setup / hold
-   * - clock tree (``4_cts.odb``)
-     - +304.84 / +13.29
-     - +1018.97 / +17.24
-   * - global routing (``5_1_grt.odb``)
-     - +154.73 / +64.02
-     - +1007.86 / -41.19
-
-The CTS report (``4_cts_final.rpt``) gives +20.05 ps hold over both
-corners, against +13.29 ps read back. We did not trace the difference. After
-global routing the flow's worst slacks (``5_1_grt.json``) equal the ones
-above.
-
-The worst path between registers starts at the same slot bit of the
-product slice at both steps, +327 ps at ``WC`` after the clock tree and
-+155 ps after global routing. It ends at the read enable or read address of
-a lane bank, through 28 or 29 cells, of which 20 or 21 are logic:
-
-- the slot decode and the AND-OR read of the lane table
-  (``prod_hit``, ``read_entry`` of ``valid_q`` and ``free``), and the
-  matrix pick, in ``ksv_acc_lanes``;
-- the add or direct choice and the lane pick from the slot's low bits
-  (``prod_add_o``, ``first_from``, ``prod_lane_o``);
-- the operation select and the read decode of each bank in
-  ``ksv_acc_loop`` (``op_slot``, ``op_dest``, ``op_rd``, ``rd_en``,
-  ``rd_addr``), which fans out to the bank tiles.
-
-Two of its buffers (164 ps after global routing) are hold buffers on the
-slot bits, because the same bits are the write address of a direct write
-into every bank, and the macros need 50 ps of hold. After global routing
-the path also loses 135 ps to clock skew (429 ps at the slice, 294 ps at
-the bank tile). The other endpoint groups after global routing at ``WC``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - endpoints
-     - worst setup slack
-   * - lane table flops
-     - +420.72
-   * - pending counts
-     - +335.21
-   * - bank write enable, address and data
-     - +419.44
-   * - first adder stage, from the operand select register through the
-       12-way bank select, the carry-save row and a 32-bit piece
-     - +522.78
-   * - second adder stage
-     - +1395.32
-
-The path that the earlier run suspected, from a bank read into the adder,
-is therefore not the worst, and the setup margin is above 100 ps at both
-steps.
-
-After the clock tree the worst port paths are ``head_q`` to ``idle_o``
-(through ``head_below_limit`` and ``ring_idle_o``, 500 ps of output
-delay) and ``mont_value_i`` to the write data of an intake RAM (hold).
-Port delays are taken from the ideal clock edge, so the clock insertion
-delay of about 470 ps adds to every path from a flop to a port and comes
-off every path from a port to a flop.
-
-Hold fails after global routing at ``BC``: -41.19 ps, -165.77 ps in total.
-The ten worst endpoints are the write data of two bank tiles
-(``gen_matrix[0].gen_lane[1]`` column 0 from the adder's sum register, and
-``gen_matrix[1].gen_lane[2]`` column 1). The worst path already holds six hold buffers, and the clock reaches
-the tile 163 ps after the sum register (432 against 269 ps). The repair
-after global routing reached -38.4 ps and stopped (RSZ-0064).
+- The macro placer packs the lane bank tiles with only their halos between
+  them, and clock tree synthesis places leaf buffers in those gaps. The
+  nearest free site can then be beyond the legalizer's default window
+  (DPL-0036), so ``syn/layout/ksv_acc_cts.tcl`` legalizes the clock tree
+  step over the whole die.
+- ``syn/layout/ksv_acc_grt.tcl`` sets a layer adjustment of 0.22 for global
+  routing, where the platform sets 0.25. A route of an earlier
+  configuration at 0.25 ended with overflow beside the left bank block
+  (GRT-0116), and the router suggested 0.22.
 
 Verification
 ------------
@@ -398,9 +290,8 @@ or of an aborted job enters a lane, and that no row is offered while
 ``row_room_i`` is low or in the cycle of an abort. An open below
 ``kill_row`` must wait exactly when ``NumOpenRows`` rows are open. Tests run
 on the 256-slot ring of both builds, on an 8-slot ring and on the 32-slot,
-130-bit layout configuration. At the layout width ``acc_layout_random_moduli``
-draws its moduli from 64 to 129 bits, so the top bits of the banks and the
-adder carry data.
+65-bit layout configuration, where ``acc_layout_random_moduli`` draws
+64-bit moduli.
 
 A second testbench (``tb_ksv_acc_lanes``) drives ``ksv_acc_lanes`` alone and
 plays the adder loop itself, so it can hold a write-back back. It gives

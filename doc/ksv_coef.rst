@@ -505,10 +505,9 @@ Limits
   (``equiv_make`` and ``equiv_simple -seq 2`` on ``ksv_coef_syn`` of the
   full build, read with ``SYNTHESIS`` defined and the macros as black
   boxes) proved all 39,732 matched signals of the two versions equal. It
-  was run once by hand and is not part of any make target. The unit has
-  not been laid out.
-- The layout configuration (``CoefLines`` 128, ``ElemWidth`` 32, 8 fill
-  registers, RAMs above 512 bits on macros) synthesizes to 28,661 cells
-  with 4 macros in the synthesis step of the layout flow, and it has not
-  been routed (``doc/layout.rst``).
+  was run once by hand and is not part of any make target.
+- The unit is laid out at its layout configuration (``CoefLines`` 128,
+  ``ElemWidth`` 32, 8 fill registers, RAMs above 512 bits on macros) by
+  ``make pnr UNIT=ksv_coef``, and its layout results are in
+  ``doc/layout.rst``.
 - The top-level testbench runs the unit at 256 bits only.

@@ -734,6 +734,6 @@ Known limits
   bits. No top-level test runs them, and the formal tag harness runs at 256
   bits. The unit ignores the bits of its inputs above W and does not check
   that they are zero.
-- The layout configuration synthesizes to 28,727 cells with 11 macros in
-  the synthesis step of the layout flow, and it has not been routed
-  (``doc/layout.rst``).
+- The unit is laid out at its layout configuration by
+  ``make pnr UNIT=ksv_gather``, and its layout results are in
+  ``doc/layout.rst``.

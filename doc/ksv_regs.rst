@@ -187,8 +187,9 @@ The cases are:
        and accepted below it, each job started with its own context
    * - ``abort``
      - abort with no job, naming another job, with the id bytes or the
-       ``ABORT`` byte strobed off, while running, while starting, together
-       with the ``ENABLE`` write that lets the job be taken, after the last
+       ``ABORT`` byte strobed off, while running, in the Setup cycle (the
+       write right after the push to an idle engine), together with the
+       ``ENABLE`` write that lets the job be taken, after the last
        row (ignored), below an earlier error, and an abort of job 27 written
        in each of 34 cycles around its end and the start pulse of job 28,
        which never reaches job 28

@@ -32,8 +32,9 @@ Job control
    * - signal
      - rule
    * - ``job``
-     - Descriptor and modulus context of the running job. It is written the
-       cycle before ``job_start`` and holds until the next ``job_start``.
+     - Descriptor and modulus context of the running job. It takes the new
+       job in the Setup cycle of ``ksv_regs``, one cycle before
+       ``job_start``, and holds it until the Setup cycle of the next job.
    * - ``job_start``
      - One-cycle pulse. Every unit is idle when it is asserted and clears its
        per-job state on it (cache valid bits, pointers, counters). Work for

@@ -77,9 +77,9 @@ and output delay. The unit runs remain for quicker turns on one unit, and
 there every unit port has that delay, so a path that leaves one unit and
 enters another without a register on either side is timed only against the
 two budgets. The reset release from ``ksv_rst_sync`` to the units is timed
-in no run. The whole-block run keeps the reset exceptions, because it stops
-before placement, and every layout is of one unit, whose ``rst_ni`` is a
-port.
+as one path in no run. The whole-block run keeps the reset exceptions,
+because it stops before placement, and every layout is of one unit, whose
+``rst_ni`` is a port.
 
 Hierarchy
 ~~~~~~~~~
@@ -526,12 +526,11 @@ Constraints
 - Every input and output has a minimum delay of 0 ps, because a flop of the
   neighbouring block on ``clk_i`` can change an input, or need an output,
   at the clock edge. These are the port delays of every hold check.
-- The reset net has no buffer tree before placement, so until then we time
-  data pins only. The SDC sets a false path from ``rst_ni`` and to every
-  asynchronous set and reset pin unless ``KSV_TIME_RESET=1``. Synthesis,
-  the floorplan and placement keep both exceptions. The layout flow lifts
-  them before clock tree synthesis (``doc/layout.rst``), and the
-  per-corner check after routing reads the SDC with ``KSV_TIME_RESET=1``.
+- The reset net has no buffer tree before placement, so the SDC sets a
+  false path from ``rst_ni`` and to every asynchronous set and reset pin
+  unless ``KSV_TIME_RESET=1``. Synthesis keeps both exceptions and times
+  data pins only. ``doc/layout.rst`` describes where the layout flow lifts
+  them.
 
 Results
 -------
@@ -904,19 +903,3 @@ The unit runs give every port 500 ps of delay, and the thin margin of
 than +440.8 ps. The whole engine took 31 minutes of
 synthesis with a peak of 10.6 GB (the database step) and 11 minutes of
 timing with a peak of 15.4 GB.
-
-Layout notes
-------------
-
-The layout runs are described in ``doc/layout.rst``. These figures of the
-unfinished runs are kept here:
-
-- At every size that kept their RAMs above 4,096 bits, ``ksv_coef``,
-  ``ksv_gather`` and ``ksv_acc`` stayed above 40,000 cells (51,119, 47,754
-  and 43,777 after synthesis). Their present layout configurations lower
-  the RAM wrappers' macro threshold instead, and the synthesis step of the
-  layout flow gives 28,661, 28,727 and 32,103 cells.
-- At the 0.3 to 0.36 MB per instance measured on the ``ksv_out`` and
-  ``ksv_struct`` routers, the detailed routers of the three units would
-  need 9 to 14 GB. These are estimates, not measurements.
-- The eight module runs of these units were dropped from ``make pnr``.

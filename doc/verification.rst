@@ -127,10 +127,10 @@ entries, witness and table, and the testbench fails a case in which two
 jobs share memory. Each read accepted on either port is given to the job
 whose ranges it touches, and a read that touches no job's ranges fails. A
 job's reads have all returned when its record is written, and the next job
-starts in the cycle after the record at the earliest. The testbench
-therefore fails when a read of one job is accepted while a read of another
-job is in flight, including a read accepted in the cycle of the other job's
-last beat. Once a flow has seen a record, no read of its job may be in
+leaves the job queue in the cycle after the record at the earliest. The
+testbench therefore fails when a read of one job is accepted while a read
+of another job is in flight, including a read accepted in the cycle of the
+other job's last beat. Once a flow has seen a record, no read of its job may be in
 flight. ``expect_drained`` checks this right after the poll that saw the
 record, and ``check_job`` checks it again for every job.
 
@@ -157,10 +157,11 @@ Two cases escape these checks:
 ``OUT_STALLS`` is checked against the streams. The testbench logs every
 cycle in which at least one stream holds ``tvalid`` high with ``tready``
 low, once, under the position on its stream of the row that the first
-stalled stream offers. The rows of a job leave before its record and the
-next job starts after it, so two jobs never share the streams in time and
-the position tells the job. The counter is cleared when the next job starts,
-so it is compared with the logged cycles of a job's rows only where it can
+stalled stream offers. The rows of a job leave before its record, and the
+next job leaves the job queue after the record, so two jobs never share the
+streams in time and the position tells the job. The counter is cleared at
+the end of the cycle after the next job leaves the job queue, so it is
+compared with the logged cycles of a job's rows only where it can
 still be read, and it must then be equal:
 
 - after every job that runs alone, which covers ``run_one`` and most flows,
@@ -266,7 +267,7 @@ for each test.
    * - ``errors_queued``
      - every error kind in mid-job with each job queued behind the one
        before, so that each job ends early with reads in flight and the next
-       one is ready to start, under stream backpressure
+       one is ready to leave the job queue, under stream backpressure
    * - ``dr1_*`` to ``dr8_*``
      - the failing cases of the design review, one test each
    * - ``domains``, ``check_fail``, ``rows_zero``
@@ -481,8 +482,9 @@ that end on an error are checked only on ``WIT_READS``, ``OUT_STALLS`` and
        transfer, at most the cycles from the push to the rise of ``irq_o``
        plus 2
 
-``CYCLES`` is checked only within these bounds, because the start and the
-record cycles that bound it are not seen at the ports.
+``CYCLES`` is checked only within these bounds, because neither the third
+cycle after the job leaves the job queue, where the count begins, nor the
+cycle of its record write is seen at the ports.
 
 After a job of no rows every counter but ``CYCLES`` must read 0, and every
 counter must read the same 100 cycles after its record is popped.
