@@ -5,6 +5,8 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+PERIOD_PS = 2500.0
+PORT_DELAY_PS = {"max": 500.0, "min": 0.0}
 CHECKS = ("setup", "hold")
 RESET_CHECKS = ("recovery", "removal")
 FINISH_SECTIONS = ("report_tns", "report_wns", "report_worst_slack",
@@ -12,6 +14,8 @@ FINISH_SECTIONS = ("report_tns", "report_wns", "report_worst_slack",
 
 CORNER_LINE = re.compile(r"corner (\w+) (setup|hold) worst_slack (-?[\d.]+) tns (-?[\d.]+)$")
 RESET_LINE = re.compile(r"corner (\w+) (recovery|removal) worst_slack (-?[\d.]+|none) checks (\d+)$")
+ENDPOINT_LINE = re.compile(r"corner (\w+) (setup|hold) endpoints (\d+)$")
+EXCEPTION_LINE = re.compile(r"exceptions (\d+)$")
 ASYNC_LINE = re.compile(r"async_pins (\d+) synchronizer (\d+) tied (\d+)$")
 UNROUTED_COUNT = re.compile(r"unrouted_nets (\d+)$")
 UNROUTED_NAME = re.compile(r"unrouted_net (\S+)$")
@@ -19,6 +23,24 @@ DRC_START = re.compile(r"violation type: (.+)$")
 DRC_DETAIL = re.compile(r"\s+(srcs|bbox|layer|comment):? .*$|\s+\S.*$")
 RESET_PREFIX = "pre_cts.tcl: reset pins timed, "
 RESET_TIMED = re.compile(r"pre_cts\.tcl: reset pins timed, (\d+) asynchronous pins, (\d+) synchronizer pins untimed$")
+SYNC_RESET_PIN = re.compile(r"u_rst_sync.*/RESETN$")
+
+# SDC AS WRITTEN BY write_sdc
+SDC_DESIGN = re.compile(r"current_design (\S+)$")
+SDC_CLOCK = re.compile(r"create_clock -name (\S+) -period ([\d.]+) \[get_ports \{([^{}]+)\}\]$")
+SDC_PROPAGATED = re.compile(r"set_propagated_clock \[get_clocks \{([^{}]+)\}\]$")
+SDC_DELAY = re.compile(r"set_(input|output)_delay (-?[\d.]+) -clock \[get_clocks \{([^{}]+)\}\] "
+                       r"-(min|max) -add_delay \[get_ports \{([^{}]+)\}\]$")
+SDC_EXCEPTION = re.compile(r"set_(false_path|multicycle_path|max_delay|min_delay|disable_timing|"
+                           r"case_analysis)\b")
+SDC_FALSE_PATH_TO = re.compile(r"set_false_path -to (\[list (?:\[get_pins \{[^{}]+\}\] ?)+\]|"
+                               r"\[get_pins \{[^{}]+\}\])$")
+SDC_PIN = re.compile(r"\[get_pins \{([^{}]+)\}\]")
+
+# DEF PINS
+DEF_PIN_COUNT = re.compile(r"PINS (\d+) ;$")
+DEF_PIN = re.compile(r"\s*- (\S+) \+ NET \S+ (?:\+ SPECIAL )?\+ DIRECTION (INPUT|OUTPUT|INOUT) "
+                     r"\+ USE (SIGNAL|CLOCK|POWER|GROUND)\b")
 STEP_TIME = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. .* Peak memory: (\d+)KB\.$")
 
 
@@ -50,6 +72,8 @@ def read_metrics(path, keys):
 def read_corners(path):
     slack = {}
     reset = {}
+    endpoints = {}
+    exceptions = None
     async_pins = None
     unrouted = None
     names = []
@@ -62,6 +86,11 @@ def read_corners(path):
             if (worst == "none") != (checks == "0"):
                 raise CheckError(f"{path.name} gives {check} slack {worst} over {checks} checks")
             reset[(corner, check)] = (None if worst == "none" else float(worst), int(checks))
+        elif match := ENDPOINT_LINE.match(line):
+            corner, check, count = match.groups()
+            endpoints[(corner, check)] = int(count)
+        elif match := EXCEPTION_LINE.match(line):
+            exceptions = int(match.group(1))
         elif match := ASYNC_LINE.match(line):
             async_pins = tuple(map(int, match.groups()))
         elif match := UNROUTED_COUNT.match(line):
@@ -74,17 +103,144 @@ def read_corners(path):
         for check in CHECKS:
             if (corner, check) not in slack:
                 raise CheckError(f"{path.name} has no {check} slack at {corner}")
+            if (corner, check) not in endpoints:
+                raise CheckError(f"{path.name} has no {check} endpoint count at {corner}")
         for check in RESET_CHECKS:
             if (corner, check) not in reset:
                 raise CheckError(f"{path.name} has no {check} slack at {corner}")
     if async_pins is None:
         raise CheckError(f"{path.name} has no asynchronous pin count")
+    if exceptions is None:
+        raise CheckError(f"{path.name} has no timing exception count")
     total, synchronizer, tied = async_pins
     if synchronizer + tied > total:
         raise CheckError(f"{path.name} counts more untimed than asynchronous pins")
     if unrouted is None:
         raise CheckError(f"{path.name} has no unrouted net count")
-    return slack, reset, async_pins, unrouted, names
+    return slack, reset, endpoints, exceptions, async_pins, unrouted, names
+
+
+def read_sdc(path):
+    """Clock, port delays and exceptions of an SDC that write_sdc wrote.
+
+    Comments and blank lines are skipped. Any other line that is not in the form that
+    write_sdc gives for these constraints is an error, because it could change timing.
+    """
+    sdc = {"design": None, "clocks": [], "propagated": [], "delays": {},
+           "false_paths": [], "other_exceptions": []}
+    statement = ""
+    for line in read_text(path):
+        if line.endswith("\\"):
+            statement += line[:-1].strip() + " "
+            continue
+        line = (statement + line.strip()).strip()
+        statement = ""
+        if not line or line.startswith("#"):
+            continue
+        if match := SDC_DESIGN.match(line):
+            sdc["design"] = match.group(1)
+        elif match := SDC_CLOCK.match(line):
+            name, period, port = match.groups()
+            sdc["clocks"].append((name, float(period), port))
+        elif match := SDC_PROPAGATED.match(line):
+            sdc["propagated"].append(match.group(1))
+        elif match := SDC_DELAY.match(line):
+            kind, value, clock, limit, port = match.groups()
+            delays = sdc["delays"].setdefault((kind, port), {"max": [], "min": []})
+            delays[limit].append((clock, float(value)))
+        elif match := SDC_FALSE_PATH_TO.match(line):
+            sdc["false_paths"].append(SDC_PIN.findall(match.group(1)))
+        elif SDC_EXCEPTION.match(line):
+            sdc["other_exceptions"].append(line)
+        else:
+            raise CheckError(f"unparsed line in {path.name}: {line[:100]!r}")
+    if statement:
+        raise CheckError(f"{path.name} ends in a continued line")
+    return sdc
+
+
+def read_def_ports(path):
+    """Design name and signal ports from the PINS section of a DEF."""
+    if not path.is_file():
+        raise CheckError(f"missing result {path}")
+    design = None
+    declared = None
+    pins = 0
+    ports = {"INPUT": set(), "OUTPUT": set(), "INOUT": set()}
+    with path.open() as lines:
+        for line in lines:
+            if line.startswith("DESIGN "):
+                design = line.split()[1]
+            elif match := DEF_PIN_COUNT.match(line):
+                declared = int(match.group(1))
+            elif line.startswith("END PINS"):
+                break
+            elif declared is not None and line.lstrip().startswith("- "):
+                if not (match := DEF_PIN.match(line)):
+                    raise CheckError(f"unparsed pin in {path.name}: {line.strip()[:100]!r}")
+                pins += 1
+                name, direction, use = match.groups()
+                if use in ("SIGNAL", "CLOCK"):
+                    ports[direction].add(name)
+        else:
+            raise CheckError(f"{path.name} has no complete PINS section")
+    if pins != declared:
+        raise CheckError(f"{path.name} declares {declared} pins and lists {pins}")
+    return design, ports
+
+
+def sdc_faults(name, sdc, design, ports, synchronizer):
+    """Faults of an SDC against the one clock, the port delays and the synchronizer's false path."""
+    faults = []
+    if sdc["design"] != design:
+        faults.append(f"{name} is for design {sdc['design']} instead of {design}")
+
+    clock = clock_port = None
+    if len(sdc["clocks"]) != 1:
+        faults.append(f"{name} defines {len(sdc['clocks'])} clocks instead of one")
+    else:
+        clock, period, clock_port = sdc["clocks"][0]
+        if abs(period - PERIOD_PS) > 1e-3:
+            faults.append(f"{name} clock {clock} has a period of {period:g} ps instead of {PERIOD_PS:g}")
+        if clock_port not in ports["INPUT"]:
+            faults.append(f"{name} puts clock {clock} on {clock_port} which is not an input")
+        for other in sdc["propagated"]:
+            if other != clock:
+                faults.append(f"{name} propagates clock {other} which it does not define")
+
+    # PORT DELAYS
+    expected_ports = {"input": ports["INPUT"] - {clock_port}, "output": ports["OUTPUT"]}
+    for kind, names in expected_ports.items():
+        for limit, value in PORT_DELAY_PS.items():
+            wrong = []
+            for port in sorted(names):
+                delays = sdc["delays"].get((kind, port), {"max": [], "min": []})[limit]
+                if len(delays) != 1 or delays[0][0] != clock or abs(delays[0][1] - value) > 1e-3:
+                    wrong.append(port)
+            if wrong:
+                faults.append(f"{name} has {len(wrong)} {kind}s without exactly one "
+                              f"-{limit} {value:g} on {clock or 'a clock'} ({' '.join(wrong[:3])})")
+    stray = sorted(port for kind, port in sdc["delays"] if port not in expected_ports[kind])
+    if stray:
+        faults.append(f"{name} sets {len(stray)} port delays on no data port ({' '.join(stray[:3])})")
+
+    # EXCEPTIONS
+    expected = 1 if synchronizer else 0
+    count = len(sdc["false_paths"]) + len(sdc["other_exceptions"])
+    if count != expected:
+        faults.append(f"{name} holds {count} timing exceptions instead of {expected}")
+    for line in sdc["other_exceptions"]:
+        faults.append(f"{name} holds an exception other than the synchronizer's false path "
+                      f"({line[:60]})")
+    for pins in sdc["false_paths"]:
+        others = [pin for pin in pins if not SYNC_RESET_PIN.match(pin)]
+        if others:
+            faults.append(f"{name} has a false path to {len(others)} pins outside the "
+                          f"synchronizer ({' '.join(others[:3])})")
+        elif len(pins) != synchronizer:
+            faults.append(f"{name} has a false path to {len(pins)} synchronizer pins "
+                          f"instead of {synchronizer}")
+    return faults
 
 
 def count_drc(path):
@@ -172,7 +328,11 @@ def check_run(run):
         "finish__design__instance__area"])
     finish_setup = read_finish(reports / "6_finish.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
-    slack, reset, async_pins, unrouted, names = read_corners(reports / "6_corners.rpt")
+    slack, reset, endpoints, exceptions, async_pins, unrouted, names = \
+        read_corners(reports / "6_corners.rpt")
+    def_design, ports = read_def_ports(run / "results" / "asap7" / design / "base" / "6_final.def")
+    final_sdc = read_sdc(run / "results" / "asap7" / design / "base" / "6_final.sdc")
+    corner_sdc = read_sdc(reports / "6_corners.sdc")
     seconds, peak_kb = read_steps(logs)
     lifted = reset_timed(logs / "4_1_cts.log")
 
@@ -199,6 +359,11 @@ def check_run(run):
     for (corner, check), worst in sorted(slack.items()):
         if worst < 0:
             row["faults"].append(f"{check} slack {worst:.2f} ps at {corner}")
+        elif worst >= PERIOD_PS:
+            row["faults"].append(f"{check} slack {worst:.6g} ps at {corner} is not below the period")
+    for (corner, check), count in sorted(endpoints.items()):
+        if not count:
+            row["faults"].append(f"no {check} endpoints timed at {corner}")
 
     total, synchronizer, tied = async_pins
     expected = total - synchronizer - tied
@@ -211,7 +376,26 @@ def check_run(run):
             row["faults"].append(f"{check} timed on {checks} of {expected} reset pins at {corner}")
         if worst is not None and worst < 0:
             row["faults"].append(f"{check} slack {worst:.2f} ps at {corner}")
+        elif worst is not None and worst >= PERIOD_PS:
+            row["faults"].append(f"{check} slack {worst:.6g} ps at {corner} is not below the period")
     row["reset_pins"] = min(checks for _, checks in reset.values())
+
+    # CONSTRAINTS
+    # The corner check must time exactly the synchronizer's false path, or none in a unit
+    # without the synchronizer, and both its SDC and the final stage's must constrain every
+    # port on the one clock.
+    if exceptions != (1 if synchronizer else 0):
+        row["faults"].append(f"{exceptions} timing exceptions at the corner check "
+                             f"instead of {1 if synchronizer else 0}")
+    found = len(corner_sdc["false_paths"]) + len(corner_sdc["other_exceptions"])
+    if found != exceptions:
+        row["faults"].append(f"6_corners.rpt counts {exceptions} exceptions and 6_corners.sdc holds {found}")
+    if ports["INOUT"]:
+        inouts = sorted(ports["INOUT"])
+        row["faults"].append(f"{len(inouts)} inout signal ports ({' '.join(inouts[:3])})")
+    row["faults"] += sdc_faults("6_corners.sdc", corner_sdc, def_design, ports, synchronizer)
+    row["faults"] += sdc_faults("6_final.sdc", final_sdc, def_design, ports, synchronizer)
+
     if finish_setup < 0 or min(row["flow"]) < 0:
         row["faults"].append(f"flow's final slack setup {row['flow'][0]:.2f} hold {row['flow'][1]:.2f} ps")
     return row

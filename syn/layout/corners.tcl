@@ -1,6 +1,7 @@
 # Worst slack of the routed block at each corner, with the reset pins timed
 set report_path $::env(REPORTS_DIR)/6_corners.rpt
-file delete -force $report_path
+set sdc_path $::env(REPORTS_DIR)/6_corners.sdc
+file delete -force $report_path $sdc_path
 
 source $::env(SCRIPTS_DIR)/load.tcl
 source $::env(SCRIPTS_DIR)/read_liberty.tcl
@@ -33,16 +34,39 @@ foreach pin $async_pins {
 puts $report [format "async_pins %d synchronizer %d tied %d" \
   [llength $async_pins] $synchronizer $tied]
 
+# TIMING EXCEPTIONS
+# The constraints as timed here are written out and their exceptions counted, as in
+# pre_cts.tcl. Without KSV_TIME_RESET=1 the SDC keeps its reset false paths, and the
+# recovery and removal figures below would then be false.
+write_sdc -no_timestamp $sdc_path
+set sdc_file [open $sdc_path r]
+set sdc_text [read $sdc_file]
+close $sdc_file
+set pattern {set_(false_path|multicycle_path|max_delay|min_delay|disable_timing|case_analysis)}
+puts $report "exceptions [regexp -all $pattern $sdc_text]"
+
 # SLACK PER CORNER
 # worst_slack and total_negative_slack include recovery in -max and removal in -min, so
 # the setup and hold lines cover the reset pins too. The recovery and removal lines take
-# one path per reset pin to give those checks on their own.
+# one path per reset pin to give those checks on their own. A database without
+# constraints gives a worst slack of 1e42 and no paths, so the endpoint lines count the
+# endpoints that carry a timed path.
 set path_count [expr {[llength $async_pins] + 1}]
+set endpoint_count [expr {[sta::endpoint_count] + 1}]
 foreach corner $::env(CORNERS) {
   foreach {check limit} {setup max hold min} {
     set slack [worst_slack -corner $corner -$limit]
     set tns [total_negative_slack -corner $corner -$limit]
     puts $report [format "corner %s %s worst_slack %.2f tns %.2f" $corner $check $slack $tns]
+
+    set path_ends [find_timing_paths -corner $corner -path_delay $limit \
+                     -group_path_count $endpoint_count -endpoint_path_count 1 \
+                     -unique_paths_to_endpoint]
+    set endpoints [dict create]
+    foreach path_end $path_ends {
+      dict set endpoints [get_full_name [get_property $path_end endpoint]] 1
+    }
+    puts $report [format "corner %s %s endpoints %d" $corner $check [dict size $endpoints]]
   }
 
   foreach {check limit} {recovery max removal min} {
