@@ -443,6 +443,15 @@ unrouted nets (a signal net of two or more pins with no wire). It reads
 ``syn/constraints.sdc`` itself with ``KSV_TIME_RESET=1``, so it times the
 reset pins as the flow does after ``pre_cts.tcl``.
 
+A database read without constraints still reports a worst slack (1e42), so
+the report also gives, for setup and for hold at each corner, the number of
+endpoints that carry a timed path, which is zero without constraints. The
+script writes the constraints as it timed them to ``6_corners.sdc`` in the
+same folder with ``write_sdc`` and reports the number of timing exceptions
+in them. That count shows whether the reset exceptions were lifted, because
+without ``KSV_TIME_RESET=1`` the SDC also holds the false paths from
+``rst_ni`` and to every asynchronous pin.
+
 OpenSTA checks recovery and removal by default
 (``sta_recovery_removal_checks_enabled`` is 1), and ``worst_slack`` and
 ``total_negative_slack`` count recovery under ``-max`` and removal under
@@ -465,7 +474,10 @@ leaves no report.
   ``report_tns``, ``report_wns``, ``report_worst_slack`` and
   ``report_check_types``;
 - ``reports/asap7/<unit>/base/5_route_drc.rpt``, the router's violations;
-- ``reports/asap7/<unit>/base/6_corners.rpt``;
+- ``reports/asap7/<unit>/base/6_corners.rpt`` and ``6_corners.sdc``;
+- ``results/asap7/<unit>/base/6_final.sdc``, the SDC of the final stage;
+- ``results/asap7/<unit>/base/6_final.def``, whose ``PINS`` section gives
+  the signal ports;
 - ``logs/asap7/<unit>/base/4_1_cts.log``, which must hold the line in which
   ``pre_cts.tcl`` reports the reset pins timed, with the same count of
   asynchronous pins as ``6_corners.rpt``;
@@ -474,13 +486,32 @@ leaves no report.
   step) of the table.
 
 A run fails on a missing report, metric or section, on a line of
-``6_corners.rpt``, ``5_route_drc.rpt`` or a step log's time line that it
-cannot parse, on a clock tree step that did not lift the reset exceptions,
-on any router DRC violation or unrouted net, and on negative setup, hold,
-recovery or removal slack at either corner. It also fails when a recovery
-or removal line is missing, or when its count of timed reset pins differs
-from the number of asynchronous pins that are neither in the synchronizer
-nor tied, so a unit with reset flops and no check fails.
+``6_corners.rpt``, ``5_route_drc.rpt``, a step log's time line or a pin of
+``6_final.def`` that it cannot parse, on a clock tree step that did not
+lift the reset exceptions, on any router DRC violation or unrouted net, and
+on negative setup, hold, recovery or removal slack at either corner. It
+also fails when a recovery or removal line is missing, or when its count of
+timed reset pins differs from the number of asynchronous pins that are
+neither in the synchronizer nor tied, so a unit with reset flops and no
+check fails.
+
+The constraints must have been applied as well. A run fails on:
+
+- a setup or hold count of zero timed endpoints at either corner;
+- any slack of 2500 ps or more, which means that nothing was constrained;
+- an exception count in ``6_corners.rpt`` other than one in a unit with
+  the synchronizer (its pins counted in the ``async_pins`` line) and zero
+  in any other unit, or one that differs from ``6_corners.sdc``.
+
+Both ``6_corners.sdc`` and ``6_final.sdc`` must define exactly one clock,
+with a period of 2500 ps. Every input except the clock and every output
+must have exactly one ``-max`` and one ``-min`` delay on that clock, with
+the values given above, and no other port may have a delay. The only
+exception allowed is the false path to the synchronizer's ``RESETN`` pins,
+with as many pins as the ``async_pins`` line counts, and a unit without
+the synchronizer has none. The parser knows the lines that ``write_sdc``
+gives for these constraints. Any other line that is not a comment fails
+the run, because it could change timing.
 
 Results
 -------
