@@ -449,8 +449,8 @@ Performance counters
 
 ``regs_counters`` reads every counter after each job and checks it against
 the model and against transfers counted at the ports during the job. Jobs
-that end on an error are checked only on ``WIT_READS``, ``OUT_STALLS`` and
-``CYCLES``.
+that end on an error are checked only on ``WIT_READS``, ``OUT_STALLS``,
+``CYCLES`` and the cache counters of the lite build.
 
 .. list-table::
    :header-rows: 1
@@ -461,19 +461,19 @@ that end on an error are checked only on ``WIT_READS``, ``OUT_STALLS`` and
    * - ``NONZEROS``, ``COEF_LOOKUPS``
      - equal to the model's entries and table-coefficient entries
    * - ``WIT_READS``
-     - equal to the read requests accepted on port 1. It also lies between
-       the distinct witness lines (full build) or columns (lite build) and
-       ``CACHE_LOOKUPS - CACHE_HITS`` (full) or the entries (lite).
+     - equal to the read requests accepted on port 1. It is also at least
+       the distinct witness lines (full build) or columns (lite build), and
+       at most the entries in the lite build.
    * - ``COEF_MISSES``
      - between the table reads accepted on port 0 and ``COEF_LOOKUPS``. The
        table reads are at least the distinct table indices. With the knob
        ``coef_miss_reads`` (the ``coef_bypass`` cases), also at most
-       ``WIT_READS`` and, in the full build, at most the lookups that were
-       neither hits nor merges, because every entry counted as a miss reads
-       its own element.
+       ``WIT_READS``, because every entry counted as a miss reads its own
+       element.
    * - ``CACHE_LOOKUPS``, ``CACHE_HITS``, ``CACHE_MERGES``
-     - full build: lookups equal the entries, hits and merges together at
-       most the lookups. Lite build: 0.
+     - full build: lookups equal the entries, and a job with status OK
+       must give ``CACHE_HITS + CACHE_MERGES + WIT_READS = CACHE_LOOKUPS``
+       exactly. Lite build: 0.
    * - ``OUT_STALLS``
      - equal to the cycles in which at least one stream had ``tvalid`` high
        and ``tready`` low, each counted once
@@ -485,6 +485,11 @@ that end on an error are checked only on ``WIT_READS``, ``OUT_STALLS`` and
 ``CYCLES`` is checked only within these bounds, because neither the third
 cycle after the job leaves the job queue, where the count begins, nor the
 cycle of its record write is seen at the ports.
+
+The sum of the full build and the zero cache counters of the lite build are
+also checked after every job that runs alone, at the points where
+``OUT_STALLS`` is read (see above). Jobs with a successor already queued are
+not checked, because the next start clears the counters.
 
 After a job of no rows every counter but ``CYCLES`` must read 0, and every
 counter must read the same 100 cycles after its record is popped.

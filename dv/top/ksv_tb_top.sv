@@ -622,13 +622,14 @@ module ksv_tb_top;
   // OUT_STALLS of the job whose rows are the unchecked ones on the streams. Every earlier job
   // must have been checked and popped, and no job may have started since its record, because
   // a start clears the counter. Its record must then be the only one, with no job running.
-  task automatic expect_out_stalls(string what);
+  task automatic expect_out_stalls(string what, output bit alone);
     /*verilator no_inline_task*/
     longint unsigned value;
     longint unsigned seen;
     logic [31:0]     status;
     reg_read(STATUS_OFFSET, status);
-    if (status[STATUS_BUSY_LSB] || field(status, STATUS_CMPQ_COUNT_LSB, STATUS_CMPQ_COUNT_WIDTH) != 1) begin
+    alone = !status[STATUS_BUSY_LSB] && field(status, STATUS_CMPQ_COUNT_LSB, STATUS_CMPQ_COUNT_WIDTH) == 1;
+    if (!alone) begin
       tb_error($sformatf("%s: STATUS %08h, so another job may have started and PERF_OUT_STALLS cannot be checked",
                          what, status));
       return;
@@ -643,11 +644,45 @@ module ksv_tb_top;
     end
   endtask
 
+  // Witness-cache counters against each other. With the cache, a job with status OK must give
+  // CACHE_HITS + CACHE_MERGES + WIT_READS = CACHE_LOOKUPS, and without it they read 0.
+  function automatic void expect_lookup_sum(string what, longint unsigned value[string], int unsigned status);
+    longint unsigned sum = value["CACHE_HITS"] + value["CACHE_MERGES"] + value["WIT_READS"];
+    if (!Cfg.WitnessCache) begin
+      counter_bounds(what, value, "CACHE_LOOKUPS", 0, 0);
+      counter_bounds(what, value, "CACHE_HITS", 0, 0);
+      counter_bounds(what, value, "CACHE_MERGES", 0, 0);
+    end else if (status == StatusOk && sum != value["CACHE_LOOKUPS"]) begin
+      tb_error($sformatf("%s: status OK with PERF_CACHE_HITS %0d + PERF_CACHE_MERGES %0d + PERF_WIT_READS %0d = %0d, but PERF_CACHE_LOOKUPS %0d",
+                         what, value["CACHE_HITS"], value["CACHE_MERGES"], value["WIT_READS"], sum,
+                         value["CACHE_LOOKUPS"]));
+    end else if (status == StatusOk) begin
+      $display("%s: PERF_CACHE_LOOKUPS %0d, the sum of %0d hits, %0d merges and %0d witness reads", what,
+               value["CACHE_LOOKUPS"], value["CACHE_HITS"], value["CACHE_MERGES"], value["WIT_READS"]);
+    end
+  endfunction
+
+  // The same for the job whose record heads the completion queue, which must be the only job
+  // since the counters were last cleared
+  task automatic expect_alone_lookups(string what);
+    /*verilator no_inline_task*/
+    longint unsigned value[string];
+    logic [31:0]     info;
+    reg_read(CMP_INFO_OFFSET, info);
+    read_counter(PERF_WIT_READS_LO_OFFSET, value["WIT_READS"]);
+    read_counter(PERF_CACHE_LOOKUPS_LO_OFFSET, value["CACHE_LOOKUPS"]);
+    read_counter(PERF_CACHE_HITS_LO_OFFSET, value["CACHE_HITS"]);
+    read_counter(PERF_CACHE_MERGES_LO_OFFSET, value["CACHE_MERGES"]);
+    expect_lookup_sum(what, value, field(info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH));
+  endtask
+
   // Checks of a job that ran alone, once its record has been seen
   task automatic finish_alone(int k, string what);
     /*verilator no_inline_task*/
+    bit alone;
     expect_drained(k, what);
-    expect_out_stalls(what);
+    expect_out_stalls(what, alone);
+    if (alone) expect_alone_lookups(what);
   endtask
 
   task automatic finish_test();
@@ -966,6 +1001,7 @@ module ksv_tb_top;
     longint          offset;
     longint          earliest = 0;
     longint          latest = 0;
+    bit              alone;
     write_contexts();
     reg_write(IRQ_ENABLE_OFFSET, IRQ_ENABLE_DONE_MASK);
     reg_write(CTRL_OFFSET, CTRL_ENABLE_MASK);
@@ -1003,7 +1039,8 @@ module ksv_tb_top;
       $display("abort of job %0d about %0d cycles from its record: status %0d row %0d", jobs[0].job_id, offset,
                record_status(rec), rec.row);
       check_job(0, rec);
-      expect_out_stalls("job after a pair's abort at the end");
+      expect_out_stalls("job after a pair's abort at the end", alone);
+      if (alone) expect_alone_lookups("job after a pair's abort at the end");
       pop_record(rec);
       check_job(1, rec);
       clear_irq(32'h7);
@@ -1466,6 +1503,7 @@ module ksv_tb_top;
     longint unsigned fills;
     bit              ok = exp.status_mask == (1 << StatusOk);
     string           name = $sformatf("job %0d", jobs[k].job_id);
+    logic [31:0]     info;
 
     push_job(k);
     push_cycle = host.last_access_cycle;
@@ -1474,6 +1512,7 @@ module ksv_tb_top;
     wait_records(1, job_limit(k), name);
     expect_drained(k, name);
     expect_returned_before_irq(k, push_cycle, name);
+    reg_read(CMP_INFO_OFFSET, info);
     read_counters(12'(k % 4), value);
     reads = witness_reads - reads_before;
     fills = table_reads - table_before;
@@ -1488,11 +1527,7 @@ module ksv_tb_top;
       counter_bounds(name, value, "CYCLES", last_beat_cycle >= first_ar ? last_beat_cycle - first_ar + 1 : 1,
                      irq_rise_cycle - push_cycle + 2);
     end
-    if (!Cfg.WitnessCache) begin
-      counter_bounds(name, value, "CACHE_LOOKUPS", 0, 0);
-      counter_bounds(name, value, "CACHE_HITS", 0, 0);
-      counter_bounds(name, value, "CACHE_MERGES", 0, 0);
-    end
+    expect_lookup_sum(name, value, field(info, CMP_INFO_STATUS_LSB, CMP_INFO_STATUS_WIDTH));
     if (ok) begin
       counter_bounds(name, value, "NONZEROS", exp.nonzeros, exp.nonzeros);
       counter_bounds(name, value, "COEF_LOOKUPS", exp.table_entries, exp.table_entries);
@@ -1502,24 +1537,17 @@ module ksv_tb_top;
       end
       if (Cfg.WitnessCache) begin
         counter_bounds(name, value, "CACHE_LOOKUPS", exp.nonzeros, exp.nonzeros);
-        counter_bounds(name, value, "CACHE_HITS", 0, value["CACHE_LOOKUPS"]);
-        counter_bounds(name, value, "CACHE_MERGES", 0, value["CACHE_LOOKUPS"] - value["CACHE_HITS"]);
-        counter_bounds(name, value, "WIT_READS", exp.witness_lines, value["CACHE_LOOKUPS"] - value["CACHE_HITS"]);
+        if (value["WIT_READS"] < exp.witness_lines) begin
+          tb_error($sformatf("%s: PERF_WIT_READS %0d below the %0d distinct witness lines", name,
+                             value["WIT_READS"], exp.witness_lines));
+        end
       end else begin
         counter_bounds(name, value, "WIT_READS", exp.witness_elems, exp.nonzeros);
       end
       // coefficient misses read their own element
-      if (knob("coef_miss_reads", 0) != 0) begin
-        longint others = longint'(value["CACHE_LOOKUPS"]) - longint'(value["CACHE_HITS"]) -
-                         longint'(value["CACHE_MERGES"]);
-        if (value["WIT_READS"] < value["COEF_MISSES"]) begin
-          tb_error($sformatf("%s: PERF_WIT_READS %0d below PERF_COEF_MISSES %0d", name,
-                             value["WIT_READS"], value["COEF_MISSES"]));
-        end
-        if (Cfg.WitnessCache && others < longint'(value["COEF_MISSES"])) begin
-          tb_error($sformatf("%s: %0d cache lookups neither hit nor merged, below PERF_COEF_MISSES %0d",
-                             name, others, value["COEF_MISSES"]));
-        end
+      if (knob("coef_miss_reads", 0) != 0 && value["WIT_READS"] < value["COEF_MISSES"]) begin
+        tb_error($sformatf("%s: PERF_WIT_READS %0d below PERF_COEF_MISSES %0d", name,
+                           value["WIT_READS"], value["COEF_MISSES"]));
       end
     end
     $display("%s: CYCLES %0d NONZEROS %0d WIT_READS %0d CACHE_LOOKUPS %0d CACHE_HITS %0d CACHE_MERGES %0d COEF_LOOKUPS %0d COEF_MISSES %0d OUT_STALLS %0d",

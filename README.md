@@ -304,7 +304,7 @@ is reported and does not fail `make test`.
 - The cell rewrite of the Icarus checks was proven equal to the netlist only once, on a unit netlist, because every run compares the cell types but not the wiring (`doc/verification.rst`).
 - The full-build gate-level compile cannot run beside a whole-block synthesis at its timing step, because it needs about 15 GiB (`doc/verification.rst`).
 - The top-level tests check `CYCLES` only within bounds, because neither the third cycle after the job leaves the job queue, where the count begins, nor the cycle of its record write is seen at the ports.
-- `OUT_STALLS` is not checked for a job with a successor already queued, because the counter is cleared at the end of the cycle after the next job leaves the job queue (`doc/verification.rst`).
+- `OUT_STALLS` and the sum `CACHE_HITS + CACHE_MERGES + WIT_READS = CACHE_LOOKUPS` are not checked for a job with a successor already queued, because the counters are cleared at the end of the cycle after the next job leaves the job queue (`doc/verification.rst`).
 - A job of 2^32 - 1 rows runs in a test only when an abort or an error ends it early, because the reference model computes every row.
 - The drain check cannot see the cycle of a record, so a late beat of a finished job is caught only if the next job reads first or the beat comes after the rise of `irq_o` (`doc/verification.rst`).
 - The sweeps of `top_*_iface_irq_race` and `top_*_iface_flush_edge` take their timing from one calibration run at fixed latency, so they check the order of the outcomes and one kept cause rather than fixed cycles.
