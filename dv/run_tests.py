@@ -304,8 +304,10 @@ def compile_build(name, opts, jobs, coverage, low_opt):
 # tests share their cases, and many NTT unit tests share one field file). The
 # command writes only into its folder and reads no test name, so each distinct
 # command runs once per run of this script, in its own folder under
-# build/sim/gen, and every test that lists it gets a copy of that folder.
-GEN = BUILD / "gen"
+# build/sim/gen, and every test that lists it gets a copy of that folder. The
+# folder is private to this process, because the mutant runs start several runs
+# of this script in one tree at once and each removes its folder at the end.
+GEN = BUILD / "gen" / str(os.getpid())
 generated = {}
 generated_lock = threading.Lock()
 
