@@ -783,9 +783,10 @@ change.
 Several tests list the same input generation command. Every full-build
 top-level case has a lite twin, and the NTT lane and twiddle tests of one
 width share one field file. The runner runs each distinct command once per
-run, in a folder of its own under ``build/sim/gen``, and copies that folder
-into the folder of every test that lists it, so 209 commands run for the 359
-listed generations. A build counts as current only if it started after
+run, in a folder of its own under ``build/sim/gen/<pid>`` of that run, and
+copies that folder into the folder of every test that lists it, so 209
+commands run for the 359 listed generations. The mutant runs start several
+runs in one copy at once, and each removes only its own folder. A build counts as current only if it started after
 every input it read was last changed.
 
 Most of the build time is in the testbenches, not in the RTL. A unit
