@@ -258,10 +258,16 @@ def count_drc(path):
 
 
 def read_steps(logs):
+    """Run time and peak memory over the step logs, and the step logs that give neither.
+
+    The corner check runs outside the flow's steps and prints no time line.
+    """
     seconds = 0.0
     peak_kb = 0
     steps = 0
+    untimed = []
     for path in sorted(logs.glob("*.log")):
+        timed = False
         for line in path.read_text(errors="replace").splitlines():
             if not line.startswith("Elapsed time:"):
                 continue
@@ -272,9 +278,12 @@ def read_steps(logs):
             seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
             peak_kb = max(peak_kb, int(memory))
             steps += 1
+            timed = True
+        if not timed and path.name != "6_corners.log":
+            untimed.append(path.name)
     if not steps:
         raise CheckError(f"no step times in {logs}")
-    return seconds, peak_kb
+    return seconds, peak_kb, untimed
 
 
 def read_finish(path):
@@ -333,7 +342,7 @@ def check_run(run):
     def_design, ports = read_def_ports(run / "results" / "asap7" / design / "base" / "6_final.def")
     final_sdc = read_sdc(run / "results" / "asap7" / design / "base" / "6_final.sdc")
     corner_sdc = read_sdc(reports / "6_corners.sdc")
-    seconds, peak_kb = read_steps(logs)
+    seconds, peak_kb, untimed = read_steps(logs)
     lifted = reset_timed(logs / "4_1_cts.log")
 
     row = {
@@ -347,6 +356,7 @@ def check_run(run):
         "reset": reset,
         "flow": (finish["finish__timing__setup__ws"], finish["finish__timing__hold__ws"]),
         "minutes": seconds / 60,
+        "untimed": untimed,
         "peak_gb": peak_kb / 1024 / 1024,
         "faults": [],
     }
@@ -430,6 +440,9 @@ def main(runs):
         else:
             line += "  PASS"
         print(line)
+        if row["untimed"]:
+            print(f"{'':25} no time line in {', '.join(row['untimed'])}, so minutes and peak GB "
+                  "leave out those steps")
     print("slack in ps at 2500 ps, reset pins timed, from reports/.../6_corners.rpt")
     print("resets: reset pins timed for recovery and removal, the fewest over both corners")
     print("minutes: sum of the flow's step times, peak GB: largest step, from logs/.../*.log")
