@@ -10,47 +10,47 @@ flop that takes an input directly must hold against a neighbour that
 changes the input at the clock edge. The RAM macros are placed by the
 flow's macro placer with the 2 um halo of ``MACRO_PLACE_HALO``.
 
-The SDC leaves the reset pins untimed until the reset net has been
-buffered by placement. ``syn/layout/pre_cts.tcl`` runs before clock tree
-synthesis (``PRE_CTS_TCL``) and lifts both reset exceptions, and every
-later stage reads the SDC that the clock tree step writes. The clock tree
-repair, the repair after global routing, the router and the final report
-therefore time recovery and removal from ``rst_ni`` with its 0 ps minimum,
-as well as the data pins. The run stops if a false path other than the one
-below is left. The reset pins of ``ksv_rst_sync`` stay untimed in every
-run, because ``rst_ni`` is asynchronous where it enters the synchronizer,
-whose stages release through their own chain. Of the layouts only the glue
-holds the synchronizer, and in every other unit ``rst_ni`` is the released
-reset from a flop on ``clk_i``.
+The SDC leaves the reset pins untimed until the reset net has been buffered
+by placement. ``syn/layout/pre_cts.tcl`` runs before clock tree synthesis
+(``PRE_CTS_TCL``) and lifts both reset exceptions, and every later stage
+reads the SDC that the clock tree step writes. The repair after the clock
+tree, the repair after global routing and the final report therefore time
+recovery and removal from ``rst_ni`` with its 0 ps minimum, as well as the
+data pins. The detailed router runs no timing. The run stops if any timing
+exception other than the one below is left. The reset pins of
+``ksv_rst_sync`` stay untimed in every run, because ``rst_ni`` is
+asynchronous where it enters the synchronizer, whose stages release through
+their own chain. Of the layouts only the glue holds the synchronizer. In the
+other units ``rst_ni`` is the released reset from a flop on ``clk_i``.
 
-With no delay outside an input, every flop that takes a port directly needs
+With no delay outside an input, a flop that takes a port directly needs
 about its clock latency of hold buffers at ``BC``. Where a unit has many
 such ports this is more than the repair's cap of 20% of the instance count,
-at which the repair stops the run (RSZ-0060), so ``syn/layout/repair_cap.tcl``
-raises the cap to the instance count for the repairs after the clock tree
-and after global routing. Every such flop also ends the repair at about its
-margin, and the router's detours can then take it below zero, so every unit
-repairs hold to 10 ps (``HOLD_SLACK_MARGIN``) unless its ``.mk`` file sets
-more.
+at which the repair stops the run (RSZ-0060). ``syn/layout/repair_cap.tcl``
+therefore raises the cap to the instance count for the repairs after the
+clock tree and after global routing. Such a flop also ends the repair at
+about its margin, and the router's detours can then take it below zero. The
+units therefore repair hold to 10 ps (``HOLD_SLACK_MARGIN``) unless their
+``.mk`` file sets more.
 
 The whole block synthesizes to well over a million cells
 (``doc/synthesis.rst``), far past the 40,000 cells up to which the
 specification asks for the block to be laid out whole. We therefore lay it
-out unit by unit, and every unit at the smallest configuration that keeps
-its structure.
+out unit by unit, each at the smallest configuration that keeps its
+structure.
 
 .. code-block:: text
 
     make pnr UNIT=ksv_regs          # one unit, in build/pnr/ksv_regs/
     make pnr-resume UNIT=ksv_regs   # continue a stopped run of that unit
-    make pnr                        # every unit and the glue, then the table
+    make pnr                        # the 13 runs below, then the table
 
 ``make pnr UNIT=<unit>`` clears ``build/pnr/<unit>/``, runs the flow to the
 end (``6_final.odb``), then ``syn/layout/corners.tcl`` on the final
 database, then ``syn/pnr_check.py``. ``make pnr`` does this for the nine
-SpMV runs below and the four NTT runs of the last section, one after the
-other, and prints one table. ``PNR_CORES`` sets
-the flow's thread count (default 2). ``make pnr-resume UNIT=<unit>`` keeps
+SpMV runs below (the glue and eight units) and the four small NTT units of
+the last section, one after the other, and prints one table. ``PNR_CORES``
+sets the flow's thread count (default 2). ``make pnr-resume UNIT=<unit>`` keeps
 the folder and continues the flow from its last finished step, for a run
 that the kernel or a user has stopped, and then runs the same checks.
 
@@ -62,7 +62,9 @@ layout needs:
 
 - A unit with a layout wrapper (``syn/layout/<unit>_pnr.sv``) is laid out
   through it. The wrapper has the ports of the synthesis wrapper and passes
-  the build's ``ksv_cfg_t`` to the unit with the fields below reduced.
+  the build's ``ksv_cfg_t`` to the unit with the fields below reduced. The
+  exception is ``ksv_struct_pnr``, which gives the R channel of port 0 as
+  flat ports at the narrow width.
 - ``syn/layout/<unit>.mk``, where it exists, holds the other settings of
   that unit.
 - The wrappers of ``ksv_coef`` and ``ksv_gather`` take their configuration
@@ -70,15 +72,68 @@ layout needs:
   ``syn/layout/ksv_acc_layout_pkg.sv``. The unit testbenches read the same
   packages.
 
-Every run uses the full build (``BUILD=full``), so the witness cache and the
-checker are in. Core utilization is 40% and placement density 0.60 from
-``syn/config.mk`` unless the table says otherwise.
+Every run uses the full build (``BUILD=full``), with the witness cache and
+the checker. Core utilization is 40% and placement density 0.60 from
+``syn/config.mk`` unless the table below says otherwise.
+
+Layout runs are synthesized flat and with the flow's speed mapping script,
+also for the units whose own synthesis keeps the hierarchy or maps for area
+(``syn/config.mk``).
+
+Unit settings
+~~~~~~~~~~~~~
+
+Besides the top module of ``ksv_mont`` and ``ksv_small`` and the 5% of the
+glue (see the table below), the units' ``.mk`` files set the following, for
+these reasons. Some of them rest on runs with the earlier constraints,
+which gave every port 500 ps of delay for hold as well and left the reset
+pins untimed through routing, and those are marked.
+
+- ``ksv_regs`` is laid out at 30% utilization and 0.50 density. At 40% and
+  0.60 the repair put 5,491 hold buffers on its register and job ports, and
+  global routing then ended with 597 gcells of overflow (GRT-0116) around
+  the 14 job RAM tiles.
+- ``ksv_small`` is laid out at 30%, because its digit products are dense in
+  pins and a larger core eases detailed routing.
+- ``ksv_acc`` is laid out at 30% and 0.50 to leave the router room around
+  the 29 RAM tiles on the partial-sum buses. It repairs hold to 20 ps, as
+  ``ksv_gather`` does, because the lane banks take their write data from
+  flops next to their pins (50 ps of library hold at ``BC``). The margin
+  was set with the earlier constraints, and 10 ps has not been tried.
+- ``ksv_gather`` repairs hold to 20 ps. The reason comes from a run without
+  a margin, of an earlier and larger configuration (16 tags at the full
+  element width) with the earlier constraints. There the hold repair after
+  global routing ended at +0.18 ps, mostly at the write pins of the cache
+  data RAM, and the reroute of its 295 hold buffers left 8 endpoints below
+  zero, the worst at -8.85 ps. Its 30% and 0.50 were set for the same
+  configuration, with 49 RAM tiles and 512-bit buses between them, and the
+  11 tiles of the present one have not been tried at 40%.
+- ``ksv_coef`` adds ``fakeram_32x46`` to the macros of ``syn/config.mk``,
+  because the full build does not use it.
+
+Two hooks of ``ksv_acc`` change the flow itself, and both also run
+``pre_cts.tcl`` and ``repair_cap.tcl``:
+
+- The macro placer packs the lane banks into two rows along the bottom edge
+  with only their halos between them, and the clock tree puts its leaf
+  buffers into those gaps, more than the legalizer's default 100 rows from a
+  free site (DPL-0036). ``syn/layout/ksv_acc_cts.tcl`` therefore legalizes
+  the clock tree step over the whole die, and in the run of Results its
+  largest move is 40.2 um.
+  The unit keeps the 2 um halo. A 4 um halo, which keeps standard-cell rows
+  between the tiles, shortened the moves in a trial to the clock tree with
+  the earlier constraints, but about doubled the hold buffers and lowered
+  the setup slack.
+- ``syn/layout/ksv_acc_grt.tcl`` takes 22% of the routing layers' capacity
+  off for global routing instead of the platform's 25%. At 25%, in a run
+  with the earlier constraints, global routing ended with 5 gcells of
+  overflow beside the left bank block and at the left edge.
 
 Reduced configurations
 ----------------------
 
-The structure of a unit is kept when every pipeline stage, every arbiter and
-queue, and every RAM is still there and every RAM is built as in the full
+The structure of a unit is kept when its pipeline stages, arbiters, queues
+and RAMs are all still there and each RAM is built as in the full
 configuration, that is from the same kind of part (macros or flops). Both
 RAM wrappers build an array of ``FlopMaxBits`` bits or fewer from flops and
 tile a larger one onto macros. ``FlopMaxBits`` is 4,096 in the product,
@@ -89,12 +144,12 @@ below the smallest array of the unit that is on macros in the full build,
 and above every array that is in flops there. The reduced arrays then stay
 on ``fakeram`` (one port) and ``fakeregfile`` (one read and one write port)
 macros as in the full build, at sizes where the logic around them is small.
-The other units keep 4,096, so each count in their rows is the smallest that
-keeps their macro RAMs above that size. We read the RAM mapping from the
-synthesis step of the layout flow (``synth_stat.txt``), and from Yosys
-(``read_slang``, ``hierarchy -check``, ``proc``, ``flatten``, ``stat``, with
-the macro Liberty files read as ``-lib``) for the units that were laid out
-before the threshold was a parameter.
+The other units keep 4,096, and each count in their rows is the smallest
+that keeps their macro RAMs above that size. We read the RAM mapping from the
+synthesis step of the layout flow (``synth_stat.txt``), and for
+``ksv_regs``, ``ksv_struct`` and ``ksv_out`` also from Yosys
+(``read_slang``, ``hierarchy -check``, ``proc``, ``flatten``, ``stat``,
+with the macro Liberty files read as ``-lib``).
 
 .. list-table::
    :header-rows: 1
@@ -109,8 +164,9 @@ before the threshold was a parameter.
      - as synthesized, core utilization 5%
      - none
      - The glue has no configuration. It has 1,860 ports and about 150 um2
-       of cells. At 40% the flow's pin placer stops (PPL-0024, 824 pin
-       positions on an 85 um edge), and at 5% the edge is about 220 um.
+       of cells. At 40% the die perimeter is about 85 um with 824 pin
+       positions, and the flow's pin placer stops (PPL-0024). At 5% the die
+       is 56.6 um square, and its perimeter of 226 um holds 2,296.
    * - ``ksv_regs``
      - ``ksv_regs_pnr``
      - ``NumContexts`` 2 (4), core utilization 30%, placement density
@@ -142,15 +198,15 @@ before the threshold was a parameter.
        bits on macros (4,096), core utilization 30%, placement density
        0.50, hold margin 20 ps
      - 7 / 11 (7 / 118)
-     - Every RAM of the unit is on macros in both. The two witness copies
-       (32 x 66), the Montgomery context (32 x 68), the small-path context
-       (32 x 66), the line RAM (64 x 28) and the data RAM (64 x 66) are all
-       above 1,024 bits. 128 elements (64 lines of two) keep every hit, miss
-       and merge path of the witness cache. An element takes an 8-byte
-       slot, so slot bits above the element stay in the beat, and the
-       128-bit beat holds one line, as the 512-bit beat does at full size.
-       The seven queues are flops in both, and the 16-entry fill buffer
-       stays.
+     - The RAMs that are on macros in the full build stay on macros. The
+       two witness copies (32 x 66), the Montgomery context (32 x 68), the
+       small-path context (32 x 66), the line RAM (64 x 28) and the data RAM
+       (64 x 66) are all above 1,024 bits. The seven queues are flops in
+       both, and the 16-entry fill buffer stays. 128 elements (64 lines of
+       two) keep the hit, miss and merge paths of the witness cache. An
+       element takes an 8-byte slot, and the slot bits above the element
+       stay in the beat. The 128-bit beat holds one line, as the 512-bit
+       beat does at full size.
    * - ``ksv_acc``
      - ``ksv_acc_pnr``
      - ``NumOpenRows`` 32 (256), ``ElemWidth`` 65 (256), RAMs above 1,024
@@ -178,15 +234,14 @@ before the threshold was a parameter.
      - ``ksv_struct_pnr``
      - ``StructBursts`` 8 (16), ``NumOpenRows`` 64 (256), port 0 beat
        128 bits (512)
-     - 7 macros (1 / 36)
+     - 1 / 7 (1 / 36)
      - At 8 slots of 16 beats of 128 bits the two landing banks (128 x 64
        bits each) stay in macros. 8 is the smallest legal slot count and 128
        bits the narrowest legal beat, which still has two lanes to select
        from. The pointer streams hold one slot each instead of four, so their
        slot FIFOs are one deep. The row queues follow ``NumOpenRows`` and hold
        twice as many rows, so the open queue (128 x 35) and the emitter
-       queue (128 x 227) stay in macros. The wrapper gives
-       port 0's R channel as flat ports at the narrow width.
+       queue (128 x 227) stay in macros.
    * - ``ksv_coef``
      - ``ksv_coef_pnr``
      - ``CoefLines`` 128 (1,024), ``ElemWidth`` 32 (256), 8 fill registers
@@ -205,8 +260,8 @@ before the threshold was a parameter.
 The fill count is a parameter of ``ksv_coef`` (``NumFills``, 1 to 16, 16 by
 default). The fill numbers and port 0 read IDs keep their width, and a
 layout with 8 registers uses fill numbers 0 to 7 and IDs 16 to 23.
-``ksv_gather`` keeps its 16-entry fill buffer, of which the entries 8 to 15
-are never written in the ``ksv_coef`` layout. The layout configurations of
+``ksv_gather`` keeps its 16-entry fill buffer, whose entries 8 to 15 are
+never written in a build with 8 fill registers. The layout configurations of
 the three units were chosen from the synthesis step of the layout flow run
 alone (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/layout/config.mk
 UNIT=<unit> BUILD=full synth``, cells and macros from ``synth_stat.txt``):
@@ -219,10 +274,11 @@ UNIT=<unit> BUILD=full synth``, cells and macros from ``synth_stat.txt``):
      - cells / macros
    * - ``ksv_coef``
      - ``CoefLines`` 128, ``ElemWidth`` 32, 16 fill registers, 512 bits
-     - 41,738 / 4
+     - 41,738 / 4, on the RTL before the last change to the coefficient
+       miss event
    * - ``ksv_coef``
      - the same with 8 fill registers (the layout configuration)
-     - 28,067 / 4, and 28,661 / 4 on the present RTL
+     - 28,661 / 4
    * - ``ksv_gather``
      - ``NumTags`` 32, ``WitnessCacheLines`` 128, ``ElemWidth`` 33,
        1,024 bits (the layout configuration)
@@ -234,61 +290,32 @@ UNIT=<unit> BUILD=full synth``, cells and macros from ``synth_stat.txt``):
      - the same at ``ElemWidth`` 65 (the layout configuration)
      - 32,103 / 29
 
-The earlier layout configurations, which kept the threshold at 4,096, gave
-51,119 cells for ``ksv_coef`` (``CoefLines`` 256, ``ElemWidth`` 72), 47,754
-for ``ksv_gather`` (``NumTags`` 64, ``WitnessCacheLines`` 512) and 43,777
-for ``ksv_acc`` (``ElemWidth`` 130), because every array had to stay above
-4,096 bits. At 64 bits ``ksv_acc`` cannot hold the 64-bit modulus, and its
-lane banks fit ``fakeregfile_64x64`` with half the depth unused, so the 65-bit
-configuration has more tiles. The present RTL of ``ksv_coef`` differs in
-its coefficient miss event and fill register match. The ``ksv_gather`` and
-``ksv_acc`` figures are for the present RTL, and each synthesis step of the
-runs in Results gave the same count again.
+At the 4,096-bit threshold the three units stayed above 40,000 cells at
+every size that we synthesized with their large RAMs on macros. The
+smallest gave 51,119 cells for ``ksv_coef`` (``CoefLines`` 256,
+``ElemWidth`` 72), 47,754 for ``ksv_gather`` (``NumTags`` 64,
+``WitnessCacheLines`` 512) and 43,777 for ``ksv_acc`` (``ElemWidth`` 130)
+in the same synthesis step. Their layout wrappers lower the threshold
+instead. At 64 bits ``ksv_acc`` cannot hold the 64-bit modulus, and its
+lane banks fit ``fakeregfile_64x64`` with half the depth unused, so the
+65-bit configuration has more tiles. The synthesis steps of the runs in
+Results give the counts of the three layout configurations again.
 
 The synthesis step of the ``ksv_struct`` layout, run alone as
 ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/layout/config.mk
 UNIT=ksv_struct BUILD=full synth``, gives 39,276 cells with 7
-``fakeregfile_128x64`` macros (``synth_stat.txt``). With 128 open rows, and
-the open queue at twice the ring, it gave 40,056, and with an open queue of
-one ring 39,816 with 11 macros. At ``StructBursts`` 8
-alone and the 512-bit beat it gave 67,279, and 71,078 at full size. The
-margin below 40,000 is 724 cells. Most of the saving is in the six
-2-beat FIFOs of the stream readers, which held 6,192 of the 12,884 flops at
-the 512-bit beat. At 128 open rows with an open queue of one ring, the same run with
-``KSV_HIERARCHICAL=1`` counted 41,467 cells, against 68,279 for the earlier
-configuration, split as follows with the earlier figures in parentheses:
-``ksv_struct_fetch`` 12,679 with its six ``ksv_struct_stream`` of 1,142
-(12,641), ``ksv_struct_land`` 11,020 (31,993), ``ksv_struct_open`` 8,071
-with its open queue (10,704), the emitter's ``ksv_struct_rowq`` 5,322
-(6,745), ``ksv_struct_emit`` 3,676 (5,499) and 699 in ``ksv_struct``
-itself (699). The fetch logic, whose 68-bit stream positions do not depend
-on any field, is now the largest part. This configuration passes
-``make pnr`` (see Results). Its RAMs keep the 4,096-bit threshold.
-
-Module runs
------------
-
-``make pnr`` no longer lays out modules on their own. It used to have eight
-module runs, because ``ksv_coef``, ``ksv_gather`` and ``ksv_acc`` stayed above
-40,000 cells at every configuration that kept their RAMs above 4,096 bits:
-``ksv_coef_lookup`` and ``ksv_coef_fill`` of ``ksv_coef``, ``ksv_gather_tags``
-and the two dispatchers (``ksv_gather_small_dispatch``,
-``ksv_gather_mont_dispatch``) of ``ksv_gather``, and ``ksv_acc_loop``,
-``ksv_acc_rows`` and ``ksv_acc_lanes`` of ``ksv_acc``. Each module wrapper
-bound exactly the parameters that the module had inside its unit's layout.
-A module run therefore held no path that the whole-unit run does not hold,
-and its ports were timed against 500 ps of input or output delay where the
-whole-unit run times the path through the neighbouring module. Now that
-every unit is below 40,000 cells, we dropped all eight, with their wrappers,
-``.mk`` files and the time-0 checks that tied their parameters to the
-units. Three of them (``ksv_gather_small_dispatch``, ``ksv_acc_lanes`` and
-``ksv_acc_rows``) had passed ``make pnr`` at the earlier configurations, and
-none of those results applies to the present ones.
+``fakeregfile_128x64`` macros (``synth_stat.txt``), 724 below 40,000. With
+128 open rows, and the open queue at twice the ring, it gave 40,056, and
+with an open queue of one ring 39,816 with 11 macros. At ``StructBursts`` 8
+alone and the 512-bit beat it gave 67,279, and 71,078 at full size. Most of
+the saving is in the six 2-beat FIFOs of the stream readers, which held
+6,192 of the 12,884 flops at the 512-bit beat. The RAMs of ``ksv_struct``
+keep the 4,096-bit threshold.
 
 Simulated configurations
 ------------------------
 
-A configuration that is laid out must also be one that works, so each
+A configuration that is laid out must also be one that works, and each
 layout configuration has unit tests in ``make test``. The ``ksv_out``,
 ``ksv_regs``, ``ksv_struct`` and ``ksv_coef`` testbenches are built with
 ``TB_LAYOUT``, and the ``ksv_gather`` testbench with ``GATHER_LAYOUT``, and
@@ -297,10 +324,10 @@ wrapper binds the configuration the testbench expects (for ``ksv_coef`` also
 the fill count). The ``acc_layout`` build of the ``ksv_acc`` testbench
 places ``ksv_acc`` with the configuration and RAM threshold of
 ``ksv_acc_layout_pkg`` and checks at time 0 that the configuration equals
-the one ``ksv_acc_pnr`` binds. Because every one of these builds also takes
-the RAM threshold of the layout, the reduced arrays are simulated on the
-macro models of ``rtl/macros/``, as they are laid out. ``ksv_mont`` and
-``ksv_small`` are laid out without a wrapper, so their testbenches are
+the one ``ksv_acc_pnr`` binds. Because these builds also take the RAM
+threshold of the layout, the reduced arrays are simulated on the macro
+models of ``rtl/macros/``, as they are laid out. ``ksv_mont`` and
+``ksv_small`` are laid out without a wrapper, and their testbenches are
 built at the layout width. Expected values come from each testbench's own
 wide-integer model, and for the galois tests also from vectors that galois
 computes.
@@ -357,7 +384,7 @@ computes.
      - the functional cases of the full build, with the memory model, the
        read checks and the error beats at 16 bytes. The rate cases are not
        run, because at this size the unit streams well below their limits
-       (``ksv_struct.rst``)
+       (``doc/ksv_struct.rst``)
    * - ``ksv_regs``
      - ``NumContexts`` 2, full build
      - ``regs_layout_sweep``, ``_access``, ``_push_full``, ``_context``,
@@ -467,33 +494,36 @@ leaves no report.
 
 ``syn/pnr_check.py`` then reads:
 
-- ``logs/asap7/<unit>/base/5_2_route.json``, the router's DRC count;
+- ``logs/asap7/<unit>/base/5_2_route.json``, the router's DRC count
 - ``logs/asap7/<unit>/base/6_report.json``, the final cell count, area and
-  the flow's worst setup and hold slack over both corners;
+  the flow's worst setup and hold slack over both corners
 - ``reports/asap7/<unit>/base/6_finish.rpt``, which must hold the sections
   ``report_tns``, ``report_wns``, ``report_worst_slack`` and
-  ``report_check_types``;
-- ``reports/asap7/<unit>/base/5_route_drc.rpt``, the router's violations;
-- ``reports/asap7/<unit>/base/6_corners.rpt`` and ``6_corners.sdc``;
-- ``results/asap7/<unit>/base/6_final.sdc``, the SDC of the final stage;
-- ``results/asap7/<unit>/base/6_final.def``, whose ``PINS`` section gives
-  the signal ports;
+  ``report_check_types -max_slew -max_cap -max_fanout -violators`` and a
+  ``worst slack max`` line
+- ``reports/asap7/<unit>/base/5_route_drc.rpt``, the router's violations
+- ``reports/asap7/<unit>/base/6_corners.rpt`` and ``6_corners.sdc``
+- ``results/asap7/<unit>/base/6_final.sdc``, the SDC of the final stage
+- ``results/asap7/<unit>/base/6_final.def``, whose ``DESIGN`` line names
+  the design and whose ``PINS`` section gives the signal ports
 - ``logs/asap7/<unit>/base/4_1_cts.log``, which must hold the line in which
   ``pre_cts.tcl`` reports the reset pins timed, with the same count of
-  asynchronous pins as ``6_corners.rpt``;
+  asynchronous pins as ``6_corners.rpt``
 - the step logs in ``logs/asap7/<unit>/base/``, whose time lines give the
   run time (the sum over the steps) and the peak memory (the largest
-  step) of the table.
+  step) of the table
 
 A run fails on a missing report, metric or section, on a line of
 ``6_corners.rpt``, ``5_route_drc.rpt``, a step log's time line or a pin of
 ``6_final.def`` that it cannot parse, on a clock tree step that did not
 lift the reset exceptions, on any router DRC violation or unrouted net, and
-on negative setup, hold, recovery or removal slack at either corner. It
-also fails when a recovery or removal line is missing, or when its count of
-timed reset pins differs from the number of asynchronous pins that are
-neither in the synchronizer nor tied, so a unit with reset flops and no
-check fails.
+on negative setup, hold, recovery or removal slack at either corner. A
+negative final setup or hold slack in ``6_report.json`` or a negative
+``worst slack max`` in ``6_finish.rpt`` also fails it, as does an inout
+signal port in ``6_final.def``. It also fails when a recovery or removal
+line is missing, or when its count of timed reset pins differs from the
+number of asynchronous pins that are neither in the synchronizer nor tied.
+A unit with reset flops and no recovery or removal check therefore fails.
 
 The constraints must have been applied as well. A run fails on:
 
@@ -503,8 +533,9 @@ The constraints must have been applied as well. A run fails on:
   the synchronizer (its pins counted in the ``async_pins`` line) and zero
   in any other unit, or one that differs from ``6_corners.sdc``.
 
-Both ``6_corners.sdc`` and ``6_final.sdc`` must define exactly one clock,
-with a period of 2500 ps. Every input except the clock and every output
+Both ``6_corners.sdc`` and ``6_final.sdc`` must name the design of the
+``DESIGN`` line of ``6_final.def`` and define exactly one clock, on an input
+port, with a period of 2500 ps. Every input except the clock and every output
 must have exactly one ``-max`` and one ``-min`` delay on that clock, with
 the values given above, and no other port may have a delay. The only
 exception allowed is the false path to the synchronizer's ``RESETN`` pins,
@@ -516,396 +547,273 @@ the run, because it could change timing.
 Results
 -------
 
-The runs of the first table were made with the constraints above: 0 ps
-port minimums and the reset pins timed from the clock tree on. Slack is in
-ps at the 2.5 ns clock, from ``6_corners.rpt``. Hold buffers are those that
-the repair after the clock tree inserted (``4_1_cts.log``), and run time
-and peak memory are those that ``syn/pnr_check.py`` prints. Each run went
-to the end of global routing with the flow target ``grt`` and the variables
-of ``make pnr`` (``NUM_CORES`` 2), several at a time, and then
-``make pnr-resume UNIT=<unit> PNR_CORES=7`` (6 for ``ksv_mont``) ran the
-detailed router and the checks, one router at a time.
+The runs below were made with the settings above, on the present RTL, with
+one detailed router at a time on the machine. Most went to the end of
+global routing with the flow target ``grt`` and the variables of ``make
+pnr``, and ``make pnr-resume`` of the make target column then ran the
+router and the checks. The thread counts of the steps are those of the
+``ORD-0030`` lines of the step logs:
+
+- ``ksv_glue``, ``ksv_regs``, ``ksv_struct``, ``ksv_coef``,
+  ``ksv_gather``, ``ksv_acc`` and ``ksv_out`` ran the steps to global
+  routing at 2 threads and the router and the later steps at 7.
+- ``ksv_small`` ran synthesis, the floorplan and global placement at 6
+  threads, the steps from the resize after placement to global routing at
+  2, and the router and the later steps at 7.
+- ``ksv_mont`` ran all steps at 6 threads in ``make pnr-resume
+  UNIT=ksv_mont PNR_CORES=6``, with no separate run to global routing.
+
+The clock tree and global routing steps of ``ksv_out`` ran an earlier form
+of the hooks. Its ``pre_cts.tcl`` lifted the same exceptions and raised the
+buffer cap but did not yet stop on an exception left over, and global
+routing ran without ``repair_cap.tcl``. Its SDC from the clock tree on
+(``4_cts.sdc``) holds no exception, and its repair after global routing
+found no hold violation. Nothing in the result depends on the missing
+parts.
+
+Slack is in ps at the 2.5 ns clock, from ``6_corners.rpt``, and the result
+is that of ``syn/pnr_check.py``.
 
 .. list-table::
    :header-rows: 1
 
    * - ``UNIT``
      - cells / macros
-     - hold buffers
      - DRC / unrouted
      - WC setup / hold
      - BC setup / hold
-     - run time / peak memory
      - result
+     - make target
    * - ``ksv_glue``
      - 2,632 / 0
-     - 1,213
      - 0 / 0
      - +1227.99 / +21.48
      - +1375.71 / +11.00
-     - 9 min / 3.2 GB
      - pass
-   * - ``ksv_mont``
-     - 16,751 / 0
-     - 1,449
+     - ``grt``, then ``make pnr-resume UNIT=ksv_glue PNR_CORES=7``
+   * - ``ksv_regs``
+     - 37,922 / 14
      - 0 / 0
-     - +556.73 / +92.04
-     - +1599.87 / +42.38
-     - 57 min / 5.9 GB
+     - +70.97 / +80.35
+     - +1081.14 / +13.51
      - pass
+     - ``grt``, then ``make pnr-resume UNIT=ksv_regs PNR_CORES=7``
    * - ``ksv_small``
      - 29,244 / 0
-     - 2,756
      - 0 / 0
      - +482.76 / +42.96
      - +1333.14 / +17.04
-     - 56 min / 9.5 GB
      - pass
+     - ``grt``, then ``make pnr-resume UNIT=ksv_small PNR_CORES=7``
+   * - ``ksv_mont``
+     - 16,751 / 0
+     - 0 / 0
+     - +556.73 / +92.04
+     - +1599.87 / +42.38
+     - pass
+     - ``make pnr-resume UNIT=ksv_mont PNR_CORES=6``
+   * - ``ksv_struct``
+     - 55,992 / 7
+     - 0 / 0
+     - +93.21 / +54.57
+     - +1082.71 / +24.02
+     - pass
+     - ``grt``, then ``make pnr-resume UNIT=ksv_struct PNR_CORES=7``
+   * - ``ksv_coef``
+     - 34,957 / 4
+     - 0 / 0
+     - +26.03 / +74.98
+     - +1085.96 / +34.76
+     - pass
+     - ``grt``, then ``make pnr-resume UNIT=ksv_coef PNR_CORES=7``
+   * - ``ksv_gather``
+     - 40,759 / 11
+     - 0 / 0
+     - +79.19 / +80.71
+     - +1135.07 / +29.68
+     - pass
+     - ``grt``, then ``make pnr-resume UNIT=ksv_gather PNR_CORES=7``
+   * - ``ksv_acc``
+     - 48,984 / 29
+     - 0 / 0
+     - -12.28 / +60.55
+     - +932.53 / +23.24
+     - fail (WC setup)
+     - ``grt``, then ``make pnr-resume UNIT=ksv_acc PNR_CORES=7``
    * - ``ksv_out``
      - 24,761 / 9
-     - 3,943
      - 0 / 0
      - +186.80 / +91.96
      - +1179.57 / +7.77
-     - 86 min / 8.4 GB
      - pass
+     - ``grt``, then ``make pnr-resume UNIT=ksv_out PNR_CORES=7``
 
-The glue holds the reset synchronizer, and its two stages are the only
-reset pins left untimed (``pre_cts.tcl`` reports 6 asynchronous pins and 2
-synchronizer pins). Its hold buffers sit on the read mux's port registers
-and on the paths from input to output ports. Its steps from the clock tree
-on ran again after the repair margin was set, and its router took 4
-minutes. The ``ksv_mont`` run time includes a second synthesis and
-placement, because the flow configuration changed while it ran, and the
-flow then took its finished steps as out of date. Its router took 34 minutes at 6.2 GB and
-left 2,221, 237, 153 and then no violations. The ``ksv_small`` router took
-24 minutes at 10.0 GB and left 3,270, 288, 96, 2, 2 and then none. The
-``ksv_out`` router took 51 minutes at 8.8 GB, beside a clean ``.ci/run``
-for most of its first pass, and left 4,087, 488, 264, 8, 1, 1 and then
-none. Its setup slack fell from +271.72 ps after the clock tree to +186.80
-after routing, and its hold at ``BC`` ended at +7.77 ps, below the 10 ps
-margin of the repair.
-
-Runs to global routing
-~~~~~~~~~~~~~~~~~~~~~~
-
-The other units were run with the same constraints to the end of global
-routing, and none of their detailed routers finished, because only one
-router runs at a time and the routers of the table above took the time
-there was. The ``ksv_gather`` router was started last and stopped in its
-second pass, after the first had left 7,899 violations at 12.6 GB. None of
-these units has passed ``make pnr`` with these constraints. The slacks are
-the flow's worst over both corners (``4_1_cts.json`` and ``5_1_grt.json``),
-with the reset pins timed.
+Recovery and removal are timed at every reset pin of a unit except the
+synchronizer's and those tied to a constant, at both corners, from the
+recovery and removal lines of ``6_corners.rpt``. Their slack is in ps.
 
 .. list-table::
    :header-rows: 1
 
    * - ``UNIT``
-     - hold endpoints / buffers
-     - clock tree: instances, setup / hold
-     - global routing: setup / hold
+     - reset pins timed
+     - WC recovery / removal
+     - BC recovery / removal
+   * - ``ksv_glue``
+     - 1
+     - +2396.94 / +79.60
+     - +2457.28 / +31.34
    * - ``ksv_regs``
-     - 3,764 / 6,677
-     - 37,937, +150.96 / +10.01
-     - +2.66 / +10.53
+     - 3,694
+     - +70.97 / +283.83
+     - +1081.14 / +107.92
+   * - ``ksv_small``
+     - 15
+     - +1746.21 / +189.58
+     - +1899.87 / +71.74
+   * - ``ksv_mont``
+     - 8
+     - +1779.52 / +116.77
+     - +1906.87 / +42.38
    * - ``ksv_struct``
-     - 3,031 / 13,757
-     - 55,999, +193.73 / +10.01
-     - +94.69 / +24.46
-   * - ``ksv_acc``
-     - 4,877 / 9,910
-     - 49,016, +32.02 / +20.11
-     - +1.55 / +24.55
+     - 1,099
+     - +719.21 / +299.16
+     - +1379.98 / +113.50
    * - ``ksv_coef``
-     - 2,438 / 2,724
-     - 34,971, +13.01 / +10.11
-     - +0.98 / +28.12
+     - 924
+     - +803.16 / +203.85
+     - +1443.39 / +72.28
    * - ``ksv_gather``
-     - 2,053 / 7,336
-     - 40,769, +26.00 / +20.01
-     - +10.90 / +25.57
+     - 1,955
+     - +458.73 / +260.01
+     - +1281.36 / +100.95
+   * - ``ksv_acc``
+     - 2,257
+     - +104.44 / +319.05
+     - +1162.63 / +117.73
+   * - ``ksv_out``
+     - 209
+     - +1366.59 / +234.94
+     - +1679.39 / +89.94
+
+Run time is the sum of the step logs' elapsed times and peak memory the
+largest step, as ``syn/pnr_check.py`` prints them, and both depend on what
+else ran on the machine. Router time is the elapsed time of
+``5_2_route.log``, and the router's violation count after each of its
+passes comes from the same log. Hold buffers are the instances that the
+hold repair named ``hold<N>`` in the final netlist (``6_final.v``). The
+repair after global routing found no hold violation in any of the nine
+runs. The run time of ``ksv_small`` leaves out global placement, whose log
+has no time line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - run time / peak memory (GiB)
+     - router time
+     - router violations after each pass
+     - hold buffers
+   * - ``ksv_glue``
+     - 9 min / 3.2
+     - 4 min
+     - 247, 19, 10, 0
+     - 1,213
+   * - ``ksv_regs``
+     - 118 min / 13.2
+     - 78 min
+     - 8,196, 1,245, 830, 21, 3, 2, 2, 0
+     - 6,677
+   * - ``ksv_small``
+     - 56 min / 9.5
+     - 24 min
+     - 3,270, 288, 96, 2, 2, 0
+     - 2,756
+   * - ``ksv_mont``
+     - 57 min / 5.9
+     - 34 min
+     - 2,221, 237, 153, 0
+     - 1,449
+   * - ``ksv_struct``
+     - 129 min / 16.2
+     - 56 min
+     - 10,460, 1,160, 635, 18, 1, 1, 0
+     - 13,757
+   * - ``ksv_coef``
+     - 121 min / 11.4
+     - 63 min
+     - 9,039, 1,000, 608, 13, 2, 2, 0
+     - 4,844
+   * - ``ksv_gather``
+     - 116 min / 13.4
+     - 57 min
+     - 7,899, 793, 532, 29, 2, 2, 0
+     - 7,335
+   * - ``ksv_acc``
+     - 139 min / 16.9
+     - 72 min
+     - 14,093, 3,303, 2,821, 214, 103, 58, 4, 4, 0
+     - 9,905
+   * - ``ksv_out``
+     - 86 min / 8.4
+     - 51 min
+     - 4,087, 488, 264, 8, 1, 1, 0
+     - 3,943
+
+The glue holds the reset synchronizer. Of its 6 asynchronous pins the 2 of
+the synchronizer's stages carry the false path, and the 3 that are tied to
+a constant are not timed either, which leaves 1 timed. Its hold buffers sit
+on the read mux's port registers and on the paths from input to output
+ports.
+
+The hold margin is a target of the repairs, and routing can take a path
+below it. ``ksv_out`` ends at +7.77 ps of hold at ``BC`` against its 10 ps
+margin, and its setup slack falls from +271.72 ps after the clock tree to
++186.80 ps after routing.
 
 The hold buffers take the setup margin of the port paths. A hold buffer
 (``BUFx2``) gives about 12 ps at ``BC`` and 25 ps at ``WC``, so a flop that
 needs 150 ps of delay behind an input at ``BC`` costs about 320 ps of its
-2,000 ps setup budget at ``WC``. The worst setup path of ``ksv_coef`` after
-global routing runs from ``job_i[425]`` through 53 hold buffers and a
-chain of 15 AND gates to the fill address FIFO, because the repair puts the
-buffers of the short paths from that input on the segments they share with
-the long one. ``ksv_acc``, ``ksv_coef``, ``ksv_regs`` and ``ksv_gather``
-end global routing with 11 ps of setup slack or less, and
-the router's detours can take that below zero. The hold repair inserts a
-buffer only where the endpoint's setup slack covers it, so hold stays
-positive at the cost of setup.
+2,000 ps setup budget at ``WC``. The resizer places a hold buffer only
+where the setup slack of its loads, less the setup margin of 0 ps, covers
+the delay of the buffer. The repair therefore spends the setup slack of the
+port paths down to about zero. It also puts the buffers of the short paths
+from one input on the segments that they share with the long ones. After
+global routing the worst setup path of ``ksv_coef`` runs from
+``job_i[425]`` through 53 hold buffers and a chain of 13 AND gates, an
+XNOR2, a NOR2 and an AO21 to the fill address FIFO, at +0.98 ps
+(``5_global_route.rpt``). After routing the unit passes at +26.03 ps.
 
-``ksv_regs`` was laid out first at the 40% utilization and 0.60 density of
-``syn/config.mk``. Its global routing failed with 597 gcells of overflow
-(GRT-0116) around the job RAM tiles after the repair had placed 5,491 hold
-buffers, so ``syn/layout/ksv_regs.mk`` now sets 30% and 0.50, and the run
-above is the second. With its hold buffers ``ksv_struct`` holds 55,999
-instances, above the 40,000 cells at which the specification asks for a
-reduced configuration, although its synthesis gives 39,276.
+``ksv_acc`` misses setup at ``WC`` by 12.28 ps after routing. Its worst
+path runs from ``abort_i`` through 51 hold buffers and the read address
+logic of lane 3 to the ``raddr_in`` pin of a ``fakeregfile_32x46`` tile
+(``6_finish.rpt``), and the repair after global routing had left it at
++1.55 ps. Every other unit gained setup slack from global to detailed
+routing. A repair after global routing at a setup margin of 100 ps instead
+of 0 ps, tried on a copy of the global route database, raised the worst
+setup slack of ``ksv_acc`` to +87.8 ps with no loss of hold, but no layout
+of the unit has been run with it.
 
-Runs with the earlier constraints
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The units below last passed ``make pnr`` with the constraints of earlier
-releases: one port delay of 500 ps for setup and hold alike, and the reset
-exceptions kept through routing, so that only ``syn/layout/corners.tcl``
-timed the reset pins and no repair saw recovery or removal. These rows are
-not a sign-off with the present SDC.
+With their hold buffers three units hold more than 40,000 instances after
+the clock tree (``cts__design__instance__count`` of ``4_1_cts.json``),
+above the 40,000 cells at which the specification asks for a reduced
+configuration, although each synthesizes below it:
 
 .. list-table::
    :header-rows: 1
 
-   * - ``UNIT``
-     - cells / macros
-     - DRC / unrouted
-     - WC setup / hold
-     - BC setup / hold
-     - run time / peak memory
-     - result
-   * - ``ksv_regs``
-     - 30,662 / 14
-     - 0 / 0
-     - +585.06 / +80.21
-     - +1357.59 / +19.05
-     - 169 min / 9.5 GB
-     - pass
+   * - unit
+     - cells after synthesis
+     - instances after the clock tree
    * - ``ksv_struct``
-     - 42,501 / 7
-     - 0 / 0
-     - +759.49 / +55.57
-     - +1355.25 / +19.33
-     - 153 min / 14.6 GB
-     - pass
+     - 39,276
+     - 55,999
    * - ``ksv_acc``
-     - 39,445 / 29
-     - 0 / 0
-     - +330.75 / +61.79
-     - +1126.82 / +23.68
-     - 304 min / 14.5 GB
-     - pass
-   * - ``ksv_coef``
-     - 30,110 / 4
-     - 0 / 0
-     - +333.68 / +75.42
-     - +1464.09 / +34.33
-     - 135 min / 10.9 GB
-     - pass
+     - 32,103
+     - 49,016
    * - ``ksv_gather``
-     - 33,578 / 11
-     - 0 / 0
-     - +788.62 / +81.44
-     - +1433.29 / +22.95
-     - 140 min / 12.3 GB
-     - pass
-
-The ``ksv_regs`` row ran with
-``PNR_CORES=3`` next to five other layouts and the whole-block synthesis,
-so its 169 minutes are mostly waiting for a core. Its macro placement took
-17 minutes and detailed routing 114, in five passes (7,131 violations after
-the first, then 704, 420 and 1, and none after the fifth), at 9.5 GB.
-
-The ``ksv_struct`` run was made with the flow steps of
-``make pnr UNIT=ksv_struct`` called one after the other: the flow to global
-routing (the flow target ``grt``), then the rest of the flow, then
-``make pnr-corners pnr-check UNIT=ksv_struct``, next to other layouts and
-with one detailed router at a time (``NUM_CORES`` 6 for the router and 2 for
-the other steps). It took 153 minutes in all, of which the macro placer took
-6, global placement 15, the clock tree 13, global routing 41 and detailed
-routing 60. The router peaked at 15.3 GB (14.6 GiB) on six threads, and
-cleared 8,618 violations after its first pass in six more (710, 339, 2, 1,
-1 and none). Its die is at 40% utilization with the 7
-``fakeregfile_128x64`` macros placed by the macro placer. The hold repair
-after the clock tree started from -26.3 ps at macro write data pins and
-ended with +55.57 ps at WC and +19.33 ps at BC after routing. The router's
-memory is about 0.36 MB per instance here, against 0.3 for ``ksv_out``.
-
-An earlier ``ksv_out`` run repaired hold to the 10 ps margin of
-``syn/layout/ksv_out.mk``. Without it, global routing ended at -0.44 ps at
-15 endpoints, and the run was taken back to the clock tree with the margin.
-An earlier ``ksv_gather`` run without a margin had reached +0.18 ps before
-global routing, and the reroute of its 295 hold buffers took hold back to
--8.85 ps at 8 endpoints, so ``ksv_gather`` and ``ksv_acc`` repair to 20 ps.
-
-An earlier ``ksv_out`` layout configuration (``OutDepth`` 16,
-``ElemWidth`` 32), whose stream buffers and checker input RAM kept 256-bit
-elements, reached detailed routing with 42,183 instances and was stopped
-there with 8,406 violations after the first pass. Its synthesis step gave
-38,814 cells with 27 ``fakeregfile_32x46`` macros. Its logs do not show
-congestion from the configuration:
-
-- Global routing (``5_1_grt.log``) ended with no overflow after 9 of its 30
-  extra iterations, at 29.5% of the M2 tracks, 27.7% of M3, 7 to 14% of M4
-  to M7 and 18.3% in all. The overflow at its fifth iteration was 9
-  gcells in one row beside two stream buffer macros on the bottom edge,
-  each one track over.
-- Global placement ran at the 0.60 target against a least feasible density
-  of 0.41, and its routability estimate overflowed 0.6% of the tiles.
-- Of the 8,406 violations after the router's first pass
-  (``5_2_route.tmp.log``), 5,977 are on M2 (3,309 of them line-end
-  keep-out and 1,396 rechecks) and 1,403 on M3, so they are local line-end
-  and spacing conflicts at pin access, not a shortage of tracks. That is
-  0.20 per instance, against 0.23 for ``ksv_regs`` (7,131 of 30,662), which
-  reached zero in five passes at the same 40% utilization and 0.60 density.
-  The run was stopped early in the second pass and did not fail.
-
-We therefore keep the core utilization and placement density of
-``syn/config.mk`` for ``ksv_out``, and ``syn/layout/ksv_out.mk`` holds only
-the hold margin. What made that run long and large was its size (66 minutes
-and 12.8 GB for the first pass on three threads).
-
-The present configuration (``OutDepth`` 64, ``ElemWidth`` 32) gives 18,630
-cells with 9 macros (8 ``fakeregfile_64x64`` and 1 ``fakeregfile_128x64``)
-in the synthesis step of the layout flow (``make -f $FLOW_HOME/Makefile
-DESIGN_CONFIG=syn/layout/config.mk UNIT=ksv_out BUILD=full synth``), and
-``make pnr UNIT=ksv_out`` laid it out (the results table above).
-
-Whole-unit runs of ksv_acc, ksv_coef and ksv_gather
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The three units were run at the present configurations by steps, so that
-detailed routing could wait for memory. ``ksv_acc`` and then ``ksv_coef``
-were run to the end of global routing (the flow target ``grt``,
-``NUM_CORES`` 2), and ``ksv_gather`` to the end of synthesis (the flow
-target ``synth``), in ``build/pnr/<unit>/`` with the variables of
-``make pnr``. The rest of each run is ``make pnr-resume UNIT=<unit>``.
-Two whole-block syntheses of the NTT engine held the machine in turn
-until the ``ksv_coef`` global route was done, and their timing steps alone
-took up to 21 GB of the 24 GB. By the 0.3 to 0.36 MB per instance of the
-``ksv_regs`` and ``ksv_struct`` routers, the routers of these units need 9
-to 14 GB, so no detailed router ran beside them. Once the machine was free,
-``make pnr-resume UNIT=ksv_coef PNR_CORES=6`` was started on the smallest
-of the three. Its pin access took 24 minutes, and the first pass of the
-router reached 60% with 2,857 violations (1,364 at 30% to 50%) when the
-run was stopped after 53 minutes, at 8,523 MB.
-
-Later, with the machine free of syntheses, ``make pnr-resume UNIT=ksv_acc
-PNR_CORES=4`` ran the rest of the ``ksv_acc`` flow from its global route,
-beside the simulation builds of other work (load up to 25) and paused for
-32 minutes while a clean ``.ci/run`` took the machine. Its pin access took
-6 minutes. The first router pass took 75 minutes at up to 13.1 GB and left
-12,177 violations, and the next passes left 2,372, 1,956, 64, 2 and then
-none, at a peak of 14,899 MB, 0.38 MB per instance. The run then passed
-``make pnr`` (the row of ``ksv_acc`` in Results), and its 304 minutes
-include the pause. Beside it, ``ksv_gather`` was run from synthesis to the
-end of global routing (the flow target ``grt``) in 80 minutes at up to
-1.2 GB.
-
-Then ``make pnr-resume UNIT=ksv_coef PNR_CORES=5`` ran the rest of the
-``ksv_coef`` flow from its global route, beside the simulation, synthesis
-and global routing runs of other work (load 13 to 16), with the router's
-scheduling group raised above them. Its pin access took 12 minutes. The
-router took 91 minutes at up to 11,129 MB, 0.37 MB per instance, and its
-passes left 8,249, 960, 582, 15, 4, 1, 1 and then no violations. The run
-passed ``make pnr`` (the row of ``ksv_coef`` in Results) in 135 minutes of
-steps. ``make pnr-resume UNIT=ksv_gather PNR_CORES=5`` followed it in the
-same way. Its router took 52 minutes at up to 12,639 MB, 0.38 MB per
-instance, and its passes left 6,802, 559, 243, 5, 1 and then no
-violations. The run passed ``make pnr`` (the row of ``ksv_gather`` in
-Results) in 140 minutes of steps, which include the 80 minutes to global
-routing.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``UNIT``
-     - die (um2) / utilization
-     - clock tree: instances, hold buffers, setup / hold
-     - global routing: instances, setup / hold
-     - state
-   * - ``ksv_acc``
-     - 24,956 / 30%
-     - 39,472, 366, +442.54 / +20.11
-     - 39,474, +364.18 / +24.07
-     - passed ``make pnr``
-   * - ``ksv_coef``
-     - 11,217 / 40%
-     - 30,114, 0, +402.14 / +35.38
-     - 30,114, +313.18 / +34.42
-     - passed ``make pnr``
-   * - ``ksv_gather``
-     - 18,602 / 30%
-     - 33,589, 143, +801.79 / +20.10
-     - 33,589, +740.78 / +25.25
-     - passed ``make pnr``
-
-The slacks of this table are the flow's worst over both corners
-(``logs/asap7/<unit>/base/4_1_cts.json`` and ``5_1_grt.json``), before the
-reset pins are timed, so they are not sign-off figures. The ``ksv_acc``
-figures equal those of an earlier run of the same RTL and configuration.
-Its global routing took 31 minutes at 1.3 GB. The ``ksv_coef`` RTL has
-since changed in its coefficient miss event and in the fill register match
-behind it (``doc/synthesis.rst``), and its synthesis step now gives 28,661
-cells against 28,067 before.
-
-The ``ksv_gather`` figures equal those of an earlier run of the same RTL and
-configuration, which was stopped in detailed routing with about 2,800
-violations at 60% of the router's first pass.
-
-``ksv_acc`` and its hold slack
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The earlier ``ksv_acc`` configuration (``ElemWidth`` 130, 43 tiles) ended
-global routing at -41.19 ps of hold at ``BC`` on the write data of two bank
-tiles, from the adder's sum register through the write-data select. On
-that path the clock reached the tile 163 ps after the sum register (432
-against 269 ps), so the data had to arrive 213 ps after the register's own
-clock edge with the 50 ps library hold of the macro. The repair had
-already placed six hold buffers on it and stopped at -38.4 ps with
-RSZ-0064 ("Unable to repair all hold checks within margin"). That database
-is gone, so the cause was traced on the present run.
-
-The write-data path is unchanged in the RTL: the sum register or the
-direct product register, the 2:1 select of ``ksv_acc_loop`` (one AO21
-cell) and the macro pin. We read ``5_1_grt.odb`` with the Liberty files of
-both corners, the SDC with the reset pins timed, propagated clocks and
-global-route parasitics. Every one of the 1,104 bank write data pins then
-has at least +47.01 ps of hold slack at ``BC``. The worst runs from
-``u_product_slice.out_o[22]`` through the select and a placement buffer
-to ``wdata_in[22]`` of a ``fakeregfile_32x46`` tile, and has no hold
-buffer. The clock tree synthesis builds one tree for the macros and one
-for the registers, behind a delay buffer that matches the two. At ``BC``
-the register tree reaches the product register at 215.66 ps and the macro
-tree reaches the tile at 237.58 ps, 22 ps apart against 163 ps before. The
-data takes 118.9 ps from the register's clock pin to the macro pin (59.6 ps
-of it the register's clock-to-output), against the 22 ps of skew and the
-50 ps library hold.
-
-The cause of the earlier failure was therefore the skew between the two
-trees at the bank tiles, and not the 20 ps margin or the RTL path. In the
-OpenROAD source of the hold repair (``RepairHold.cc``) a hold buffer is
-added only where the endpoint's setup slack covers both the hold shortfall
-and the buffer's own delay, it is taken back when it slows the driver's
-transition by more than 20%, and the repair stops after a pass that adds
-none. A repair that ends 38.4 ps short with six buffers
-on the net fits those rules, although the old log that would show which
-rule stopped it is gone. We did not trace why the earlier macro tree
-was so much later, beyond the notes of that run, in which the legalizer
-moved the leaf buffers of the packed bottom row up to 53 um. At the
-present configuration of 29 tiles the hold repair after the clock tree
-added 366 buffers against 383 endpoints below the 20 ps margin and ended
-at +20.11 ps. The repair after global routing found no endpoint below the
-margin, and the worst hold after global routing is +24.07 ps at ``BC``,
-on a register to register path inside ``ksv_modadd``. The clock is 2.5 ns, as
-before. After detailed routing the worst hold is +23.68 ps at ``BC`` and +61.79 ps
-at ``WC`` (``6_corners.rpt``), so the hold miss of the earlier
-configuration is closed without relaxing the clock.
-
-The bank tiles are still packed with only their halos between them, and
-the clock tree step still legalizes over the whole die
-(``syn/layout/ksv_acc_cts.tcl``, largest move 40.2 um). A trial run to the
-clock tree with a 4 um halo (``MACRO_PLACE_HALO=4 4`` on the command line,
-so that standard-cell rows stay between the tiles) kept the largest move at
-6.4 um but ended with 129 ps of hold skew against 107 ps, 752 hold buffers
-against 366 and +377.25 ps of setup against +442.54 ps, so we kept the
-2 um halo.
-
-In the earlier ``ksv_regs`` run the hold slack at the BC corner was the
-smallest margin of the passing units. Its worst hold path ended at a job
-RAM macro (50 ps of library hold at the BC corner).
+     - 28,727
+     - 40,769
 
 NTT engine
 ----------
@@ -922,7 +830,7 @@ timing and the checks are those of the SpMV units.
 
 .. code-block:: text
 
-    make pnr UNIT=ksv_ntt_seq       # likewise ksv_ntt_load, ksv_ntt_store, ksv_ntt_regs
+    make pnr UNIT=ksv_ntt_seq   # or ksv_ntt_load, ksv_ntt_store, ksv_ntt_regs
 
 .. list-table::
    :header-rows: 1
@@ -931,7 +839,7 @@ timing and the checks are those of the SpMV units.
      - top module
      - cells / macros after synthesis
      - port bits
-     - settings other than ``syn/config.mk``
+     - settings of the unit's ``.mk`` file
    * - ``ksv_ntt_seq``
      - ``ksv_ntt_seq_syn``
      - 24,594 / 0
@@ -953,105 +861,25 @@ timing and the checks are those of the SpMV units.
      - 2,295
      - core utilization 30%, placement density 0.50, hold margin 20 ps
 
-The sequencer passes whole jobs and plans through its ports, so it has
-4,925 port bits on 3,436 um2 of cells. The pin placer puts pins two tracks
-apart on M4 and M5, about ten to the micron of die edge. At 40% the edge
-would hold about 3,900 of them, and at the 12% of
-``syn/layout/ksv_ntt_seq.mk`` the placer had 7,072 slots. The units with
-RAM tiles repair hold to 20 ps, as ``ksv_gather`` and ``ksv_acc`` do,
-because the SpMV units with tiles that ran without a margin ended below
-20 ps at ``BC`` or went negative after the reroute. The descriptor queue of
-``ksv_ntt_regs`` (8 x 1,578 bits) fills 35 tiles, and the lower utilization
-and density leave the router room around them, as for the 29 tiles of
-``ksv_acc``.
+None of the four units has been laid out with the present constraints, and
+none has passed ``make pnr``. Their settings are chosen as follows, partly
+from runs of ``ksv_ntt_seq`` and ``ksv_ntt_load`` to global routing with
+the earlier constraints:
 
-Runs to global routing
-~~~~~~~~~~~~~~~~~~~~~~
-
-The units were run one at a time to the end of global routing only (the
-flow target ``grt``), with the variables of ``make pnr``, ``NUM_CORES`` 2
-and ``nice -n 10``, in ``build/pnr/<unit>/``. Both runs were made with one
-port delay of 500 ps for setup and hold and with the reset pins untimed to
-the end of the flow, before ``pre_cts.tcl`` and the 0 ps minimum existed:
-
-.. code-block:: text
-
-    make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/layout/config.mk UNIT=ksv_ntt_seq \
-      BUILD=full WORK_HOME=$PWD/build/pnr/ksv_ntt_seq NUM_CORES=2 BUILD=ntt grt
-
-Detailed routing was not run for any of them, because a detailed router of
-another layout held the machine and only one can run at a time beside the
-other work. ``syn/layout/corners.tcl`` and ``syn/pnr_check.py`` need the
-routed database, so they were not run either, and none of the four has
-passed ``make pnr``. The rest of a run is ``make pnr-resume UNIT=<unit>``,
-which starts the detailed router.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``UNIT``
-     - die (um2) / utilization
-     - clock tree: instances, hold buffers, setup / hold
-     - global routing: instances, setup / hold
-     - run time / peak memory
-     - state
-   * - ``ksv_ntt_seq``
-     - 29,317 / 12% (14.6% after the clock tree)
-     - 36,333, 0, +1070.30 / +24.29
-     - 36,333, +989.72 / +38.42
-     - 101 min / 1,287 MB
-     - global routing done, detailed routing not run
-   * - ``ksv_ntt_load``
-     - 9,828 / 40% (42.7% after the clock tree)
-     - 28,650, 0, +976.20 / +22.60
-     - 28,650, +885.05 / +31.07
-     - 41 min / 966 MB
-     - global routing done, detailed routing not run
-   * - ``ksv_ntt_store``
-     - not run
-     - not run
-     - not run
-     - not run
-     - not started
-   * - ``ksv_ntt_regs``
-     - not run
-     - not run
-     - not run
-     - not run
-     - not started
-
-The slacks are the flow's worst over both corners
-(``logs/asap7/<unit>/base/4_1_cts.json`` and ``5_1_grt.json``), before the
-reset pins are timed, so they are not sign-off figures. Run time and peak
-memory are the sum and the largest of the step logs' time lines, as
-``syn/pnr_check.py`` reads them. Each run shared the machine with the
-detailed router of another layout, several syntheses and proofs (load 13
-to 15 on 8 cores), and several steps of ``ksv_ntt_seq`` got about 60% of
-one core.
-
-The ``ksv_ntt_seq`` run kept the synthesis step of a first attempt, which
-was stopped in the floorplan when ``syn/layout/ksv_ntt_seq.mk`` was added,
-and ran again from the floorplan. Its synthesis step gave 24,594 cells, as
-``make synth`` does, and the floorplan added 4,399 tie cells for constant
-bits. Global placement took 50 of the 101 minutes. Its routability mode
-took 25 rounds to bring the estimated congestion from 1.24 to 0.9986,
-and we did not look into where that congestion was. Global routing took 25 minutes, of which pin access took 16, and
-ended with no overflow at 12.7% of the tracks (17.8% of M2, 20.7% of M3,
-17.8% of M4 and under 8% above). Neither the clock tree step nor the one
-after global routing found a hold or setup violation, so no buffer was
-added.
-
-The ``ksv_ntt_load`` run went through in 41 minutes. Its global placement
-took 5 minutes with one round of the routability mode (estimated
-congestion 0.74), and pin access took 20 of the 23 minutes of global
-routing, which ended with no overflow at 13.9% of the tracks (31.3% of M2
-and 26.8% of M3). It, too, needed no hold or setup buffer. Its 1,926 port
-bits fit the 4,068 pin slots of the die at 40%.
-
-``ksv_ntt_store`` and ``ksv_ntt_regs`` were not started, because the first
-two runs took the time that was available for them, and their
-configurations are untried. Their settings above are chosen from the SpMV
-runs, not from runs of these units.
+- The sequencer passes whole jobs and plans through its ports, and has
+  4,925 port bits on 3,436 um2 of cells. The pin placer puts pins two
+  tracks apart on M4 and M5, about ten to the micron of die edge. At 40%
+  the edge would hold about 3,900 of them, and at the 12% of
+  ``syn/layout/ksv_ntt_seq.mk`` its run had 7,072 slots. The 1,926 port
+  bits of ``ksv_ntt_load`` fitted the 4,068 slots of its die at 40%.
+- The 20 ps hold margin of ``ksv_ntt_store`` and ``ksv_ntt_regs`` is taken
+  over from ``ksv_gather`` and ``ksv_acc`` and has not been tried on these
+  units. Their RAM tiles are not a reason for it, because ``ksv_regs``,
+  ``ksv_coef`` and ``ksv_out`` also have tiles and pass at 10 ps.
+- The descriptor queue of ``ksv_ntt_regs`` (8 x 1,578 bits) fills 35
+  tiles, and its lower utilization and density are meant to leave the
+  router room around them, as for the 29 tiles of ``ksv_acc``. This
+  setting is untried as well.
 
 Reduced configurations of the large units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1060,17 +888,18 @@ Reduced configurations of the large units
 ``ksv_ntt_bfly`` are far above 40,000 cells at the shipped configuration
 (104,003, 1,142,140, 1,146,324 and 2,267,161) and have no layout yet. The
 configurations below are proposed to bring them under the limit. None of
-them has been synthesized, so every count in this table is an estimate
-scaled from the runs of ``doc/synthesis.rst`` and from the SpMV
-``ksv_mont`` layout at 32 bits (15,302 cells), not a measurement.
+them has been synthesized, and each count in this table is an estimate
+scaled from the runs of ``doc/synthesis.rst`` and from the synthesis step
+of the SpMV ``ksv_mont`` layout at 32 bits (14,893 cells), not a
+measurement.
 
-``ksv_ntt_mul`` holds two ``ksv_mont``, so the scale and twiddle units hold
-two multipliers and the butterfly unit two per lane. A ``ksv_mont`` of 64
-bits is estimated at about 45,000 cells (from a fit in ``ElemWidth`` and its
-square through the 15,302 cells at 32 bits and the 517,812 of the flat
-256-bit synthesis), so no unit that holds a multiplier gets under 40,000
-cells at the 64 bits of the test configuration. The three need 32-bit
-elements, the fewest that ``ksv_mont`` accepts.
+``ksv_ntt_mul`` holds two ``ksv_mont``. The scale and twiddle units
+therefore hold two multipliers and the butterfly unit two per lane. A
+``ksv_mont`` of 64 bits is estimated at about 44,000 cells, from a fit in
+``ElemWidth`` and its square through the 14,893 cells at 32 bits and the
+517,812 of the flat 256-bit synthesis. No unit that holds a multiplier gets
+under 40,000 cells at the 64 bits of the test configuration, and the three
+need 32-bit elements, the fewest that ``ksv_mont`` accepts.
 
 .. list-table::
    :header-rows: 1
@@ -1112,15 +941,15 @@ elements, the fewest that ``ksv_mont`` accepts.
        moduli in ``ntt_field.py``
 
 The field scripts of the butterfly and twiddle testbenches write moduli for
-64 bits and for the wide list only, so a 32-bit build needs 32-bit primes
+64 bits and for the wide list only, and a 32-bit build needs 32-bit primes
 with a root of order 2^16. We did not check whether the scale testbench
 picks its moduli in a way that works at 32 bits. With two lanes the
 butterfly unit holds four multipliers (about 60,000 cells at 32 bits), so
 only the one-lane form fits. At 32 bits the queues of the scale and twiddle
 units and the twiddle rings and table fall below the 4,096 bits that the
 RAM wrappers build from flops, and neither unit passes the wrappers a lower
-threshold, so their layouts would not keep the RAM structure of the shipped
-build as the SpMV layouts do. The
-tile at ``TileLog`` 9 keeps it. Its test configuration (``TileLog`` 6,
-``ElemWidth`` 64), which ``ksv_ntt_tile_map`` and ``ksv_ntt_tile_test_ports``
-already run, holds its 12 banks of 16 x 64 bits in flops.
+threshold. Their layouts would therefore not keep the RAM structure of the
+shipped build as the SpMV layouts do. The tile at ``TileLog`` 9 keeps it.
+Its test configuration (``TileLog`` 6, ``ElemWidth`` 64), which
+``ksv_ntt_tile_map`` and ``ksv_ntt_tile_test_ports`` already run, holds its
+12 banks of 16 x 64 bits in flops.

@@ -1,4 +1,4 @@
-# The RAM tiles have 50 ps of library hold at the fast corner. Repair to a 20 ps margin, as
-# for ksv_gather and ksv_acc, because the SpMV units with tiles that ran without one ended
-# below 20 ps at BC or went negative after the reroute.
+# Repair hold to a 20 ps margin, taken over from ksv_gather and ksv_acc and not tried on
+# this unit. The RAM tiles are no reason for it, because ksv_regs, ksv_coef and ksv_out
+# also have tiles and pass at 10 ps.
 export HOLD_SLACK_MARGIN = 20

@@ -54,13 +54,13 @@ by the design review and by the tests, with the tests that cover them, and
 This is release 1.0 of the block, in both builds and with every feature
 above. On its tree `make ci` passes, `make synth` meets 2.5 ns at the slow
 corner in both builds, `make gl` passes on both whole-block netlists and
-`make model` finds no error or deadlock. Every SpMV run of the layout table
-passed `make pnr` with the constraints of the release. The present
-constraints also time hold at the ports with no outside delay and the reset
-pins through every repair, and with them the glue, `ksv_mont`, `ksv_small`
-and `ksv_out` pass so far (see the layout table). None of the known issues is a
-wrong output or a hang of either build, and the gaps that remain are listed
-there.
+`make model` finds no error or deadlock. `make pnr` runs 13 layouts, the
+nine SpMV runs of the layout table and the four small NTT units. Of the
+nine SpMV runs eight pass, and `ksv_acc` misses setup at the slow corner by
+12 ps (see known issues). No NTT unit has been laid out with the present
+constraints, so `make pnr` does not pass on this tree. None of the known
+issues is a wrong output or a hang of either build, and the gaps that
+remain are listed there.
 
 ## Layout
 
@@ -91,7 +91,7 @@ The other targets run outside CI.
 | `make mutants` | 30 one-line RTL faults per engine, each on a copy of the tree, `ENGINE=spmv` or `ENGINE=ntt` for one table (`doc/mutants.rst`) |
 | `make model` | the Murphi models (`doc/models.rst`) |
 | `make synth` | synthesis and timing of the whole block or of one unit, `BUILD=full`, `lite` or `ntt`, or `ntt_test` for the whole NTT engine at its test configuration (`doc/synthesis.rst`) |
-| `make pnr` | layout of every unit and the glue, each at the configuration of the layout table (`doc/layout.rst`) |
+| `make pnr` | layout and checks of the nine SpMV runs of the layout table and the four small NTT units, one after the other (`doc/layout.rst`) |
 | `make gl` | reset test and one top-level case on the whole-block netlist in Icarus, `BUILD=full`, `lite` or `ntt_test` (`doc/verification.rst`) |
 
 `.ci/run` installs ccache and the Python packages, checks that every tool
@@ -103,12 +103,10 @@ out, and `--rerun NAME [--seed N]` reruns one test on its own seed.
 ## Measured results
 
 Each figure is from one run of the make target named beside it. The
-coverage, formal, mutant and `.ci/run` figures, the unit syntheses, the
-layouts with the present SDC and those of `ksv_acc`, `ksv_coef` and
-`ksv_gather` are of the present tree, and the others of the release 1.0
-tree. The whole-block syntheses, the
-gate-level runs and the layout run of `ksv_struct` were made on the RTL just
-before it was formatted with Verible, which changed only white space and
+coverage, formal, mutant and `.ci/run` figures, the unit syntheses and the
+SpMV layouts are of the present tree, and the others of the release 1.0
+tree. The whole-block syntheses and the gate-level runs were made on the RTL
+just before it was formatted with Verible, which changed only white space and
 line breaks (every file has the same tokens, comments included). Three RTL
 changes came after the release, and the other figures were not measured
 again for them (see known issues). The rate figures count nonzeros from the job's push
@@ -136,9 +134,9 @@ sinks.
 | Murphi models of the gather and fill protocols | no error or deadlock | none in any: 983,816 states (gather messages), 513,601 (lookup pipeline), 1,699,848 (fill messages) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two per engine) | SpMV: 27 killed, 1 proved equivalent, 2 waived. NTT: 29 killed, 1 proved equivalent | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | every unit | with the present SDC, the glue, `ksv_mont`, `ksv_small` and `ksv_out` pass. With the earlier SDC, whose port delays did not time hold, the other five pass (see the layout table) | `make pnr UNIT=<unit>` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | every unit | eight of the nine SpMV runs pass, and `ksv_acc` ends at -12.28 ps of setup at WC (see the layout table and known issues). No NTT unit has been laid out with the present constraints | `make pnr-resume UNIT=<unit> PNR_CORES=N`, after the steps that `doc/layout.rst` gives for each run |
 | gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles. Full: 13 of 13 known, and `tiny_check_standard` (a table coefficient and the checker) matches in 523 cycles. Both in Icarus, with compile peaks of 10,085 and 14,950 MiB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
-| `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On the present tree, on 8 cores with an empty compiler cache and a stopped layout run holding memory (it ran for the first 6 minutes): 29 min 36 s of wall time (`test` 1,554 s, with `formal` 1,088 s and `mutants` 836 s beside it) and 207 minutes of CPU time, 813 tests passed and the 1 listed failed, about 4 GB left in `build/`. No 2-core run was made, and the CPU time over two cores gives about 103 minutes | `.ci/run` |
+| `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On the present tree, on 4 of the 8 cores (`taskset -c 0-3`) beside a detailed router on the others, with an empty compiler cache: 54 min 21 s of wall time (`test` 3,033 s, with `formal` 1,435 s and `mutants` 1,458 s beside it) and 205 minutes of CPU time, 813 tests passed and the 1 listed failed, about 4 GB left in `build/`. No 8-core or 2-core run was made on this tree, and the CPU time over two cores gives about 103 minutes | `.ci/run` |
 
 Synthesis figures are from the timing step after synthesis, with ideal
 clocks. The whole-block rows are of the release tree, and the unit rows of
@@ -161,33 +159,25 @@ the present one (`doc/synthesis.rst`).
 | `ksv_mont` | both | 563,903 | 0 | +853 ps | `make synth UNIT=ksv_mont BUILD=lite` |
 | glue (`ksv_rst_sync`, `ksv_axi_rd_mux`) | both | 1,567 | 0 | +1,363 ps | `make synth UNIT=ksv_glue BUILD=full` |
 
-Layout runs each unit at the reduced configuration of `doc/layout.rst`.
-Slack is in ps at 2.5 ns after routing. The SDC column says which
-constraints a run had. The present SDC gives every port a minimum delay of
-0 ps and times the reset pins from the clock tree on, so every repair sees
-hold at the ports and recovery and removal. The earlier SDC used the 500 ps
-port delay for hold too and kept the reset exceptions through routing, and
-those rows have not been laid out again with the present one (see known
-issues).
+Each unit is laid out at the reduced configuration of `doc/layout.rst`,
+with the SDC of synthesis. The ports have 500 ps of outside delay for setup
+and 0 ps for hold, and the repairs from the clock tree on also time the
+reset pins. Slack is in ps at 2.5 ns after routing. Most runs went to global
+routing at 2 threads before the make target of their row ran the router and
+the checks, and `doc/layout.rst` (Results) gives the steps and thread counts
+of each.
 
-| unit | configuration | SDC | cells / macros | DRC / unrouted | WC setup / hold | BC setup / hold | make target |
+| unit | configuration | cells / macros | DRC / unrouted | WC setup / hold | BC setup / hold | result | make target |
 |---|---|---|---|---|---|---|---|
-| glue | as synthesized | present | 2,632 / 0 | 0 / 0 | +1,228 / +21 | +1,376 / +11 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_glue PNR_CORES=7` |
-| `ksv_regs` | `NumContexts` 2 | earlier | 30,662 / 14 | 0 / 0 | +585 / +80 | +1,358 / +19 | `make pnr UNIT=ksv_regs` |
-| `ksv_mont` | `ElemWidth` 32 | present | 16,751 / 0 | 0 / 0 | +557 / +92 | +1,600 / +42 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_mont PNR_CORES=6` |
-| `ksv_small` | `ElemWidth` 48 | present | 29,244 / 0 | 0 / 0 | +483 / +43 | +1,333 / +17 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_small PNR_CORES=7` |
-| `ksv_out` | `OutDepth` 64, `ElemWidth` 32 | present | 24,761 / 9 | 0 / 0 | +187 / +92 | +1,180 / +8 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_out PNR_CORES=7` |
-| `ksv_struct` | `StructBursts` 8, `NumOpenRows` 64, 128-bit beat | earlier | 42,501 / 7 | 0 / 0 | +759 / +56 | +1,355 / +19 | `make pnr UNIT=ksv_struct` (by steps) |
-| `ksv_acc` | `NumOpenRows` 32, `ElemWidth` 65, RAMs above 1,024 bits on macros | earlier | 39,445 / 29 | 0 / 0 | +331 / +62 | +1,127 / +24 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_acc PNR_CORES=4` |
-| `ksv_coef` | `CoefLines` 128, `ElemWidth` 32, 8 fill registers, RAMs above 512 bits on macros | earlier | 30,110 / 4 | 0 / 0 | +334 / +75 | +1,464 / +34 | flow target `grt` with the `make pnr` variables, then `make pnr-resume UNIT=ksv_coef PNR_CORES=5` |
-| `ksv_gather` | `NumTags` 32, `WitnessCacheLines` 128, `ElemWidth` 33, 128-bit beat, RAMs above 1,024 bits on macros | earlier | 33,578 / 11 | 0 / 0 | +789 / +81 | +1,433 / +23 | flow targets `synth`, then `grt`, with the `make pnr` variables, then `make pnr-resume UNIT=ksv_gather PNR_CORES=5` |
-
-The layout configurations of `ksv_coef`, `ksv_gather` and `ksv_acc` lower
-the macro threshold of the RAM wrappers (`RamFlopMaxBits`, 4,096 bits in
-the product), so that their reduced arrays stay on `fakeram` and
-`fakeregfile` macros as in the full build, and each synthesizes below
-40,000 cells. The eight module runs of these units were dropped, because
-each held only paths that its whole-unit run holds (`doc/layout.rst`).
+| glue | as synthesized | 2,632 / 0 | 0 / 0 | +1,228 / +21 | +1,376 / +11 | pass | `make pnr-resume UNIT=ksv_glue PNR_CORES=7` |
+| `ksv_regs` | `NumContexts` 2 | 37,922 / 14 | 0 / 0 | +71 / +80 | +1,081 / +14 | pass | `make pnr-resume UNIT=ksv_regs PNR_CORES=7` |
+| `ksv_small` | `ElemWidth` 48 | 29,244 / 0 | 0 / 0 | +483 / +43 | +1,333 / +17 | pass | `make pnr-resume UNIT=ksv_small PNR_CORES=7` |
+| `ksv_mont` | `ElemWidth` 32 | 16,751 / 0 | 0 / 0 | +557 / +92 | +1,600 / +42 | pass | `make pnr-resume UNIT=ksv_mont PNR_CORES=6` |
+| `ksv_struct` | `StructBursts` 8, `NumOpenRows` 64, 128-bit beat | 55,992 / 7 | 0 / 0 | +93 / +55 | +1,083 / +24 | pass | `make pnr-resume UNIT=ksv_struct PNR_CORES=7` |
+| `ksv_coef` | `CoefLines` 128, `ElemWidth` 32, 8 fill registers, RAMs above 512 bits on macros | 34,957 / 4 | 0 / 0 | +26 / +75 | +1,086 / +35 | pass | `make pnr-resume UNIT=ksv_coef PNR_CORES=7` |
+| `ksv_gather` | `NumTags` 32, `WitnessCacheLines` 128, `ElemWidth` 33, 128-bit beat, RAMs above 1,024 bits on macros | 40,759 / 11 | 0 / 0 | +79 / +81 | +1,135 / +30 | pass | `make pnr-resume UNIT=ksv_gather PNR_CORES=7` |
+| `ksv_acc` | `NumOpenRows` 32, `ElemWidth` 65, RAMs above 1,024 bits on macros | 48,984 / 29 | 0 / 0 | -12 / +61 | +933 / +23 | fail | `make pnr-resume UNIT=ksv_acc PNR_CORES=7` |
+| `ksv_out` | `OutDepth` 64, `ElemWidth` 32 | 24,761 / 9 | 0 / 0 | +187 / +92 | +1,180 / +8 | pass | `make pnr-resume UNIT=ksv_out PNR_CORES=7` |
 
 ## NTT engine
 
@@ -244,10 +234,9 @@ pass barrier to a bound,
 and `make mutants` runs its own 30 mutants.
 `make gl BUILD=ntt_test` checks its netlist at the test configuration.
 `make pnr` lays out its four small units (`ksv_ntt_seq`, `ksv_ntt_load`,
-`ksv_ntt_store`, `ksv_ntt_regs`) whole at the shipped configuration, of
-which `ksv_ntt_seq` and `ksv_ntt_load` have been run to global routing
-with no overflow and positive slack, with the earlier SDC. None has passed
-`make pnr` (see known issues).
+`ksv_ntt_store`, `ksv_ntt_regs`) whole at the shipped configuration. None
+of them has been laid out with the present constraints, and none has
+passed `make pnr` (see known issues).
 
 The rates count butterflies without padding, V (N / 2) k, over `CYCLES`,
 which counts from the cycle of the job's start (two cycles after it leaves
@@ -288,7 +277,7 @@ The test runner reads the test names in this list. A listed test that fails
 is reported and does not fail `make test`.
 
 - `struct_ring_one_a`: the unit testbench's ring model holds a row 280 cycles past its last entry, as the whole block does, which caps one-entry rows at 0.905 entries per cycle for any unit against a threshold of 0.951 that assumes one per cycle, and `struct_ring_one_a_lag200` passes with a hold of one latency (`doc/ksv_struct.rst`).
-- The SpMV whole-block synthesis and gate-level figures and the layouts other than those of `ksv_acc`, `ksv_coef` and `ksv_gather` predate the `JOB_PUSH` context check of `ksv_regs`, the coefficient miss event that leaves out the fill bypass and the macro threshold parameter of the RAM wrappers, because those targets were not rerun on this tree, and the `ksv_regs` layout at `NumContexts` 2 lacks the check (`doc/synthesis.rst`).
+- The SpMV whole-block synthesis and gate-level figures predate the `JOB_PUSH` context check of `ksv_regs`, the coefficient miss event that leaves out the fill bypass and the macro threshold parameter of the RAM wrappers, because those targets were not rerun on this tree (`doc/synthesis.rst`).
 - A speed-mapped 256-row `ksv_acc` has no synthesis figure, because its run was still in ABC mapping after 90 minutes and was lost when the disk filled, so its row is of the area script (`doc/synthesis.rst`).
 - The hierarchical syntheses share one module among the stages of a multiplier through the slang frontend's instance caching, which the frontend marks experimental (`doc/synthesis.rst`).
 - The unit syntheses do not time a combinational path across two units as one path, because every unit port carries 500 ps of delay, and only the whole-block run does. The reset release from the synchronizer to the units is timed in no run, because the whole-block synthesis keeps the reset exceptions and the layouts are of single units (`doc/synthesis.rst`).
@@ -327,9 +316,9 @@ is reported and does not fail `make test`.
 - Verible's formatter leaves 15 lines of `rtl/` over 100 columns and its `--verify` exits 0 on a syntax error, so `make lint` runs it file by file and fails on any message (`doc/verification.rst`).
 - The CPU time of a clean `make ci` over two cores is about 103 minutes, inside the 2-hour limit but not well inside it, and no 2-core run was made on this tree, because the NTT engine's tests, mutants and proofs added about 30 CPU minutes and the savings found without weakening a check were about 14 (`doc/verification.rst`).
 - The NTT engine has no gate-level test at its shipped configuration, because its netlist of 4.7 million cells would need about twice the 15 GiB that the full SpMV build's gate-level compile took at 2.4 million, so `make gl BUILD=ntt_test` checks the test configuration, with one single-pass case and no bus errors or back-pressure (`doc/verification.rst`).
-- With the present SDC (0 ps port minimums, reset pins timed from the clock tree on), `ksv_regs`, `ksv_struct`, `ksv_acc`, `ksv_coef` and `ksv_gather` have been laid out to global routing only (the `ksv_gather` router was stopped in its second pass), because one detailed router runs at a time, so their layout rows are of the earlier SDC. After global routing `ksv_acc`, `ksv_coef`, `ksv_regs` and `ksv_gather` have +1.55, +0.98, +2.66 and +10.90 ps of setup slack, because the hold buffers on their port paths take the setup margin, and the router can take that below zero (`doc/layout.rst`).
-- The hold repair puts the buffers of the short paths from an input on the segments they share with the long ones, up to 53 on one path of `ksv_coef`, and `ksv_struct` holds 55,999 instances after it against 39,276 cells from synthesis (`doc/layout.rst`).
-- No NTT unit has passed `make pnr`, because only `ksv_ntt_seq` and `ksv_ntt_load` have been run, to global routing, while one detailed router at a time held the machine, and `ksv_ntt_tile`, `ksv_ntt_scale`, `ksv_ntt_twiddle` and `ksv_ntt_bfly` have only proposed reduced configurations, not synthesized (`doc/layout.rst`).
+- `ksv_acc` misses the layout target: after routing its worst setup slack at WC is -12.28 ps, on the path from `abort_i` through 51 hold buffers to a read address pin of a lane bank tile, because the repair after global routing spends setup down to its 0 ps margin and routing took this path below it. A repair at a 100 ps setup margin raised the path to +87.8 ps on a copy of the global route database, and no layout has been run with it (`doc/layout.rst`).
+- The hold repair puts the buffers of the short paths from an input on the segments they share with the long ones, up to 53 on one path of `ksv_coef`, and three units hold more than 40,000 instances after it although each synthesizes below 40,000 cells: `ksv_struct` (55,999), `ksv_acc` (49,016) and `ksv_gather` (40,769) (`doc/layout.rst`).
+- No NTT unit has passed `make pnr`, because none of the four small units has been laid out with the present constraints, as the machine runs one detailed router at a time and the SpMV runs have held it, and `ksv_ntt_tile`, `ksv_ntt_scale`, `ksv_ntt_twiddle` and `ksv_ntt_bfly` have only proposed reduced configurations, not synthesized (`doc/layout.rst`).
 - NTT mutant n01 is shown equivalent by a SymbiYosys proof on the completion FIFO rather than by eqy, because eqy did not finish partitioning `ksv_ntt_regs` in 10 minutes (`doc/mutants.rst`).
 - The NTT cover points of single-pass tiles of 2^7 to 2^10 columns and of held scale results are reached only in the `ksv_ntt_bfly` and `ksv_ntt_scale` unit testbenches, because no shipped top-level test has such tiles and the load and store always take scale results (`doc/verification.rst`).
 - The NTT top-level testbench cannot see the cycle of an `ADDRESS_RANGE` event, because its burst is never raised, so it ranks the event by the memory order, the bursts raised and the event's earliest cycle, and a case that these leave open fails rather than being predicted, so every address-range case is built with its order fixed (`doc/verification.rst`).
