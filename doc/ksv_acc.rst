@@ -272,7 +272,10 @@ steps of the flow a hook of their own:
 - ``syn/layout/ksv_acc_grt.tcl`` sets a layer adjustment of 0.22 for global
   routing, where the platform sets 0.25. A route of an earlier
   configuration at 0.25 ended with overflow beside the left bank block
-  (GRT-0116), and the router suggested 0.22.
+  (GRT-0116), and the router suggested 0.22. It also sets the setup margin
+  of the repair after global routing to 100 ps, because at the flow's 0 ps
+  the hold-buffered path from ``abort_i`` to a lane bank read address ended
+  below zero after routing.
 
 Verification
 ------------

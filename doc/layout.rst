@@ -127,7 +127,11 @@ Two hooks of ``ksv_acc`` change the flow itself, and both also run
 - ``syn/layout/ksv_acc_grt.tcl`` takes 22% of the routing layers' capacity
   off for global routing instead of the platform's 25%. At 25%, in a run
   with the earlier constraints, global routing ended with 5 gcells of
-  overflow beside the left bank block and at the left edge.
+  overflow beside the left bank block and at the left edge. The hook also
+  sets the setup margin of the repair after global routing to 100 ps
+  instead of the flow's 0 ps. At 0 ps the repair left +1.55 ps on the path
+  from ``abort_i`` through 51 hold buffers to the read address of a lane
+  bank tile, and routing took that path to -12.28 ps at ``WC``.
 
 Reduced configurations
 ----------------------
@@ -555,8 +559,11 @@ router and the checks. The thread counts of the steps are those of the
 ``ORD-0030`` lines of the step logs:
 
 - ``ksv_glue``, ``ksv_regs``, ``ksv_struct``, ``ksv_coef``,
-  ``ksv_gather``, ``ksv_acc`` and ``ksv_out`` ran the steps to global
-  routing at 2 threads and the router and the later steps at 7.
+  ``ksv_gather`` and ``ksv_out`` ran the steps to global routing at 2
+  threads and the router and the later steps at 7.
+- ``ksv_acc`` ran the steps to the clock tree at 2 threads, and global
+  routing, the router and the later steps at 8 in ``make pnr-resume
+  UNIT=ksv_acc PNR_CORES=8``.
 - ``ksv_small`` ran synthesis, the floorplan and global placement at 6
   threads, the steps from the resize after placement to global routing at
   2, and the router and the later steps at 7.
@@ -634,12 +641,12 @@ is that of ``syn/pnr_check.py``.
      - pass
      - ``grt``, then ``make pnr-resume UNIT=ksv_gather PNR_CORES=7``
    * - ``ksv_acc``
-     - 48,984 / 29
+     - 49,015 / 29
      - 0 / 0
-     - -12.28 / +60.55
-     - +932.53 / +23.24
-     - fail (WC setup)
-     - ``grt``, then ``make pnr-resume UNIT=ksv_acc PNR_CORES=7``
+     - +88.42 / +60.11
+     - +938.59 / +23.24
+     - pass
+     - ``grt``, then ``make pnr-resume UNIT=ksv_acc PNR_CORES=8``
    * - ``ksv_out``
      - 24,761 / 9
      - 0 / 0
@@ -689,8 +696,8 @@ recovery and removal lines of ``6_corners.rpt``. Their slack is in ps.
      - +1281.36 / +100.95
    * - ``ksv_acc``
      - 2,257
-     - +104.44 / +319.05
-     - +1162.63 / +117.73
+     - +163.12 / +316.31
+     - +1179.77 / +116.14
    * - ``ksv_out``
      - 209
      - +1366.59 / +234.94
@@ -750,10 +757,10 @@ has no time line.
      - 7,899, 793, 532, 29, 2, 2, 0
      - 7,335
    * - ``ksv_acc``
-     - 139 min / 16.9
-     - 72 min
-     - 14,093, 3,303, 2,821, 214, 103, 58, 4, 4, 0
-     - 9,905
+     - 114 min / 16.9
+     - 60 min
+     - 13,818, 3,482, 2,699, 145, 11, 3, 3, 0
+     - 9,910
    * - ``ksv_out``
      - 86 min / 8.4
      - 51 min
@@ -783,16 +790,6 @@ global routing the worst setup path of ``ksv_coef`` runs from
 ``job_i[425]`` through 53 hold buffers and a chain of 13 AND gates, an
 XNOR2, a NOR2 and an AO21 to the fill address FIFO, at +0.98 ps
 (``5_global_route.rpt``). After routing the unit passes at +26.03 ps.
-
-``ksv_acc`` misses setup at ``WC`` by 12.28 ps after routing. Its worst
-path runs from ``abort_i`` through 51 hold buffers and the read address
-logic of lane 3 to the ``raddr_in`` pin of a ``fakeregfile_32x46`` tile
-(``6_finish.rpt``), and the repair after global routing had left it at
-+1.55 ps. Every other unit gained setup slack from global to detailed
-routing. A repair after global routing at a setup margin of 100 ps instead
-of 0 ps, tried on a copy of the global route database, raised the worst
-setup slack of ``ksv_acc`` to +87.8 ps with no loss of hold, but no layout
-of the unit has been run with it.
 
 With their hold buffers three units hold more than 40,000 instances after
 the clock tree (``cts__design__instance__count`` of ``4_1_cts.json``),

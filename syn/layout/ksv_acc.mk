@@ -11,6 +11,7 @@ export PLACE_DENSITY    = 0.50
 export HOLD_SLACK_MARGIN = 20
 
 # The CTS step widens the legalizer's window for the clock buffers between the bottom
-# macros, and global routing derates the layers less than the platform does
+# macros, and global routing derates the layers less than the platform does and repairs
+# setup to 100 ps
 export PRE_CTS_TCL          = $(KSV_LAYOUT)/ksv_acc_cts.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KSV_LAYOUT)/ksv_acc_grt.tcl

@@ -55,9 +55,8 @@ This is release 1.0 of the block, in both builds and with every feature
 above. On its tree `make ci` passes, `make synth` meets 2.5 ns at the slow
 corner in both builds, `make gl` passes on both whole-block netlists and
 `make model` finds no error or deadlock. `make pnr` runs 13 layouts, the
-nine SpMV runs of the layout table and the four small NTT units. Of the
-nine SpMV runs eight pass, and `ksv_acc` misses setup at the slow corner by
-12 ps (see known issues). No NTT unit has been laid out with the present
+nine SpMV runs of the layout table and the four small NTT units. All nine
+SpMV runs pass. No NTT unit has been laid out with the present
 constraints, so `make pnr` does not pass on this tree. None of the known
 issues is a wrong output or a hang of either build, and the gaps that
 remain are listed there.
@@ -134,7 +133,7 @@ sinks.
 | Murphi models of the gather and fill protocols | no error or deadlock | none in any: 983,816 states (gather messages), 513,601 (lookup pipeline), 1,699,848 (fill messages) | `make model` |
 | mutants | every one killed, proved equivalent or waived (at most two per engine) | SpMV: 27 killed, 1 proved equivalent, 2 waived. NTT: 29 killed, 1 proved equivalent | `make mutants` |
 | worst setup slack, 2.5 ns, slow corner, after synthesis | 0 or more | +288 ps (full), +377 ps (lite), and the unit rows in the table below | `make synth BUILD=<build>`, `make synth UNIT=<unit> BUILD=<build>` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | every unit | eight of the nine SpMV runs pass, and `ksv_acc` ends at -12.28 ps of setup at WC (see the layout table and known issues). No NTT unit has been laid out with the present constraints | `make pnr-resume UNIT=<unit> PNR_CORES=N`, after the steps that `doc/layout.rst` gives for each run |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, with delays on all ports | every unit | all nine SpMV runs pass (see the layout table). No NTT unit has been laid out with the present constraints | `make pnr-resume UNIT=<unit> PNR_CORES=N`, after the steps that `doc/layout.rst` gives for each run |
 | gate-level test of both whole-block netlists | reset from X leaves every control output known, one top-level test passes | lite: 13 of 13 control outputs known for 500 cycles, and the `tiny_montgomery` case matches in 485 cycles. Full: 13 of 13 known, and `tiny_check_standard` (a table coefficient and the checker) matches in 523 cycles. Both in Icarus, with compile peaks of 10,085 and 14,950 MiB. The Verilator top-level test was run on neither (see known issues) | `make gl BUILD=lite`, `make gl BUILD=full` |
 | `make ci` from a clean clone with an empty HOME | half an hour on 8 cores, well inside 2 hours on 2 | On the present tree, on 4 of the 8 cores (`taskset -c 0-3`) beside a detailed router on the others, with an empty compiler cache: 54 min 21 s of wall time (`test` 3,033 s, with `formal` 1,435 s and `mutants` 1,458 s beside it) and 205 minutes of CPU time, 813 tests passed and the 1 listed failed, about 4 GB left in `build/`. No 8-core or 2-core run was made on this tree, and the CPU time over two cores gives about 103 minutes | `.ci/run` |
 
@@ -176,7 +175,7 @@ of each.
 | `ksv_struct` | `StructBursts` 8, `NumOpenRows` 64, 128-bit beat | 55,992 / 7 | 0 / 0 | +93 / +55 | +1,083 / +24 | pass | `make pnr-resume UNIT=ksv_struct PNR_CORES=7` |
 | `ksv_coef` | `CoefLines` 128, `ElemWidth` 32, 8 fill registers, RAMs above 512 bits on macros | 34,957 / 4 | 0 / 0 | +26 / +75 | +1,086 / +35 | pass | `make pnr-resume UNIT=ksv_coef PNR_CORES=7` |
 | `ksv_gather` | `NumTags` 32, `WitnessCacheLines` 128, `ElemWidth` 33, 128-bit beat, RAMs above 1,024 bits on macros | 40,759 / 11 | 0 / 0 | +79 / +81 | +1,135 / +30 | pass | `make pnr-resume UNIT=ksv_gather PNR_CORES=7` |
-| `ksv_acc` | `NumOpenRows` 32, `ElemWidth` 65, RAMs above 1,024 bits on macros | 48,984 / 29 | 0 / 0 | -12 / +61 | +933 / +23 | fail | `make pnr-resume UNIT=ksv_acc PNR_CORES=7` |
+| `ksv_acc` | `NumOpenRows` 32, `ElemWidth` 65, RAMs above 1,024 bits on macros | 49,015 / 29 | 0 / 0 | +88 / +60 | +939 / +23 | pass | `make pnr-resume UNIT=ksv_acc PNR_CORES=8` |
 | `ksv_out` | `OutDepth` 64, `ElemWidth` 32 | 24,761 / 9 | 0 / 0 | +187 / +92 | +1,180 / +8 | pass | `make pnr-resume UNIT=ksv_out PNR_CORES=7` |
 
 ## NTT engine
@@ -316,7 +315,6 @@ is reported and does not fail `make test`.
 - Verible's formatter leaves 15 lines of `rtl/` over 100 columns and its `--verify` exits 0 on a syntax error, so `make lint` runs it file by file and fails on any message (`doc/verification.rst`).
 - The CPU time of a clean `make ci` over two cores is about 103 minutes, inside the 2-hour limit but not well inside it, and no 2-core run was made on this tree, because the NTT engine's tests, mutants and proofs added about 30 CPU minutes and the savings found without weakening a check were about 14 (`doc/verification.rst`).
 - The NTT engine has no gate-level test at its shipped configuration, because its netlist of 4.7 million cells would need about twice the 15 GiB that the full SpMV build's gate-level compile took at 2.4 million, so `make gl BUILD=ntt_test` checks the test configuration, with one single-pass case and no bus errors or back-pressure (`doc/verification.rst`).
-- `ksv_acc` misses the layout target: after routing its worst setup slack at WC is -12.28 ps, on the path from `abort_i` through 51 hold buffers to a read address pin of a lane bank tile, because the repair after global routing spends setup down to its 0 ps margin and routing took this path below it. A repair at a 100 ps setup margin raised the path to +87.8 ps on a copy of the global route database, and no layout has been run with it (`doc/layout.rst`).
 - The hold repair puts the buffers of the short paths from an input on the segments they share with the long ones, up to 53 on one path of `ksv_coef`, and three units hold more than 40,000 instances after it although each synthesizes below 40,000 cells: `ksv_struct` (55,999), `ksv_acc` (49,016) and `ksv_gather` (40,769) (`doc/layout.rst`).
 - No NTT unit has passed `make pnr`, because none of the four small units has been laid out with the present constraints, as the machine runs one detailed router at a time and the SpMV runs have held it, and `ksv_ntt_tile`, `ksv_ntt_scale`, `ksv_ntt_twiddle` and `ksv_ntt_bfly` have only proposed reduced configurations, not synthesized (`doc/layout.rst`).
 - NTT mutant n01 is shown equivalent by a SymbiYosys proof on the completion FIFO rather than by eqy, because eqy did not finish partitioning `ksv_ntt_regs` in 10 minutes (`doc/mutants.rst`).
